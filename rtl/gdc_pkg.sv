@@ -1,0 +1,305 @@
+// =============================================================================
+// gdc_pkg.sv : widths, layouts and parameters of the receiver
+// =============================================================================
+
+package gdc_pkg;
+
+  // ===========================================================================
+  // Build sizes
+  // ===========================================================================
+
+`ifdef GDC_FORMAL
+  localparam int SUBBANDS = 4;
+  localparam int CHANNELS = 8;
+`elsif GDC_REDUCED
+  localparam int SUBBANDS = 32;
+  localparam int CHANNELS = 256;
+`else
+  localparam int SUBBANDS = 256;
+  localparam int CHANNELS = 2048;
+`endif
+
+  localparam int SUBBAND_W = $clog2(SUBBANDS);
+  localparam int CHANNEL_W = $clog2(CHANNELS);
+
+  // Field widths that software sees stay at full size in every build
+  localparam int SUBBAND_FIELD_W = 8;
+  localparam int CHANNEL_FIELD_W = 11;
+
+  // ===========================================================================
+  // Time structure
+  // ===========================================================================
+
+  localparam int PFB_BRANCHES        = 256;
+  localparam int PFB_DECIMATION      = 128;
+  localparam int PFB_TAPS_PER_BRANCH = 12;
+  localparam int PFB_TAPS            = PFB_BRANCHES * PFB_TAPS_PER_BRANCH;
+  localparam int PFB_LANES           = 4;
+  localparam int PFB_FRAME_CLOCKS    = 960;
+  localparam int PFB_MAC_BUDGET      = 768;
+
+  localparam int FRAME_PFB_FRAMES = 512;
+  localparam int SLOT_PFB_FRAMES  = FRAME_PFB_FRAMES / SUBBANDS;
+  localparam int SLOTS            = SUBBANDS;
+  localparam int PFB_FRAME_W      = $clog2(FRAME_PFB_FRAMES);
+
+  // Frame numbers carried by jobs wrap at this width
+  localparam int FRAME_NUMBER_W = 8;
+
+  // Priming lengths in PFB frames
+  localparam int PRIME_DELAY_FRAMES   = PFB_TAPS / PFB_DECIMATION;
+  localparam int PRIME_SUBBAND_FRAMES = 1024;
+
+  // Formal build time base, in clocks, in the full build's ratios
+`ifdef GDC_FORMAL
+  localparam bit TIME_SCALED         = 1'b1;
+  localparam int SLOT_CLOCKS         = 30;
+  localparam int FWD_JOB_CLOCKS      = 16;
+  localparam int FWD_SPECTRUM_CLOCKS = 32;
+  localparam int CHANNEL_JOB_CLOCKS  = 2;
+  localparam int SYMBOL_JOB_CLOCKS   = 6;
+`else
+  localparam bit TIME_SCALED         = 1'b0;
+  localparam int SLOT_CLOCKS         = SLOT_PFB_FRAMES * PFB_FRAME_CLOCKS;
+  localparam int FWD_JOB_CLOCKS      = 1024;
+  localparam int FWD_SPECTRUM_CLOCKS = 2050;
+  localparam int CHANNEL_JOB_CLOCKS  = 128;
+  localparam int SYMBOL_JOB_CLOCKS   = 300;
+`endif
+
+  // ===========================================================================
+  // Datapath word lengths (from the word-length study)
+  // ===========================================================================
+
+  // Input
+  localparam int IN_W = 16;
+
+  // Polyphase fold: acc in Q32, fold out in Q17
+  localparam int PFB_COEF_W     = 18;
+  localparam int PFB_ACC_W      = 38;
+  localparam int FOLD_W         = 20;
+  localparam int FOLD_SHIFT     = 15;
+  localparam int PFB_LINE_DEPTH = 3200;
+
+  // FFT engines: bit s of a shift mask halves the output of butterfly stage s
+  localparam int TWIDDLE_W = 18;
+
+  localparam int FFT256_POINTS = 256;
+  localparam int FFT256_W      = 21;
+  localparam logic [7:0] FFT256_SHIFTS = 8'b1111_1111;
+
+  localparam int FFT1024_POINTS = 1024;
+  localparam int FFT1024_W      = 25;
+  localparam logic [9:0] FFT1024_SHIFTS = 10'b11111_00000;
+
+  localparam int FFT128_POINTS = 128;
+  localparam int FFT128_W      = 28;
+  localparam logic [6:0] FFT128_SHIFTS = 7'b111_0000;
+
+  // Sub-band buffer samples, Q17
+  localparam int SUB_W     = 19;
+  localparam int SUB_SHIFT = 0;
+  localparam int SUB_DEPTH = 1024;
+
+  // Spectrum bins, forward transform scaled by 1/32
+  localparam int SPEC_W      = 24;
+  localparam int SPEC_SHIFT  = 0;
+  localparam int SPEC_POOL   = 4;
+  localparam int SPEC_BINS   = 1024;
+  localparam int SPEC_BUF_W  = $clog2(SPEC_POOL);
+  localparam int BIN_W       = $clog2(SPEC_BINS);
+
+  // Matched-filter profiles, signed Q15
+  localparam int PROFILES      = 8;
+  localparam int PROFILE_W     = $clog2(PROFILES);
+  localparam int PROFILE_BINS  = 128;
+  localparam int PROFILE_COEF_W = 16;
+  localparam int WINDOW_W      = 24;
+  localparam int WINDOW_SHIFT  = 15;
+
+  // Matched-filter output (observation point)
+  localparam int MF_W        = 24;
+  localparam int MF_SHIFT    = 0;
+  localparam int MF_FIRST    = 32;
+  localparam int MF_SAMPLES  = 64;
+
+  // Conditioning
+  localparam int NCO_PHASE_W      = 24;
+  localparam int FINE_FREQ_W      = 16;
+  localparam int FINE_FREQ_SHIFT  = 2;
+  localparam int SINCOS_W         = 18;
+  localparam int HALFBAND_TAPS    = 23;
+  localparam int HALFBAND_COEF_W  = 18;
+  localparam int HALFBAND_STAGES  = 2;
+  localparam int COND_W           = 24;
+
+  // Symbol engine
+  localparam int ENGINE_SLOTS   = 16;
+  localparam int ENGINE_SLOT_W  = $clog2(ENGINE_SLOTS);
+  localparam int ENGINE_BUF_DEPTH = 64;
+  localparam int SOFT_W         = 16;
+  localparam int RATE_STEP_W    = 20;
+  localparam int RATE_STEP_FRAC = 19;
+
+  // ===========================================================================
+  // Scheduling
+  // ===========================================================================
+
+  // Retry margin of the admission check, in channel jobs
+  localparam int RETRY_MARGIN_H = 1;
+
+  localparam int JOB_LIST_W = CHANNEL_W + 1;
+
+  // ===========================================================================
+  // Channel entry (shadow table, plans, descriptors)
+  // ===========================================================================
+
+  typedef enum logic [2:0] {
+    MOD_BPSK   = 3'd0,
+    MOD_QPSK   = 3'd1,
+    MOD_8PSK   = 3'd2,
+    MOD_PI4QPSK = 3'd3,
+    MOD_DQPSK  = 3'd4
+  } mod_e;
+
+  localparam int BIN_OFFSET_W = 10;
+  localparam int HALFBANDS_W  = 2;
+
+  typedef struct packed {
+    logic                        enable;
+    mod_e                        mod;
+    logic [SUBBAND_FIELD_W-1:0]  subband;
+    logic signed [BIN_OFFSET_W-1:0] bin_offset;
+    logic [FINE_FREQ_W-1:0]      fine_freq;
+    logic [PROFILE_W-1:0]        profile;
+    logic [HALFBANDS_W-1:0]      halfbands;
+    logic [RATE_STEP_W-1:0]      rate_step;
+  } chan_entry_t;
+
+  localparam int CHAN_ENTRY_W = $bits(chan_entry_t);
+
+  // ===========================================================================
+  // Job tags and descriptors
+  // ===========================================================================
+
+  // Tag of one PFB frame
+  typedef struct packed {
+    logic [PFB_FRAME_W-1:0] pfb_frame;
+    logic                   overload;
+  } fold_tag_t;
+
+  // Tag of one forward job
+  typedef struct packed {
+    logic [SUBBAND_W-1:0]      subband;
+    logic [FRAME_NUMBER_W-1:0] frame;
+    logic                      overload;
+  } fwd_tag_t;
+
+  // Channel job descriptor
+  typedef struct packed {
+    logic [CHANNEL_W-1:0]           channel;
+    logic [FRAME_NUMBER_W-1:0]      frame;
+    logic [SPEC_BUF_W-1:0]          spectrum;
+    logic signed [BIN_OFFSET_W-1:0] bin_offset;
+    logic [PROFILE_W-1:0]           profile;
+    logic [FINE_FREQ_W-1:0]         fine_freq;
+    logic [HALFBANDS_W-1:0]         halfbands;
+    logic [RATE_STEP_W-1:0]         rate_step;
+    mod_e                           mod;
+    logic                           restart;
+    logic                           overload;
+    logic                           last_of_spectrum;
+  } job_desc_t;
+
+  localparam int JOB_DESC_W = $bits(job_desc_t);
+
+  // ===========================================================================
+  // Output record
+  // ===========================================================================
+
+  typedef struct packed {
+    logic                       timing_lock;
+    logic                       carrier_lock;
+    logic                       restart;
+    logic                       skip;
+    logic                       stuff;
+    logic                       overload;
+    logic [1:0]                 reserved;
+  } record_flags_t;
+
+  localparam int SEQUENCE_W = 12;
+
+  typedef struct packed {
+    logic                        reserved;
+    logic [CHANNEL_FIELD_W-1:0]  channel;
+    logic [SEQUENCE_W-1:0]       sequence_number;
+    record_flags_t               flags;
+    logic signed [SOFT_W-1:0]    soft_q;
+    logic signed [SOFT_W-1:0]    soft_i;
+  } record_t;
+
+  localparam int RECORD_W          = $bits(record_t);
+  localparam int RECORD_FIFO_DEPTH = 4096;
+
+  // ===========================================================================
+  // Events
+  // ===========================================================================
+
+  typedef enum logic [3:0] {
+    EVENT_LOCK_CHANGE    = 4'd1,
+    EVENT_COMMIT_APPLIED = 4'd2,
+    EVENT_COMMIT_REJECTED = 4'd3,
+    EVENT_INPUT_OVERFLOW = 4'd4,
+    EVENT_ADC_OVERLOAD   = 4'd5,
+    EVENT_RECORD_DROP    = 4'd6,
+    EVENT_SUBBAND_OVERRUN = 4'd7
+  } event_type_e;
+
+  typedef struct packed {
+    event_type_e  kind;
+    logic [27:0]  info;
+  } event_t;
+
+  localparam int EVENT_QUEUE_DEPTH = 64;
+
+  // ===========================================================================
+  // Contexts
+  // ===========================================================================
+
+  localparam int CTX_BEAT_W      = 64;
+  localparam int COND_CTX_BEATS  = 26;
+  localparam int SYM_CTX_BEATS   = 8;
+  localparam int STATUS_W        = 64;
+  localparam int CTX_BEAT_INDEX_W = 5;
+
+  // ===========================================================================
+  // RAM wrapper
+  // ===========================================================================
+
+  localparam int RAM_FLOP_MAX_BITS = 4096;
+  localparam int RAM_READ_LATENCY  = 3;
+
+  // ===========================================================================
+  // Global configuration from the register file
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [15:0] threshold;
+    logic [15:0] window;
+    logic [15:0] limit;
+  } overload_cfg_t;
+
+  // Loop gains and thresholds of the symbol engine
+  typedef struct packed {
+    logic [15:0] agc_reference;
+    logic [7:0]  agc_shift;
+    logic [7:0]  timing_kp_shift;
+    logic [7:0]  timing_ki_shift;
+    logic [7:0]  pll_kp_shift;
+    logic [7:0]  pll_ki_shift;
+    logic [7:0]  fll_shift;
+    logic [15:0] timing_lock_threshold;
+    logic [15:0] carrier_lock_threshold;
+  } loop_cfg_t;
+
+endpackage
