@@ -1,0 +1,81 @@
+# =============================================================================
+# Makefile : lint, test, elaboration and model runs
+# =============================================================================
+
+SHELL   := /bin/bash
+PYTHON  ?= python3
+BUILD   := build
+RESULTS := $(BUILD)/results
+
+export PYTHONPATH := $(CURDIR)/dv/model
+
+# Shipped builds: name, file list, top, defines
+LINT_SETS ?= full:rtl/gdc_full.f:gdc_top: \
+             reduced:rtl/gdc_reduced.f:gdc_top:GDC_REDUCED \
+             formal:rtl/gdc_formal.f:gdc_top:GDC_FORMAL
+
+VERILATOR_LINT := verilator --lint-only -Wall rtl/lint.vlt
+SLANG          := slang --quiet
+
+-include tools/tools.mk
+
+.PHONY: all ci lint test elab model-test model-measure model-study synth pnr clean
+
+all: lint test elab
+
+ci: lint test elab
+
+# =============================================================================
+# Lint
+# =============================================================================
+
+lint:
+	@mkdir -p $(RESULTS)
+	@: > $(RESULTS)/lint.txt
+	@for set in $(LINT_SETS); do \
+	  IFS=: read -r name list top define <<< "$$set"; \
+	  defs=""; [ -n "$$define" ] && defs="+define+$$define"; \
+	  sdefs=""; [ -n "$$define" ] && sdefs="-D$$define"; \
+	  if $(VERILATOR_LINT) $$defs -f $$list --top-module $$top > $(BUILD)/lint-verilator-$$name.log 2>&1; \
+	  then echo "pass lint verilator $$name" >> $(RESULTS)/lint.txt; \
+	  else echo "fail lint verilator $$name (see $(BUILD)/lint-verilator-$$name.log)" >> $(RESULTS)/lint.txt; fi; \
+	  if $(SLANG) $$sdefs -f $$list --top $$top > $(BUILD)/lint-slang-$$name.log 2>&1; \
+	  then echo "pass lint slang $$name" >> $(RESULTS)/lint.txt; \
+	  else echo "fail lint slang $$name (see $(BUILD)/lint-slang-$$name.log)" >> $(RESULTS)/lint.txt; fi; \
+	done
+	@cat $(RESULTS)/lint.txt
+	@! grep -q '^fail' $(RESULTS)/lint.txt
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+test: model-test
+	$(PYTHON) dv/run_tests.py --results $(RESULTS)/test.txt
+
+model-test:
+	@mkdir -p $(RESULTS)
+	@if $(PYTHON) -m pytest -q dv/model/tests > $(BUILD)/model-test.log 2>&1; \
+	then echo "pass test model/pytest" > $(RESULTS)/model.txt; \
+	else echo "fail test model/pytest (see $(BUILD)/model-test.log)" > $(RESULTS)/model.txt; fi
+	@cat $(RESULTS)/model.txt
+	@! grep -q '^fail' $(RESULTS)/model.txt
+
+model-measure:
+	$(PYTHON) dv/model/measure.py
+
+model-study:
+	$(PYTHON) dv/model/wordlength_study.py
+
+# =============================================================================
+# Synthesis and layout
+# =============================================================================
+
+# elab, synth and pnr come from the tool include
+ifndef TOOLS_INCLUDED
+elab synth pnr:
+	@echo "fail $@: tools/tools.mk is missing" ; exit 1
+endif
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,135 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_tests.py : build and run the unit and top-level testbenches
+# =============================================================================
+
+import argparse
+import os
+import pathlib
+import re
+import shlex
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+PASS_PATTERN = "TEST PASSED {name}"
+
+
+def load_known(path):
+    known = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                key, _, reason = line.partition(" ")
+                known[key] = reason.strip()
+    return known
+
+
+def read_tests(unit_dir):
+    tests = []
+    for line in (unit_dir / "tests.txt").read_text().splitlines():
+        words = line.split()
+        if words and not words[0].startswith("#"):
+            tests.append((words[0], words[1] if len(words) > 1 else "1"))
+    return tests
+
+
+def run(command, log, timeout, env=None):
+    with open(log, "w") as handle:
+        try:
+            result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=timeout, env=env)
+            return result.returncode
+        except subprocess.TimeoutExpired:
+            handle.write(f"\nwall-clock limit of {timeout} s reached\n")
+            return 124
+
+
+def build_unit(unit, args):
+    unit_dir = ROOT / "dv" / unit
+    build = ROOT / "build" / unit
+    build.mkdir(parents=True, exist_ok=True)
+    top = f"tb_{unit}"
+    command = shlex.split(args.compile) + [
+        "-f", str(unit_dir / "tb.f"), "--top-module", top, "--Mdir", str(build / "obj")]
+    if run(command, build / "compile.log", args.build_timeout) != 0:
+        return f"compile failed, see build/{unit}/compile.log"
+    vectors = unit_dir / "vectors.py"
+    if vectors.exists():
+        env = dict(os.environ, PYTHONPATH=str(ROOT / "dv" / "model"))
+        command = [sys.executable, str(vectors), "--out", str(build / "vectors")]
+        if run(command, build / "vectors.log", args.build_timeout, env) != 0:
+            return f"vector generation failed, see build/{unit}/vectors.log"
+    return None
+
+
+def run_test(unit, name, seed, args):
+    build = ROOT / "build" / unit
+    binary = build / "obj" / f"Vtb_{unit}"
+    log = build / f"{name}.log"
+    command = [str(binary), f"+test={name}", f"+seed={seed}", f"+vectors={build / 'vectors'}",
+               f"+verilator+seed+{seed}"]
+    code = run(command, log, args.test_timeout)
+    text = log.read_text(errors="replace")
+    passed = code == 0 and PASS_PATTERN.format(name=name) in text
+    return passed, f"build/{unit}/{name}.log"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("units", nargs="*")
+    parser.add_argument("--compile", default="verilator --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--build-timeout", type=int, default=1200)
+    parser.add_argument("--test-timeout", type=int, default=900)
+    parser.add_argument("--known", default=str(ROOT / "dv" / "known_issues.txt"))
+    parser.add_argument("--results", default=str(ROOT / "build" / "results" / "test.txt"))
+    args = parser.parse_args()
+
+    units = args.units or sorted(p.parent.name for p in (ROOT / "dv").glob("*/tb.f"))
+    known = load_known(pathlib.Path(args.known))
+    lines = []
+
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs // 4)) as pool:
+        built = dict(zip(units, pool.map(lambda unit: build_unit(unit, args), units)))
+
+    work = []
+    for unit in units:
+        for name, seed in read_tests(ROOT / "dv" / unit):
+            work.append((unit, name, seed))
+
+    def job(item):
+        unit, name, seed = item
+        if built[unit]:
+            return item, False, built[unit]
+        passed, log = run_test(unit, name, seed, args)
+        return item, passed, log
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = list(pool.map(job, work))
+
+    for (unit, name, _), passed, note in outcomes:
+        key = f"{unit}/{name}"
+        if passed:
+            state = "pass"
+        elif key in known:
+            state = "known"
+            note = f"{note} ({known[key]})"
+        else:
+            state = "fail"
+        lines.append(f"{state} test {key} {'' if passed else note}".rstrip())
+
+    results = pathlib.Path(args.results)
+    results.parent.mkdir(parents=True, exist_ok=True)
+    results.write_text("\n".join(lines) + "\n")
+    print("\n".join(lines))
+    failed = sum(line.startswith("fail") for line in lines)
+    passed = sum(line.startswith("pass") for line in lines)
+    print(f"tests: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
