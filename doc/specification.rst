@@ -1,0 +1,265 @@
+.. ============================================================================
+.. specification.rst : design description of the receiver
+.. ============================================================================
+
+==============================
+Geelong-DDC Design Description
+==============================
+
+1 Overview
+==========
+
+Geelong-DDC is a channelizing receiver for narrowband PSK channels. It takes
+51.2 Msample/s of complex baseband on an AXI4-Stream input and delivers soft
+symbols for up to 2,048 channels of 6.25 to 25 kbaud as 64-bit records on an
+AXI4-Stream output. It runs on one 384 MHz clock (``clk``) with one
+synchronous active-low reset (``rst_n``), which gives 7.5 clocks per input
+sample. Software configures it through an APB4 completer and is notified
+through one level interrupt.
+
+The signal chain is shown below.
+
+::
+
+   AXI4-S in -> polyphase front end -> 256-point FFT -> sub-band frame buffer
+     -> 1,024-point FFT -> spectrum pool and bin selector -> 128-point IFFT
+     -> channel conditioning -> symbol engine (AGC, timing, carrier)
+     -> output formatter -> AXI4-S out
+   APB4 <-> register file <-> scheduler and context manager
+
+A 2x-oversampled polyphase filter bank splits the band into 256 sub-bands on
+a 200 kHz raster, each at 400 ksample/s. Each active sub-band is transformed
+by 1,024-point overlap-save transforms at 50% overlap, which gives bins of
+390.625 Hz. Each channel takes a window of 128 bins around its centre,
+multiplies it by a real zero-phase matched-filter profile, and returns to the
+time domain through a 128-point inverse transform at 50 ksample/s. The
+channel back end mixes out the residual frequency, decimates with up to two
+half-band stages, and recovers gain, timing and carrier per channel.
+
+The ports and registers are specified in the interface section. The exact
+arithmetic of the chain is given in the datapath section and in the sections
+of the units.
+
+2 Time Structure
+================
+
+All frame timing is counted in input samples, never in clocks, so a source
+whose rate differs slightly from nominal keeps every unit in step. Three time
+units govern the design.
+
+The table gives their lengths in the full build.
+
+===========  ============================  =========================================
+Unit         Length                        Meaning
+===========  ============================  =========================================
+PFB frame    128 input samples (960 clk)   One fold and one 256-point transform
+Slot         2 PFB frames (1,920 clk)      One sub-band's turn for a forward job
+Frame        512 PFB frames (1.28 ms)      512 new samples per sub-band, one
+                                           overlap-save step
+===========  ============================  =========================================
+
+Sub-band frames are staggered. Sub-band ``s`` closes its frame in slot
+``rev(s)``, where ``rev`` reverses the ``log2(SUBBANDS)`` bits of the sub-band
+number. At most one forward job starts per slot, so the 1,024-point engine
+never queues, and neighbouring sub-bands fall in distant slots. The frame
+boundary is the start of slot 0. Every job carries the frame number of its
+sub-band frame.
+
+The stagger lets each sub-band live in exactly 1,024 samples of buffer. A
+forward job starts at its slot, reads the oldest sample first and stays ahead
+of the writes of the following PFB frames. It never waits for anything
+downstream.
+
+3 Units and Budgets
+===================
+
+The table gives each unit, its module and the budget that it meets at full
+load (256 active sub-bands and 2,048 channels at the nominal input rate).
+
+==================================  =====================  ===================================
+Unit                                Module                 Budget
+==================================  =====================  ===================================
+Polyphase front end                 ``gdc_pfb``            3,072 MACs in 768 of 960 clocks
+FFT engine (three instances)        ``gdc_fft``            One point per clock
+Sub-band frame buffer               ``gdc_subband_buffer`` One read per clock during a job
+Spectrum pool and bin selector      ``gdc_spectrum_select`` One bin per clock
+Scheduler and context manager       ``gdc_scheduler``      One channel job per 128 clocks
+Channel conditioning                ``gdc_condition``      One job per 128 clocks
+Symbol engine                       ``gdc_symbol_engine``  16 interleaved slots
+Output formatter and event queue    ``gdc_output``         One record per clock in and out
+APB4 register file                  ``gdc_regs``
+==================================  =====================  ===================================
+
+The 1,024-point and 128-point engines each run 204.8 M points/s at full load,
+which is 53% of one point per clock. The back end runs 102.4 M samples/s on
+average.
+
+4 Scheduling, Plans and Commit
+==============================
+
+4.1 Plans
+---------
+
+The scheduler holds a shadow table of channel entries, written through the
+CHAN registers, and two plan buffers. A plan holds a copy of every entry, a
+job list of channel numbers sorted by sub-band and stable in channel number,
+and a sub-band index with the start and count of each sub-band's range in the
+job list. The scheduler finds the channels of a sub-band through the index,
+with no search.
+
+4.2 Commit
+----------
+
+A write of 1 to COMMIT starts a build into the free plan buffer. The builder
+walks the shadow table once to count channels per sub-band, forms the prefix
+sums, and walks it again to fill the job list and copy the entries. It marks
+each channel whose entry differs from the active plan, or from an all-disabled
+plan when none is active, as changed. A build that passes its checks becomes
+active at the first frame boundary after it completes, and an event is posted
+then. While ``CTRL.RUN`` is 0 and no job is in flight, it becomes active as
+soon as the build completes. A failed check rejects the commit, leaves the
+active plan unchanged, records the reason and the first offending channel, and
+posts an event. While a commit is pending, writes to the shadow table and to
+COMMIT complete with ``PSLVERR`` and have no effect. A commit is applied or
+rejected within three frames while ``CTRL.RUN`` is 1.
+
+4.3 Admission
+-------------
+
+Every field must be in range and every sub-band must lie below ``SUBBANDS``.
+The load check, which runs the inverse-transform queue of the new plan twice
+around the frame against the spectrum pool with a retry margin ``H``, is not
+built yet. Until it is, the builder admits every plan whose fields are in
+range, and a plan that overloads the engines can lose frames with overrun
+events.
+
+The load check must also run the queue across the switch from the active plan
+to the new one. It starts the new plan with the backlog and held pool buffers
+of the active plan at the end of its last frame and rejects the commit if any
+spectrum would overrun. Two plans that each pass alone can otherwise overrun
+the pool at the switch. For example, a plan with 32 channels in each of slots
+252 to 255 followed by a plan with 32 channels in each of slots 0 to 3 drops
+the forward job of slot 2 and then that of an unchanged channel in slot 4.
+
+4.4 Epochs
+----------
+
+A plan is active from a frame number onward. Every forward job and channel job
+uses the plan of its own frame number, so a job of the last slots of frame
+``n - 1`` that issues after the boundary still reads the old plan. The old
+plan buffer is released on the slot timeline, once the last slot of frame
+``n - 1`` has passed and every spectrum of that frame has been fully read. A
+slot with no forward job (inactive sub-band, priming, ``CTRL.RUN`` at 0, or a
+dropped job) counts as ended. A new build can start only after the release. A
+commit therefore switches every changed channel at one frame boundary, and
+unchanged channels see identical entries and keep their contexts.
+
+4.5 Restart
+-----------
+
+At activation, a restart-pending bit is set for every channel that the build
+marked changed. The bit is copied into the descriptor of that channel's next
+job whose frame number is at or after the activation frame, and cleared at
+that issue. A late job of the old plan therefore never consumes it, and a
+change restarts a channel exactly once even when its first job of the new plan
+is skipped. When ``CTRL.RUN`` goes from 0 to 1, the bit is set for every
+enabled channel of the active plan, because the contexts no longer match the
+signal after the gap.
+
+4.6 Job Issue and Flow Control
+------------------------------
+
+At each slot the scheduler reads the sub-band index of the plan of that frame
+and starts a forward job if the sub-band has channels. When the spectrum is
+complete, it walks the sub-band's job-list range and issues one channel job
+per channel, with a descriptor that carries everything later stages need
+(channel, frame number, spectrum buffer, bin offset, profile, fine frequency,
+half-band count, rate step, modulation, restart, overload). Within a frame the
+job order is slot order, then job-list order, except for a retried channel.
+
+Streams from the sub-band buffer to the symbol engine have no backpressure
+once a job starts. The scheduler issues a channel job only when it holds a
+credit for a free symbol-engine slot, and never for a channel whose previous
+job is still in flight. Such a channel is passed over and retried after the
+rest of the sub-band's list. If no pool buffer is free when a forward job's
+output needs one, the job is dropped, the sub-band's channels get no job in
+that frame, and an overrun event is posted.
+
+5 Contexts and Status
+=====================
+
+The context manager holds three memories per channel: the conditioning
+context (NCO phase and half-band histories), the symbol context (AGC, timing
+and carrier state, sequence number) and the status (lock bits, AGC gain in
+log2, frequency error, dropped-symbol count). A job with the restart bit
+initializes the contexts instead of loading them and restarts the sequence
+number. Because a channel has at most one job in flight, a context is never
+read before its previous write-back.
+
+A STATUS read returns the values stored at the end of the channel's latest
+completed job. It returns zero for a channel that is disabled, and for a
+changed channel from the activation of its new entry until its first job
+under that entry has stored status, so that firmware never sees the lock of an
+old configuration.
+
+6 Memories
+==========
+
+Every array over 4,096 bits goes through the RAM wrapper ``gdc_ram_sp`` (or
+``gdc_ram_1r1w`` where a register-file macro fits). For synthesis the wrapper
+tiles the array onto the ASAP7 fakeram macros, which have one port and no
+write mask. A macro output passes only through a register before the tile
+multiplexer, and every wrapper has a read latency of three clocks. The
+behavioural model of the wrapper is used in simulation, and the macro models
+of the testbench check the tiling.
+
+The table lists the large memories of the full build.
+
+=====================================  ==========================  ===========================
+Memory                                 Full build                  Reduced build
+=====================================  ==========================  ===========================
+PFB delay line and coefficients        3,200 x 32, 3,072 x 18      same
+Sub-band buffer                        256 x 1,024 x 38            32 sub-bands
+Spectrum pool                          4 x 1,024 x 48              same
+Profiles                               8 x 128 x 16                same
+Plans, job lists, shadow table         2,048 entries each          256 entries
+Contexts and status                    2,048 channels              256 channels
+Symbol-engine sample buffers           16 x 64 x 48                same
+Record FIFO                            4,096 x 64                  same
+=====================================  ==========================  ===========================
+
+7 Reset and Run Control
+=======================
+
+Reset clears all control state but no RAM content, and nothing relies on RAM
+content written before the reset. After reset there is no active plan, both
+plan buffers are free, ``CTRL.RUN`` is 0, the shadow table reads as all
+channels disabled, STATUS reads as zero, and the front end accepts and
+discards input. No port accepts a transfer while the logic behind it is in
+reset: ``s_axis_tready`` and ``pready`` are low and ``m_axis_tvalid`` is low.
+
+When ``CTRL.RUN`` goes from 1 to 0, the front end stops at the end of the
+current PFB frame, jobs already issued complete, and no new forward job
+starts. When it goes from 0 to 1, the front end primes. No forward job is
+issued until the delay line (24 PFB frames) and then every sub-band buffer
+(1,024 PFB frames) hold valid samples. The sub-band buffer is written for every
+sub-band in every PFB frame, active or not, so a sub-band that becomes active
+later is already primed.
+
+8 Builds
+========
+
+Three parameterizations are built from the same RTL, selected by a define.
+
+=========  ============  ==========  ==========  ==================================
+Build      Define        Sub-bands   Channels    Use
+=========  ============  ==========  ==========  ==================================
+Full       (none)        256         2,048       Simulation, ``make synth``
+Reduced    GDC_REDUCED   32          256         ``make pnr``
+Formal     GDC_FORMAL    4           8           Proofs, with a scaled time base
+=========  ============  ==========  ==========  ==================================
+
+In a reduced build a channel may use sub-bands 0 to ``SUBBANDS - 1`` only. The
+front end and its 256-point transform are the same in every build. The formal
+build scales its time base down (a slot of 30 clocks, engine latencies and job
+lengths in the full build's ratios) and takes priming as done.

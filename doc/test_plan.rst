@@ -1,0 +1,148 @@
+.. ============================================================================
+.. test_plan.rst : verification plan and cover points
+.. ============================================================================
+
+=========
+Test Plan
+=========
+
+1 Approach
+==========
+
+The block has one transaction-level reference model in Python
+(``dv/model``). It is bit-exact in fixed point from the input samples to the
+records and has a double-precision twin on ``numpy.fft`` and
+``scipy.signal``. The model and the top-level tests are written from the
+specification by verifiers who do not read the RTL. Where model and RTL
+disagree, the specification decides which one is fixed.
+
+The FFT engine, the scheduler and the symbol engine have testbenches of their
+own. The other units have unit testbenches that compare against the model.
+The top-level testbench drives the flat ports with an ADC model, an APB4
+driver whose offsets come from the register header through DPI-C, and a
+record consumer with random ready, and it checks every record against the
+model. A bound monitor compares the matched-filter output at the input of the
+conditioning unit against the model per job.
+
+Every testbench runs with assertions on, on fixed seeds, and has a cycle
+watchdog. ``make test`` builds each testbench once with Verilator and runs its
+tests in parallel.
+
+2 Unit Tests
+============
+
+The table lists the unit tests and what each covers.
+
+================  ==============================================================
+Testbench         Cases
+================  ==============================================================
+``dv/fft``        Impulses, a tone in every bin, full-scale and low-level
+                  random, back-to-back transforms, random input gaps and the
+                  flush after the last transform, for the 256-point inverse,
+                  1,024-point forward and 128-point inverse instances
+``dv/pfb``        Folds against the model with 7 and 8 clock input cadence,
+                  MAC budget, input overflow burst, overload detection, RUN
+                  stop and restart, coefficient write refused while running
+``dv/subband``    Rotation of odd sub-bands, forward-job windows oldest first,
+                  job start within one PFB frame of its slot, no overwrite
+``dv/spectrum``   Windows wrapping past bin 0 and past bin 1,023, odd and even
+                  bin shifts in odd and even frames, every profile, 1 to 16
+                  jobs on one spectrum, back-to-back jobs, pool overrun
+``dv/condition``  NCO mix with positive and negative fine frequency, 0, 1 and 2
+                  half-bands, restart, context continuity across jobs
+``dv/scheduler``  Job order and descriptors, the design-review cases R3 to R6,
+                  the second-review restart and status cases, refused writes
+                  while a commit is pending
+``dv/symbol``     Records of several channels at 6.25, 12.5 and 25 kbaud with
+                  0, 1 and 2 half-bands, restart jobs, all 16 slots in use
+``dv/output``     FIFO full with drops counted per channel and globally, random
+                  ready, reset in mid-traffic, event queue full and lost flag
+``dv/regs``       Every register, ``PSLVERR`` cases, partial strobes, wait
+                  states, an access in the first cycle after reset, ``irq``
+================  ==============================================================
+
+3 Top-Level Tests
+=================
+
+The table lists the top-level tests. Each runs a few frames after priming.
+
+=====================  =========================================================
+Test                   Stimulus and check
+=====================  =========================================================
+``firmware_example``   One QPSK channel at 12.5 kbaud with one half-band, opened
+                       by the firmware sequence of the interface section
+``odd_odd``            Odd sub-band with an odd bin offset, and even with even
+``wrap``               Windows that wrap past bin 0 and past bin 1,023
+``mixed16``            16 channels over several sub-bands with mixed rates and
+                       half-band counts
+``reset_mid``          Reset in mid-traffic, then an APB access and an input
+                       sample in the first cycle after reset
+``reset_random``       The same from a random initial state
+``reset_x``            The same from X in the four-state simulator, with every
+                       control output known after reset
+``throughput``         All 2,048 channels at 25 kbaud with random ready on half
+                       the cycles, four frames after fill, no sample dropped and
+                       no record lost
+=====================  =========================================================
+
+4 Target Measurements
+=====================
+
+The stated targets are measured as follows.
+
+==============  ========================================  =======================
+Target          Measurement                               Make target
+==============  ========================================  =======================
+Selectivity     64 tone positions beyond the band edge,   ``make model-measure``
+                75 dB below an in-channel tone            (model), top-level
+                                                          monitor (RTL)
+Accuracy        -50 to -6 dBFS, fixed point against the   ``make model-measure``
+                double twin, 55 dB                        (model), top-level
+                                                          monitor (RTL)
+Throughput      ``throughput`` test                       ``make test``
+Loops           Lock within 300 symbols, QPSK BER within  symbol-engine
+                0.5 dB of theory at 1e-3                  testbench
+==============  ========================================  =======================
+
+5 Cover Points
+==============
+
+The cover points below are collected as SystemVerilog cover properties in the
+checkers and the testbenches.
+
+===================================  ===========================================
+Cover point                          Where
+===================================  ===========================================
+Odd sub-band in an odd PFB frame     sub-band buffer checker
+Odd bin shift in an odd frame        spectrum select checker
+Window wrapping past bin 0           spectrum select checker
+Window wrapping past bin 1,023       spectrum select checker
+Farrow skip at the offset limit      symbol engine checker
+Farrow stuff at the offset limit     symbol engine checker
+Commit while the channel's previous  scheduler checker
+job is in flight
+Retried channel                      scheduler checker
+Restart job after a change           scheduler checker
+Pool buffer overrun                  spectrum select checker
+ADC overload burst, AGC recovery     front end checker, symbol engine testbench
+Record FIFO full                     output checker
+Event queue full                     output checker
+===================================  ===========================================
+
+6 Second-Review Cases
+=====================
+
+The plan was reviewed a second time after the first fixes. Each case below
+has a directed test or a rule in the specification.
+
+=====  =======================================================  ====================
+Case   Check                                                    Where
+=====  =======================================================  ====================
+1      A late old-plan job of the last slot does not consume    ``dv/scheduler``
+       the restart bit of a changed channel
+2      The admission check runs the queue across the switch     not built (load
+       and rejects a commit that would overrun the pool         check pending)
+3      RUN from 0 to 1 restarts every enabled channel           ``dv/scheduler``
+4      STATUS reads zero after a change until the first new     ``dv/scheduler``
+       job stores status, and while a channel is disabled
+=====  =======================================================  ====================
