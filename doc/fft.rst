@@ -1,0 +1,220 @@
+.. ============================================================================
+.. fft.rst : streaming FFT engine
+.. ============================================================================
+
+=========================
+FFT Engine
+=========================
+
+The FFT engine ``gdc_fft`` is a streaming radix-2^2 transform with single-path
+delay feedback. It takes one complex point per clock and gives one per clock,
+so transforms can follow each other with no idle clock. The same module serves
+the 256-point inverse, the 1,024-point forward and the 128-point inverse
+instances of the chain. Its arithmetic is the one given in section 3 of the
+datapath arithmetic, bit for bit, including the stage order, the place of the
+trivial rotation, the twiddle exponents and every ``rq`` step.
+
+1 Structure
+===========
+
+The engine is a chain of ``L = log2(POINTS)`` butterfly stages. Stage ``s``
+has span ``h = POINTS / 2^(s+1)``. A twiddle multiplier follows every odd stage
+except the last, and an output requantizer and, where asked for, a reorder
+memory follow the last stage.
+
+1.1 Butterfly Stage
+-------------------
+
+A stage counts its input points. The first ``h`` points of every block of
+``2h`` are written to a FIFO. Each of the next ``h`` points meets its partner
+at the FIFO head. The sum ``a + b`` leaves the stage and the difference
+``a - b`` goes back into the FIFO. The stored differences leave the stage on
+the following clocks that carry no sum. Because a difference needs no input
+point to leave, every stage drains by itself after the last block of a
+transform, and a new transform can enter while it drains.
+
+On odd stages the second operand of the last quarter of every block of ``4h``
+is multiplied by ``-j`` (forward) or ``+j`` (inverse). This swaps the real and
+imaginary parts and changes which part is subtracted, so it costs no adder.
+The FIFO holds the differences exactly, one bit wider than the data, and the
+rounding and saturation of ``rq(., S[s], W)`` are applied to sums and
+differences on the way out. This keeps the feedback loop to one adder.
+
+A FIFO of more than ``RAM_FLOP_MAX_BITS`` bits is placed in single-port RAM
+through ``gdc_ram_sp``. It stores two entries per word and gives writes and
+reads alternate clocks, so one push and one pop per clock are sustained. A
+prefetch buffer of four words hides the read latency. Smaller FIFOs stay in
+flops.
+
+1.2 Twiddle Multiplier
+----------------------
+
+The twiddle exponent is accumulated per point (a constant step within each
+quarter of a block) and addresses a generated table of ``TWIDDLE_W``-bit
+values. The table is produced by ``rtl/fft/gen_twiddle_rom.py`` and holds only
+the exponents that a twiddle stage can reach. The multiplier has four
+pipeline steps: table look-up, four real products, the sums split at the
+rounding point, and the carry of the low part into the high part with
+saturation. The split gives the same bits as ``rq(., TWIDDLE_W - 1, W)`` of
+the exact complex product.
+
+1.3 Output
+----------
+
+Every point is requantized to ``rq(A[i], OUT_SHIFT, W_OUT)``. With
+``NATURAL_ORDER`` at 0 the points leave in position order ``i`` with the bin
+``rev_L(i)`` on the index. With ``NATURAL_ORDER`` at 1 each transform is
+written into one of two reorder banks at its bin address and read out in bin
+order from the clock after its last write. The next transform is written into
+the other bank, so each bank serves one access per clock.
+
+2 Parameters
+============
+
+The parameters are listed in the following table.
+
+=================  ==============================================================
+Parameter          Meaning
+=================  ==============================================================
+``POINTS``         Transform length, 128, 256 or 1,024
+``INVERSE``        1 for the inverse direction (``d = +1``), 0 for forward
+``W_IN``           Input width, sign-extended to ``W`` on entry
+``W``              Internal data width
+``W_OUT``          Output width
+``OUT_SHIFT``      Shift of the output requantization
+``SHIFTS``         Shift mask, bit ``s`` for stage ``s``
+``NATURAL_ORDER``  1 for bin order out, 0 for position order with the bin index
+``TAG_W``          Width of the tag carried with each transform
+=================  ==============================================================
+
+The chain uses three parameter sets, given in the next table. Every width and
+mask is taken from ``gdc_pkg``.
+
+===========  =========  ===========  ==============  ============  ===========  =============
+Instance     INVERSE    W_IN         W, SHIFTS       W_OUT         OUT_SHIFT    NATURAL_ORDER
+===========  =========  ===========  ==============  ============  ===========  =============
+256-point    1          FOLD_W       FFT256_*        SUB_W         SUB_SHIFT    1
+1,024-point  0          SUB_W        FFT1024_*       SPEC_W        SPEC_SHIFT   0
+128-point    1          WINDOW_W     FFT128_*        MF_W          MF_SHIFT     1
+===========  =========  ===========  ==============  ============  ===========  =============
+
+3 Ports
+=======
+
+The engine has the ports in the following table. Both streams use
+``gdc_stream_if``, whose ``W`` must equal ``W_IN`` on the input and ``W_OUT``
+on the output, and whose ``INDEX_W`` must be at least ``L`` on the output.
+
+===========  =========  ======================================================
+Port         Direction  Description
+===========  =========  ======================================================
+``clk``      input      Clock
+``rst_n``    input      Synchronous reset, active low
+``in``       sink       Input points in natural order, ``valid`` marks a point
+``out``      source     Output points, ``index`` is the bin number
+===========  =========  ======================================================
+
+The stream fields are used as the next table shows.
+
+========  =========================================  =========================================
+Field     Input                                      Output
+========  =========================================  =========================================
+valid     One point per clock at most, gaps allowed  One point per clock at most
+re, im    Point ``x[n]``                             Bin value, ``W_OUT`` bits
+index     Not used                                   Bin number ``k``
+first     Must mark point 0 (checked only)           Marks the first point out
+last      Must mark point ``POINTS - 1`` (checked)   Marks the last point out
+tag       Sampled with point 0                       Tag of the transform, on every point
+========  =========================================  =========================================
+
+4 Stream Rules
+==============
+
+A transform is exactly ``POINTS`` valid input points, and the engine counts
+points from reset to find transform boundaries. The input may pause for any
+number of clocks inside a transform or between transforms. Transforms may
+follow each other with no gap, and a transform may start while the previous
+one is still leaving the engine.
+
+No input point is taken while ``rst_n`` is low. Reset abandons every
+transform in flight and empties every FIFO, and the engine relies on no RAM
+content written before a reset.
+
+The output has no backpressure. Back-to-back transforms with gap-free input
+leave at one point per clock with no gap. The natural-order instances put out
+each transform as ``POINTS`` consecutive points even when the input has gaps.
+The 1,024-point instance passes input gaps on to its output.
+
+5 Latency and Flushing
+======================
+
+The engine never waits for further input to finish a transform. The last
+output point of a transform leaves exactly ``LATENCY`` clocks after its last
+input point, whatever the gaps in the input and whether or not another
+transform follows. With ``T = (L - 1) / 2`` twiddle multipliers (integer
+division),
+
+``LATENCY = POINTS + L + 4T + 1``, plus ``POINTS + RAM_READ_LATENCY + 1`` when
+``NATURAL_ORDER`` is 1.
+
+The latencies of the three instances are given in the following table. The
+last column holds the clocks from the first input point of a transform to its
+last output point when the input has no gaps, which is
+``POINTS - 1 + LATENCY``.
+
+===========  ==============================  =====================================
+Instance     Last input to last output       First input to last output, no gaps
+===========  ==============================  =====================================
+256-point    537                             792
+1,024-point  1,051                           2,074
+128-point    280                             407
+===========  ==============================  =====================================
+
+A spectrum that the 1,024-point instance writes at the bin index is
+therefore complete 2,074 clocks after its forward job starts, when the job
+reads one sample per clock.
+
+The tag queue holds ``2^ceil(log2(LATENCY / POINTS + 2))`` tags, which covers
+one transform being taken in and every transform still inside the engine.
+
+6 Memory Use
+============
+
+The memories of each instance are listed in the next table. A FIFO entry is
+``2(W + 1)`` bits. Flop totals include the FIFO head registers but not the
+pipeline registers.
+
+===========  ==============================================  ===================================
+Instance     RAM through ``gdc_ram_sp``                      Flops in delay lines
+===========  ==============================================  ===================================
+256-point    Stage 0 FIFO 64 x 88; reorder 2 x 256 x 38      134 entries of 44 bits
+1,024-point  Stage 0 to 2 FIFOs 256, 128 and 64 x 104        134 entries of 52 bits
+128-point    Reorder 2 x 128 x 48                            134 entries of 58 bits
+===========  ==============================================  ===================================
+
+Each RAM FIFO adds a prefetch of four words, a head word and a write pair in
+flops.
+
+7 Assertions
+============
+
+The bound checkers hold the concurrent assertions listed in the following
+table. They are bound by ``rtl/fft/gdc_fft_bind.sv``.
+
+============================  ==================================================================
+Checker                       Property
+============================  ==================================================================
+``gdc_fft_checker``           No point is taken in reset. Input first and last mark points 0
+                              and ``POINTS - 1``. Each output transform has ``POINTS`` points
+                              framed by first and last, the index follows bin or position
+                              order, and the last point leaves exactly ``LATENCY`` clocks after
+                              the last input. The tag queue never overflows.
+``gdc_fft_stage_checker``     A butterfly finds its partner at the FIFO head with no difference
+                              of the previous block still waiting, and a due difference never
+                              waits for the FIFO.
+``gdc_fft_fifo_checker``      No overflow and no pop from an empty FIFO.
+``gdc_fft_ram_fifo_checker``  No write pair is lost, the RAM never overflows, and no pop finds
+                              the FIFO empty.
+``gdc_fft_reorder_checker``   A bank is never read and written in one clock, and the read-out
+                              of a transform ends before that of the next one starts.
+============================  ==================================================================

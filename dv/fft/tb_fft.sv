@@ -1,0 +1,108 @@
+// =============================================================================
+// tb_fft.sv : FFT engine testbench, three instances of the chain
+// =============================================================================
+
+module tb_fft;
+
+  import gdc_pkg::*;
+
+  localparam int WATCHDOG_CLOCKS = 2_000_000;
+
+  // Latency from the last input point to the last output point, as specified
+  localparam int LATENCY_256  = 537;
+  localparam int LATENCY_1024 = 1051;
+  localparam int LATENCY_128  = 280;
+
+  logic        clk;
+  logic        rst_n;
+  logic        power_on_n;
+  logic [2:0]  reset_request;
+  logic [63:0] cycle;
+  string       test;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  initial begin
+    power_on_n = 1'b0;
+    repeat (10) @(posedge clk);
+    power_on_n <= 1'b1;
+  end
+
+  assign rst_n = power_on_n && !(|reset_request);
+
+  initial begin
+    cycle = '0;
+    if (!$value$plusargs("test=%s", test)) begin
+      $fatal(1, "no +test given");
+    end
+    if (test.substr(0, 6) != "fft256_" && test.substr(0, 7) != "fft1024_" &&
+        test.substr(0, 6) != "fft128_") begin
+      $fatal(1, "unknown test %s", test);
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle == 64'(WATCHDOG_CLOCKS)) begin
+      $fatal(1, "watchdog: %s still running after %0d clocks", test, WATCHDOG_CLOCKS);
+    end
+  end
+
+  tb_fft_harness #(
+    .PREFIX        ("fft256"),
+    .POINTS        (FFT256_POINTS),
+    .INVERSE       (1'b1),
+    .W_IN          (FOLD_W),
+    .W             (FFT256_W),
+    .W_OUT         (SUB_W),
+    .OUT_SHIFT     (SUB_SHIFT),
+    .SHIFTS        (32'(FFT256_SHIFTS)),
+    .NATURAL_ORDER (1'b1),
+    .LATENCY       (LATENCY_256)
+  ) u_fft256 (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cycle         (cycle),
+    .reset_request (reset_request[0])
+  );
+
+  tb_fft_harness #(
+    .PREFIX        ("fft1024"),
+    .POINTS        (FFT1024_POINTS),
+    .INVERSE       (1'b0),
+    .W_IN          (SUB_W),
+    .W             (FFT1024_W),
+    .W_OUT         (SPEC_W),
+    .OUT_SHIFT     (SPEC_SHIFT),
+    .SHIFTS        (32'(FFT1024_SHIFTS)),
+    .NATURAL_ORDER (1'b0),
+    .LATENCY       (LATENCY_1024)
+  ) u_fft1024 (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cycle         (cycle),
+    .reset_request (reset_request[1])
+  );
+
+  tb_fft_harness #(
+    .PREFIX        ("fft128"),
+    .POINTS        (FFT128_POINTS),
+    .INVERSE       (1'b1),
+    .W_IN          (WINDOW_W),
+    .W             (FFT128_W),
+    .W_OUT         (MF_W),
+    .OUT_SHIFT     (MF_SHIFT),
+    .SHIFTS        (32'(FFT128_SHIFTS)),
+    .NATURAL_ORDER (1'b1),
+    .LATENCY       (LATENCY_128)
+  ) u_fft128 (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cycle         (cycle),
+    .reset_request (reset_request[2])
+  );
+
+endmodule

@@ -1,0 +1,189 @@
+// =============================================================================
+// gdc_fft_stage.sv : radix-2 butterfly stage with delay feedback
+// =============================================================================
+
+module gdc_fft_stage #(
+  parameter int    SPAN    = 512,
+  parameter int    W       = 25,
+  parameter bit    SHIFT   = 1'b0,
+  parameter bit    ROTATE  = 1'b0,
+  parameter bit    INVERSE = 1'b0,
+  parameter string MACRO   = "2048x39"
+) (
+  input  logic                clk,
+  input  logic                rst_n,
+  input  logic                in_valid,
+  input  logic signed [W-1:0] in_re,
+  input  logic signed [W-1:0] in_im,
+  output logic                out_valid,
+  output logic signed [W-1:0] out_re,
+  output logic signed [W-1:0] out_im
+);
+
+  import gdc_pkg::*;
+
+  localparam int SPAN_BIT   = $clog2(SPAN);
+  localparam int POSITION_W = SPAN_BIT + 2;
+  localparam int RAW_W      = W + 1;
+  localparam int SUM_W      = W + 2;
+  localparam int ENTRY_W    = 2 * RAW_W;
+  localparam int DRAIN_W    = $clog2(SPAN + 1);
+  localparam bit USE_RAM    = (SPAN * ENTRY_W) > RAM_FLOP_MAX_BITS;
+
+  localparam logic signed [SUM_W-1:0] ROUND = SUM_W'(SHIFT);
+
+  logic [POSITION_W-1:0]   position;
+  logic [DRAIN_W-1:0]      drain_count;
+  logic                    butterfly;
+  logic                    rotate;
+  logic                    block_end;
+  logic                    do_butterfly;
+  logic                    do_drain;
+  logic                    pop;
+  logic [ENTRY_W-1:0]      push_data;
+  logic                    head_valid;
+  logic [ENTRY_W-1:0]      head_data;
+  logic signed [RAW_W-1:0] head_re;
+  logic signed [RAW_W-1:0] head_im;
+  logic signed [W-1:0]     operand_re;
+  logic signed [W-1:0]     operand_im;
+  logic                    subtract_re;
+  logic                    subtract_im;
+  logic signed [RAW_W-1:0] difference_re;
+  logic signed [RAW_W-1:0] difference_im;
+  logic signed [SUM_W-1:0] addend_re;
+  logic signed [SUM_W-1:0] addend_im;
+  logic signed [SUM_W-1:0] total_re;
+  logic signed [SUM_W-1:0] total_im;
+  logic signed [W-1:0]     result_re;
+  logic signed [W-1:0]     result_im;
+
+  // ===========================================================================
+  // Sequencing
+  // ===========================================================================
+
+  // The first SPAN points of a block wait in the FIFO, the next SPAN meet them
+  // in the butterfly. Differences leave the FIFO on any clock without a sum, so
+  // a stage drains by itself once its last block is in.
+  assign butterfly    = position[SPAN_BIT];
+  assign rotate       = ROTATE && position[SPAN_BIT+1];
+  assign block_end    = (position & POSITION_W'(SPAN - 1)) == POSITION_W'(SPAN - 1);
+  assign do_butterfly = in_valid && butterfly;
+  assign do_drain     = !do_butterfly && (drain_count != '0) && head_valid;
+  assign pop          = do_butterfly || do_drain;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      position    <= '0;
+      drain_count <= '0;
+    end else begin
+      if (in_valid) begin
+        position <= position + 1'b1;
+      end
+      if (do_butterfly && block_end) begin
+        drain_count <= DRAIN_W'(SPAN);
+      end else if (do_drain) begin
+        drain_count <= drain_count - 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Butterfly
+  // ===========================================================================
+
+  assign head_re = $signed(head_data[ENTRY_W-1:RAW_W]);
+  assign head_im = $signed(head_data[RAW_W-1:0]);
+
+  // Multiplying by -j (forward) or +j (inverse) only swaps the parts and flips
+  // which of them is subtracted, so it costs no adder
+  assign operand_re  = rotate ? in_im : in_re;
+  assign operand_im  = rotate ? in_re : in_im;
+  assign subtract_re = rotate && INVERSE;
+  assign subtract_im = rotate && !INVERSE;
+
+  assign difference_re = subtract_re ? head_re + operand_re : head_re - operand_re;
+  assign difference_im = subtract_im ? head_im + operand_im : head_im - operand_im;
+
+  assign push_data = do_butterfly ? {difference_re, difference_im}
+                                  : {RAW_W'(in_re), RAW_W'(in_im)};
+
+  if (USE_RAM) begin : g_ram
+    gdc_fft_ram_fifo #(
+      .DEPTH (SPAN),
+      .WIDTH (ENTRY_W),
+      .MACRO (MACRO)
+    ) u_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (in_valid),
+      .push_data  (push_data),
+      .pop        (pop),
+      .head_valid (head_valid),
+      .head_data  (head_data)
+    );
+  end else begin : g_flops
+    gdc_fft_fifo #(
+      .DEPTH (SPAN),
+      .WIDTH (ENTRY_W)
+    ) u_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (in_valid),
+      .push_data  (push_data),
+      .pop        (pop),
+      .head_valid (head_valid),
+      .head_data  (head_data)
+    );
+  end
+
+  // ===========================================================================
+  // Sum or drained difference, rounded
+  // ===========================================================================
+
+  always_comb begin
+    addend_re = '0;
+    addend_im = '0;
+    if (do_butterfly) begin
+      addend_re = subtract_re ? -SUM_W'(operand_re) : SUM_W'(operand_re);
+      addend_im = subtract_im ? -SUM_W'(operand_im) : SUM_W'(operand_im);
+    end
+  end
+
+  assign total_re = SUM_W'(head_re) + addend_re + ROUND;
+  assign total_im = SUM_W'(head_im) + addend_im + ROUND;
+
+  gdc_fft_saturate #(
+    .IN_W  (SUM_W),
+    .SHIFT (int'(SHIFT)),
+    .OUT_W (W)
+  ) u_saturate_re (
+    .value  (total_re),
+    .result (result_re)
+  );
+
+  gdc_fft_saturate #(
+    .IN_W  (SUM_W),
+    .SHIFT (int'(SHIFT)),
+    .OUT_W (W)
+  ) u_saturate_im (
+    .value  (total_im),
+    .result (result_im)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      out_re <= result_re;
+      out_im <= result_im;
+    end
+  end
+
+endmodule

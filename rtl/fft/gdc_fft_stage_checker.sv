@@ -1,0 +1,25 @@
+// =============================================================================
+// gdc_fft_stage_checker.sv : butterfly stage assertions
+// =============================================================================
+
+module gdc_fft_stage_checker #(
+  parameter int SPAN = 512
+) (
+  input logic                       clk,
+  input logic                       rst_n,
+  input logic                       do_butterfly,
+  input logic                       do_drain,
+  input logic                       head_valid,
+  input logic [$clog2(SPAN + 1)-1:0] drain_count
+);
+
+  // The partner of every second-half point must be at the FIFO head, and the
+  // previous block must have drained, or the stage would mix two blocks
+  butterfly_has_partner: assert property (@(posedge clk) disable iff (!rst_n)
+    do_butterfly |-> head_valid && (drain_count == '0));
+
+  // A difference that is due never waits for the FIFO, so the drain time is fixed
+  drain_not_stalled: assert property (@(posedge clk) disable iff (!rst_n)
+    (drain_count != '0) && !do_butterfly |-> do_drain);
+
+endmodule

@@ -1,0 +1,183 @@
+// =============================================================================
+// gdc_fft_twiddle.sv : twiddle multiply between stage pairs
+// =============================================================================
+
+module gdc_fft_twiddle #(
+  parameter int POINTS  = 1024,
+  parameter int SPAN    = 256,
+  parameter int W       = 25,
+  parameter bit INVERSE = 1'b0
+) (
+  input  logic                clk,
+  input  logic                rst_n,
+  input  logic                in_valid,
+  input  logic signed [W-1:0] in_re,
+  input  logic signed [W-1:0] in_im,
+  output logic                out_valid,
+  output logic signed [W-1:0] out_re,
+  output logic signed [W-1:0] out_im
+);
+
+  import gdc_pkg::*;
+
+  localparam int BLOCK      = 4 * SPAN;
+  localparam int POSITION_W = $clog2(BLOCK);
+  localparam int ADDRESS_W  = $clog2(POINTS);
+  localparam int STRIDE     = POINTS / BLOCK;
+  localparam int FRACTION   = TWIDDLE_W - 1;
+  localparam int PRODUCT_W  = W + TWIDDLE_W;
+  localparam int HIGH_W     = PRODUCT_W - FRACTION + 1;
+  localparam int LOW_W      = FRACTION + 3;
+  localparam int RESULT_W   = HIGH_W + 1;
+
+  logic [POSITION_W-1:0]           position;
+  logic [ADDRESS_W-1:0]            exponent;
+  logic [ADDRESS_W-1:0]            step;
+  logic [1:0]                      quarter;
+  logic                            quarter_end;
+  logic signed [TWIDDLE_W-1:0]     rom_re;
+  logic signed [TWIDDLE_W-1:0]     rom_im;
+
+  logic                            valid_1;
+  logic signed [W-1:0]             data_re_1;
+  logic signed [W-1:0]             data_im_1;
+  logic signed [TWIDDLE_W-1:0]     w_re_1;
+  logic signed [TWIDDLE_W-1:0]     w_im_1;
+
+  logic                            valid_2;
+  logic signed [PRODUCT_W-1:0]     product_rr;
+  logic signed [PRODUCT_W-1:0]     product_ii;
+  logic signed [PRODUCT_W-1:0]     product_ri;
+  logic signed [PRODUCT_W-1:0]     product_ir;
+
+  logic                            valid_3;
+  logic signed [HIGH_W-1:0]        high_re;
+  logic signed [HIGH_W-1:0]        high_im;
+  logic signed [LOW_W-1:0]         low_re;
+  logic signed [LOW_W-1:0]         low_im;
+
+  logic signed [RESULT_W-1:0]      sum_re;
+  logic signed [RESULT_W-1:0]      sum_im;
+  logic signed [W-1:0]             result_re;
+  logic signed [W-1:0]             result_im;
+
+  // ===========================================================================
+  // Exponent
+  // ===========================================================================
+
+  // The exponent n * k(q) * N / 4h steps by a constant within each quarter,
+  // with k = 0, 2, 1, 3, so it is accumulated instead of multiplied
+  assign quarter     = position[POSITION_W-1 -: 2];
+  assign quarter_end = (position[POSITION_W-3:0] == '1);
+
+  always_comb begin
+    case (quarter)
+      2'd0:    step = '0;
+      2'd1:    step = ADDRESS_W'(2 * STRIDE);
+      2'd2:    step = ADDRESS_W'(STRIDE);
+      default: step = ADDRESS_W'(3 * STRIDE);
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      position <= '0;
+      exponent <= '0;
+    end else if (in_valid) begin
+      position <= position + 1'b1;
+      exponent <= quarter_end ? '0 : exponent + step;
+    end
+  end
+
+  gdc_fft_twiddle_rom #(
+    .POINTS  (POINTS),
+    .INVERSE (INVERSE)
+  ) u_rom (
+    .address (exponent),
+    .w_re    (rom_re),
+    .w_im    (rom_im)
+  );
+
+  // ===========================================================================
+  // Pipeline
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_1   <= 1'b0;
+      valid_2   <= 1'b0;
+      valid_3   <= 1'b0;
+      out_valid <= 1'b0;
+    end else begin
+      valid_1   <= in_valid;
+      valid_2   <= valid_1;
+      valid_3   <= valid_2;
+      out_valid <= valid_3;
+    end
+  end
+
+  // Table look-up
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      data_re_1 <= in_re;
+      data_im_1 <= in_im;
+      w_re_1    <= rom_re;
+      w_im_1    <= rom_im;
+    end
+  end
+
+  // Products
+  always_ff @(posedge clk) begin
+    if (valid_1) begin
+      product_rr <= data_re_1 * w_re_1;
+      product_ii <= data_im_1 * w_im_1;
+      product_ri <= data_re_1 * w_im_1;
+      product_ir <= data_im_1 * w_re_1;
+    end
+  end
+
+  // The wide sums are split at the rounding point. The low parts carry the
+  // rounding constant and give a carry of -1 to 2 into the high parts.
+  always_ff @(posedge clk) begin
+    if (valid_2) begin
+      high_re <= HIGH_W'(product_rr >>> FRACTION) - HIGH_W'(product_ii >>> FRACTION);
+      high_im <= HIGH_W'(product_ri >>> FRACTION) + HIGH_W'(product_ir >>> FRACTION);
+      low_re  <= LOW_W'({1'b0, product_rr[FRACTION-1:0]})
+               - LOW_W'({1'b0, product_ii[FRACTION-1:0]})
+               + LOW_W'(1 << (FRACTION - 1));
+      low_im  <= LOW_W'({1'b0, product_ri[FRACTION-1:0]})
+               + LOW_W'({1'b0, product_ir[FRACTION-1:0]})
+               + LOW_W'(1 << (FRACTION - 1));
+    end
+  end
+
+  // Carry in and saturate
+  assign sum_re = RESULT_W'(high_re) + RESULT_W'(low_re >>> FRACTION);
+  assign sum_im = RESULT_W'(high_im) + RESULT_W'(low_im >>> FRACTION);
+
+  gdc_fft_saturate #(
+    .IN_W  (RESULT_W),
+    .SHIFT (0),
+    .OUT_W (W)
+  ) u_saturate_re (
+    .value  (sum_re),
+    .result (result_re)
+  );
+
+  gdc_fft_saturate #(
+    .IN_W  (RESULT_W),
+    .SHIFT (0),
+    .OUT_W (W)
+  ) u_saturate_im (
+    .value  (sum_im),
+    .result (result_im)
+  );
+
+  always_ff @(posedge clk) begin
+    if (valid_3) begin
+      out_re <= result_re;
+      out_im <= result_im;
+    end
+  end
+
+endmodule
