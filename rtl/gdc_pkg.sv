@@ -62,7 +62,7 @@ package gdc_pkg;
   localparam bit TIME_SCALED         = 1'b0;
   localparam int SLOT_CLOCKS         = SLOT_PFB_FRAMES * PFB_FRAME_CLOCKS;
   localparam int FWD_JOB_CLOCKS      = 1024;
-  localparam int FWD_SPECTRUM_CLOCKS = 2050;
+  localparam int FWD_SPECTRUM_CLOCKS = 2074;
   localparam int CHANNEL_JOB_CLOCKS  = 128;
   localparam int SYMBOL_JOB_CLOCKS   = 300;
 `endif
@@ -80,6 +80,11 @@ package gdc_pkg;
   localparam int FOLD_W         = 20;
   localparam int FOLD_SHIFT     = 15;
   localparam int PFB_LINE_DEPTH = 3200;
+
+  // Polyphase front end structure
+  localparam int PFB_LINE_BANKS   = 8;
+  localparam int PFB_FIFO_DEPTH   = 4;
+  localparam int OVERFLOW_COUNT_W = 16;
 
   // FFT engines: bit s of a shift mask halves the output of butterfly stage s
   localparam int TWIDDLE_W = 18;
@@ -100,6 +105,11 @@ package gdc_pkg;
   localparam int SUB_W     = 19;
   localparam int SUB_SHIFT = 0;
   localparam int SUB_DEPTH = 1024;
+
+  // Sub-band buffer structure, F0 is the first primed PFB frame
+  localparam int SUB_BANKS       = 2;
+  localparam int SUB_QUEUE_DEPTH = 2;
+  localparam int FIRST_PRIMED_PFB_FRAME = PRIME_DELAY_FRAMES + PRIME_SUBBAND_FRAMES;
 
   // Spectrum bins, forward transform scaled by 1/32
   localparam int SPEC_W      = 24;
@@ -132,6 +142,11 @@ package gdc_pkg;
   localparam int HALFBAND_COEF_W  = 18;
   localparam int HALFBAND_STAGES  = 2;
   localparam int COND_W           = 24;
+  localparam int MIX_SHIFT        = SINCOS_W - 1;
+  localparam int HALFBAND_SHIFT   = 17;
+  localparam int SINCOS_TABLE     = 512;
+  localparam int SINCOS_LATENCY   = 6;
+  localparam int COND_LOAD_LATENCY_MAX = 20;
 
   // Symbol engine
   localparam int ENGINE_SLOTS   = 16;
@@ -140,6 +155,13 @@ package gdc_pkg;
   localparam int SOFT_W         = 16;
   localparam int RATE_STEP_W    = 20;
   localparam int RATE_STEP_FRAC = 19;
+  localparam int AGC_W          = 18;
+  localparam int GAIN_W         = 22;
+  localparam int LOG_W          = 16;
+  localparam int ETA_W          = 26;
+  localparam int MU_W           = 19;
+  localparam int TIMING_W       = 22;
+  localparam int CARRIER_W      = 24;
 
   // ===========================================================================
   // Scheduling
@@ -149,6 +171,24 @@ package gdc_pkg;
   localparam int RETRY_MARGIN_H = 1;
 
   localparam int JOB_LIST_W = CHANNEL_W + 1;
+
+  // Register windows of the scheduler
+  localparam int CHAN_WORDS        = 3;
+  localparam int CHAN_WORD_STRIDE  = 4;
+  localparam int STATUS_WORDS      = 2;
+
+  // Scheduler queues
+  localparam int FWD_QUEUE_DEPTH   = 4;
+  localparam int ISSUE_QUEUE_DEPTH = 8;
+
+  typedef enum logic [3:0] {
+    REJECT_NONE      = 4'd0,
+    REJECT_SUBBAND   = 4'd1,
+    REJECT_PROFILE   = 4'd2,
+    REJECT_HALFBANDS = 4'd3,
+    REJECT_MOD       = 4'd4,
+    REJECT_LOAD      = 4'd5
+  } reject_reason_e;
 
   // ===========================================================================
   // Channel entry (shadow table, plans, descriptors)
@@ -186,6 +226,7 @@ package gdc_pkg;
   typedef struct packed {
     logic [PFB_FRAME_W-1:0] pfb_frame;
     logic                   overload;
+    logic                   run_start;
   } fold_tag_t;
 
   // Tag of one forward job
@@ -301,5 +342,18 @@ package gdc_pkg;
     logic [15:0] timing_lock_threshold;
     logic [15:0] carrier_lock_threshold;
   } loop_cfg_t;
+
+  // ===========================================================================
+  // Register file and indirect access
+  // ===========================================================================
+
+  localparam logic [31:0] REG_ID_VALUE = 32'h4744_0100;
+
+  localparam int REG_W            = 32;
+  localparam int CHAN_INDEX_W     = CHANNEL_W + $clog2(CHAN_WORD_STRIDE);
+  localparam int STATUS_INDEX_W   = CHANNEL_W + $clog2(STATUS_WORDS);
+  localparam int PROFILE_INDEX_W  = PROFILE_W + $clog2(PROFILE_BINS);
+  localparam int PFB_COEF_INDEX_W = $clog2(PFB_TAPS);
+  localparam int EVENT_INDEX_W    = 1;
 
 endpackage

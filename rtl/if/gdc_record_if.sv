@@ -14,23 +14,29 @@ interface gdc_record_if (
   // Last record of a job, for the per-job drop event
   logic    job_end;
 
+  // Record dropped at a full FIFO, in the same clock as valid
+  logic    dropped;
+
   modport source (
     output valid,
     output record,
-    output job_end
+    output job_end,
+    input  dropped
   );
 
   modport sink (
-    input valid,
-    input record,
-    input job_end
+    input  valid,
+    input  record,
+    input  job_end,
+    output dropped
   );
 
   modport monitor (
     input clk,
     input valid,
     input record,
-    input job_end
+    input job_end,
+    input dropped
   );
 
 endinterface
