@@ -1,0 +1,232 @@
+// =============================================================================
+// gdc_halfband.sv : 23-tap half-band decimator by two
+// =============================================================================
+
+module gdc_halfband
+  import gdc_pkg::*;
+  import gdc_halfband_pkg::*;
+#(
+  parameter int PHASES = 2
+) (
+  input  logic                            clk,
+  input  logic                            rst_n,
+
+  // Context history, one beat per write
+  input  logic                            clear,
+  input  logic                            load_valid,
+  input  logic [$clog2(HISTORY_BEATS)-1:0] load_beat,
+  input  logic [CTX_BEAT_W-1:0]           load_data,
+  output logic [HISTORY_W-1:0]            history,
+
+  input  logic                            in_valid,
+  input  logic signed [COND_W-1:0]        in_re,
+  input  logic signed [COND_W-1:0]        in_im,
+
+  output logic                            out_valid,
+  output logic signed [COND_W-1:0]        out_re,
+  output logic signed [COND_W-1:0]        out_im
+);
+
+  localparam int PREADD_W  = COND_W + 1;
+  localparam int PRODUCT_W = PREADD_W + HALFBAND_COEF_W;
+  localparam int ACC_W     = PRODUCT_W + 2;
+
+  // ===========================================================================
+  // Delay line
+  // ===========================================================================
+
+  // line[d] holds the input d + 1 samples back, and the context keeps 16 of them
+  logic signed [COND_W-1:0] line_re [LINE_DEPTH];
+  logic signed [COND_W-1:0] line_im [LINE_DEPTH];
+  logic                     odd;
+  logic [HISTORY_W-1:0]     history_loaded;
+
+  always_comb begin
+    for (int slot = 0; slot < HISTORY_SLOTS; slot++) begin
+      history[slot*SAMPLE_W +: SAMPLE_W] = {line_im[slot_position(slot)], line_re[slot_position(slot)]};
+    end
+    history_loaded = history;
+    history_loaded[load_beat*CTX_BEAT_W +: CTX_BEAT_W] = load_data;
+  end
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      for (int d = 0; d < LINE_DEPTH; d++) begin
+        line_re[d] <= '0;
+        line_im[d] <= '0;
+      end
+    end else if (load_valid) begin
+      for (int slot = 0; slot < HISTORY_SLOTS; slot++) begin
+        line_re[slot_position(slot)] <= history_loaded[slot*SAMPLE_W +: COND_W];
+        line_im[slot_position(slot)] <= history_loaded[slot*SAMPLE_W + COND_W +: COND_W];
+      end
+    end else if (in_valid) begin
+      line_re[0] <= in_re;
+      line_im[0] <= in_im;
+      for (int d = 1; d < LINE_DEPTH; d++) begin
+        line_re[d] <= line_re[d-1];
+        line_im[d] <= line_im[d-1];
+      end
+    end
+  end
+
+  // Output phase restarts with every context, because each job brings an even count
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || load_valid) begin
+      odd <= 1'b0;
+    end else if (in_valid) begin
+      odd <= !odd;
+    end
+  end
+
+  // ===========================================================================
+  // Symmetric pre-add
+  // ===========================================================================
+
+  logic signed [PREADD_W-1:0] pair_re [HALFBAND_PAIRS];
+  logic signed [PREADD_W-1:0] pair_im [HALFBAND_PAIRS];
+  logic signed [COND_W-1:0]   centre_re;
+  logic signed [COND_W-1:0]   centre_im;
+
+  // Pairs hold until the next odd input, which is at least two inputs away
+  always_ff @(posedge clk) begin
+    if (in_valid && odd) begin
+      pair_re[0] <= PREADD_W'(in_re) + PREADD_W'(line_re[LINE_DEPTH-1]);
+      pair_im[0] <= PREADD_W'(in_im) + PREADD_W'(line_im[LINE_DEPTH-1]);
+      for (int pair = 1; pair < HALFBAND_PAIRS; pair++) begin
+        pair_re[pair] <= PREADD_W'(line_re[2*pair-1]) + PREADD_W'(line_re[LINE_DEPTH-1-2*pair]);
+        pair_im[pair] <= PREADD_W'(line_im[2*pair-1]) + PREADD_W'(line_im[LINE_DEPTH-1-2*pair]);
+      end
+      centre_re <= line_re[HALFBAND_TAPS/2 - 1];
+      centre_im <= line_im[HALFBAND_TAPS/2 - 1];
+    end
+  end
+
+  // ===========================================================================
+  // Products
+  // ===========================================================================
+
+  // A stage fed every clock gives an output every second clock and one fed
+  // every second clock every fourth, so the pairs share LANES multipliers per
+  // part over PHASES clocks
+  localparam int LANES = HALFBAND_PAIRS / PHASES;
+
+  if (PHASES < 2 || PHASES > 3 || HALFBAND_PAIRS % PHASES != 0) begin : g_phases_check
+    $error("gdc_halfband: PHASES must be 2 or 3");
+  end
+
+  logic [PHASES-1:0]                 phase;
+  logic                              products_valid;
+  logic signed [PREADD_W-1:0]        operand_re [LANES];
+  logic signed [PREADD_W-1:0]        operand_im [LANES];
+  logic signed [HALFBAND_COEF_W-1:0] coefficient [LANES];
+  logic signed [PRODUCT_W-1:0]       multiplied_re [LANES];
+  logic signed [PRODUCT_W-1:0]       multiplied_im [LANES];
+  logic signed [PRODUCT_W-1:0]       product_re [HALFBAND_PAIRS + 1];
+  logic signed [PRODUCT_W-1:0]       product_im [HALFBAND_PAIRS + 1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase          <= '0;
+      products_valid <= 1'b0;
+    end else begin
+      phase          <= {phase[PHASES-2:0], in_valid && odd};
+      products_valid <= phase[PHASES-1];
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      operand_re[lane]  = pair_re[lane];
+      operand_im[lane]  = pair_im[lane];
+      coefficient[lane] = HALFBAND_COEF[lane];
+      for (int step = 1; step < PHASES; step++) begin
+        if (phase[step]) begin
+          operand_re[lane]  = pair_re[step*LANES+lane];
+          operand_im[lane]  = pair_im[step*LANES+lane];
+          coefficient[lane] = HALFBAND_COEF[step*LANES+lane];
+        end
+      end
+      multiplied_re[lane] = operand_re[lane] * coefficient[lane];
+      multiplied_im[lane] = operand_im[lane] * coefficient[lane];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int step = 0; step < PHASES; step++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (phase[step]) begin
+          product_re[step*LANES+lane] <= multiplied_re[lane];
+          product_im[step*LANES+lane] <= multiplied_im[lane];
+        end
+      end
+    end
+    if (phase[PHASES-1]) begin
+      product_re[HALFBAND_PAIRS] <= PRODUCT_W'(centre_re) <<< HALFBAND_CENTRE_SHIFT;
+      product_im[HALFBAND_PAIRS] <= PRODUCT_W'(centre_im) <<< HALFBAND_CENTRE_SHIFT;
+    end
+  end
+
+  // ===========================================================================
+  // Adder tree
+  // ===========================================================================
+
+  logic                    tree_valid_1;
+  logic                    tree_valid_2;
+  logic                    tree_valid_3;
+  logic signed [ACC_W-1:0] level_re_1 [4];
+  logic signed [ACC_W-1:0] level_im_1 [4];
+  logic signed [ACC_W-1:0] level_re_2 [2];
+  logic signed [ACC_W-1:0] level_im_2 [2];
+  logic signed [ACC_W-1:0] level_re_3;
+  logic signed [ACC_W-1:0] level_im_3;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tree_valid_1 <= 1'b0;
+      tree_valid_2 <= 1'b0;
+      tree_valid_3 <= 1'b0;
+    end else begin
+      tree_valid_1 <= products_valid;
+      tree_valid_2 <= tree_valid_1;
+      tree_valid_3 <= tree_valid_2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int group = 0; group < 3; group++) begin
+      level_re_1[group] <= ACC_W'(product_re[2*group]) + ACC_W'(product_re[2*group+1]);
+      level_im_1[group] <= ACC_W'(product_im[2*group]) + ACC_W'(product_im[2*group+1]);
+    end
+    level_re_1[3] <= ACC_W'(product_re[HALFBAND_PAIRS]);
+    level_im_1[3] <= ACC_W'(product_im[HALFBAND_PAIRS]);
+
+    level_re_2[0] <= level_re_1[0] + level_re_1[1];
+    level_im_2[0] <= level_im_1[0] + level_im_1[1];
+    level_re_2[1] <= level_re_1[2] + level_re_1[3];
+    level_im_2[1] <= level_im_1[2] + level_im_1[3];
+
+    level_re_3 <= level_re_2[0] + level_re_2[1];
+    level_im_3 <= level_im_2[0] + level_im_2[1];
+  end
+
+  // ===========================================================================
+  // Requantize
+  // ===========================================================================
+
+  gdc_requantize #(
+    .IN_W  (ACC_W),
+    .SHIFT (HALFBAND_SHIFT),
+    .OUT_W (COND_W)
+  ) u_round (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (tree_valid_3),
+    .in_re     (level_re_3),
+    .in_im     (level_im_3),
+    .out_valid (out_valid),
+    .out_re    (out_re),
+    .out_im    (out_im)
+  );
+
+endmodule
