@@ -1,0 +1,388 @@
+.. ============================================================================
+.. symbol_engine.rst : symbol engine loops, context and records
+.. ============================================================================
+
+=============
+Symbol Engine
+=============
+
+The symbol engine turns the conditioned sample stream of every channel into
+soft symbols. It holds 16 slots, and each slot carries one channel job through
+a log-domain AGC, a timing loop with a cubic Farrow interpolator and a carrier
+loop. The slots share one pipeline, which visits slot ``i`` at the clocks equal
+to ``i`` modulo 16. Every number below is exact, so the transaction model and
+the RTL give the same records. The notation ``rq``, ``sat`` and the integer
+conventions are those of the datapath arithmetic section. ``sat(v, w)`` is
+saturation to ``w`` signed bits, ``>>`` is an arithmetic shift right (floor),
+and ``sgn(v)`` is +1 for ``v >= 0`` and -1 otherwise.
+
+1 Interfaces
+============
+
+The engine has the ports below.
+
+=====================  ===============================  =======================================
+Port                   Type                             Use
+=====================  ===============================  =======================================
+``clk``, ``rst_n``     logic                            Clock, synchronous active-low reset
+``samples``            ``gdc_stream_if.sink``           Conditioned samples, ``COND_W`` bits
+``symbol_context``     ``gdc_ctx_if.client``            Symbol context, ``SYM_CTX_BEATS`` beats
+``status``             ``gdc_ctx_if.client``            Status memory, one beat
+``credit``             ``gdc_credit_if.engine``         Slot returned to the scheduler
+``records``            ``gdc_record_if.source``         One record per symbol, never stalls
+``loop_cfg``           ``loop_cfg_t``                   Loop gains and AGC reference
+=====================  ===============================  =======================================
+
+A job arrives on ``samples`` as ``N = 64 / 2^halfbands`` samples (64, 32 or
+16), with ``index`` counting 0 to ``N - 1``, ``first`` on sample 0 and
+``last`` on sample ``N - 1``. The tag is a ``job_desc_t`` and is taken from
+the sample with ``first`` set. Samples arrive at most one per clock and never
+wait, because the scheduler issues a job only against a credit for a free
+slot. The job takes the lowest-numbered free slot.
+
+When the first sample arrives, the slot requests the channel's context, or
+initializes it when the descriptor has ``restart`` set (section 3). The slot
+starts its steps once the context is in place and its last sample has been
+written. After its last step the slot waits three visits for the pipeline to
+drain, and its held record then leaves with ``job_end``. The eight context
+beats are stored in index order, followed by the status beat, and the credit is
+returned with the channel number in the clock after the status beat is
+accepted. Context loads are requested in the order of the jobs' first samples
+and may return with gaps between beats.
+
+2 Steps
+=======
+
+A channel advances in steps. A slot makes one step at each of its visits from
+its first step to its last, with no idle visit between. Steps are numbered
+per channel and continue from one job to the next. The job's last step is the
+step that reads its last sample. The result of every step is a function of the
+channel's state and samples only, so the interleave of jobs in the 16 slots has
+no effect on any record.
+
+Step ``j`` performs, in order:
+
+1. Read. If ``hold`` is 0, the next sample ``x`` of the job is read, the AGC
+   scales it to ``y`` (section 4) and the window shifts:
+   ``(h0, h1, h2, h3) <- (h1, h2, h3, y)``. If ``hold`` is 1, nothing is read
+   and the window is unchanged.
+2. Timing NCO (section 5). The step gives either no interpolant (a skip) or
+   one interpolant ``q``, and sets ``hold`` for the next step.
+3. Interpolant. For an interpolant with ``parity`` 0, ``ymid <- q`` and
+   ``parity <- 1``. For ``parity`` 1, ``q`` is the symbol's on-time
+   interpolant. The Gardner detector and timing filter run (section 6), then
+   ``yprev <- q``, the carrier loop derotates ``q`` and updates (section 7),
+   a record is formed (section 8), and ``parity <- 0``.
+
+A hold set by the job's last step carries over in the context, so the first
+step of the channel's next job is then a step without a read.
+
+The table gives the delay of each loop, in steps or symbols of the same
+channel. A value computed in step ``k`` is first used in step ``k + D``.
+
+=============  ================================  =========  ====================================
+Loop           State written                     D          Used by
+=============  ================================  =========  ====================================
+AGC            ``G``                             1 read     Scaling of the next sample read
+Timing NCO     ``eta``, ``hold``                 1 step     NCO and read of the next step
+Timing filter  ``v``                             2 steps    ``W`` of the NCO
+Timing filter  ``integ``, ``ymid``, ``yprev``    1 step     Next interpolant
+Carrier loop   ``theta``, ``freq``               1 symbol   Derotation of the next symbol
+=============  ================================  =========  ====================================
+
+The timing filter output is the one loop whose delay exceeds one step. The
+NCO of step ``j`` uses the ``v`` written by on-time interpolants of steps up to
+``j - 2``. An update made in the last step of a job, or in the step before it,
+is written into ``v`` before the context is stored, so the next job's first
+step uses it.
+
+3 Channel State and Context
+===========================
+
+The state of one channel is listed below. Complex values hold the real part in
+the low half. Restart values are used instead of a context load when the
+descriptor has ``restart`` set.
+
+===================  =======  ==========  ===========  ============================================
+Field                Bits     Format      Restart      Meaning
+===================  =======  ==========  ===========  ============================================
+``G``                22       signed      0            AGC log gain, log2 amplitude in 2^-16
+``eta``              26       unsigned    0            NCO register, 2^-24 units
+``hold``             1                    0            Next step reads no sample
+``parity``           1                    0            Next interpolant is on-time
+``sequence``         12       unsigned    0            Sequence number of the next record
+``restart_pending``  1                    1            Next record carries the restart flag
+``integ``            22       signed      0            Timing filter integrator, 2^-24 units
+``v``                22       signed      0            Timing filter output, 2^-24 units
+``skip_seen``        1                    0            A skip since the previous record
+``stuff_seen``       1                    0            A stuff since the previous record
+``dropped``          16       unsigned    0            Records of the channel dropped at the output
+``h0`` .. ``h3``     2 x 18   signed      0            Interpolator window, ``h3`` newest
+``theta``            24       unsigned    0            Carrier phase, 2^-24 turn
+``freq``             24       signed      0            Carrier frequency, 2^-24 turn per symbol
+``ymid``             2 x 18   signed      0            Mid interpolant of the current symbol
+``yprev``            2 x 18   signed      0            On-time interpolant of the previous symbol
+===================  =======  ==========  ===========  ============================================
+
+The context holds the state in ``SYM_CTX_BEATS`` (8) beats of ``CTX_BEAT_W``
+(64) bits. Unlisted bits are stored as 0 and ignored on load.
+
+====  =========================================================================================
+Beat  Bits
+====  =========================================================================================
+0     ``G`` [21:0], ``eta`` [47:22], ``hold`` [48], ``parity`` [49], ``sequence`` [61:50],
+      ``restart_pending`` [62]
+1     ``integ`` [21:0], ``v`` [43:22], ``skip_seen`` [44], ``stuff_seen`` [45],
+      ``dropped`` [61:46]
+2     ``h0`` [35:0], ``theta`` [59:36]
+3     ``h1`` [35:0], ``freq`` [59:36]
+4     ``h2`` [35:0]
+5     ``h3`` [35:0]
+6     ``ymid`` [35:0]
+7     ``yprev`` [35:0]
+====  =========================================================================================
+
+4 AGC
+=====
+
+The AGC works on the log2 power of the input sample and never multiplies
+inside its loop, because the output power in log2 is the input power plus
+twice the log gain.
+
+**Logarithm.** For a read sample ``x`` (``COND_W`` bits per part) the power is
+``P = x.re^2 + x.im^2``, exact in 48 bits. For ``P = 0`` the logarithm is
+``L = 0``. Otherwise, with ``k`` the position of the leading one of ``P``,
+
+``L = 1024 k + (floor(P * 2^10 / 2^k) - 1024)``
+
+which is Mitchell's approximation of ``log2 P`` in units of 2^-10 (16 bits
+unsigned).
+
+**Scaling.** With the gain ``G`` of the step, ``i = G >> 16`` and
+``f = G - 65536 i`` (Mitchell's antilogarithm ``2^G ~ 2^i (1 + f)``), the
+mantissa is ``m = 65536 + f`` (17 bits unsigned) and the exact product is
+``p = x * m`` per part. The scaled sample is
+
+* ``y = rq(p, 16 - i, AGC_W)`` for ``i <= 16``, and
+* ``y = sat(p * 2^(i - 16), AGC_W)`` for ``i > 16``.
+
+**Update.** The error and the new gain are
+
+``E = clamp(agc_reference - L - (G >> 5), -8192, 8191)``
+
+``G <- sat(G + rq(32 E, agc_shift, GAIN_W), GAIN_W)``
+
+so ``G`` moves towards a log output power of ``agc_reference`` (unsigned, log2
+power in 2^-10) with a time constant of ``2^agc_shift`` samples. The clamp
+limits a single sample to 0.125 in log2 amplitude (0.75 dB). After an overload
+burst the gain has been pulled down by at most 0.125 per sample of the burst,
+and it recovers with the same time constant. The overload flag of the job does
+not change the AGC.
+
+5 Timing NCO and Interpolator
+=============================
+
+**NCO.** With the job's ``rate_step`` (UQ1.19), the step size is
+``W = 32 rate_step + v`` and the reciprocal estimate is
+``R = 3 * 2^19 - 2 rate_step`` (UQ2.19), which is exact at rates 0.5 and 1.0.
+Step 2 then does:
+
+* If ``eta < W``: an interpolant is made with
+  ``mu = rq((eta >> 7) * R, 19, 19)`` (UQ1.17). Then ``eta <- eta + 2^24``.
+  If now ``eta < W`` the step is a stuff and ``hold <- 1``, otherwise
+  ``eta <- eta - W`` and ``hold <- 0``.
+* Otherwise the step is a skip: ``eta <- eta - W``, ``hold <- 0``, and no
+  interpolant is made.
+
+Note that a skip is the normal case at every second step when ``rate_step`` is
+near 0.5, and that a stuff occurs only when ``W`` exceeds 1.0.
+
+**Interpolator.** The cubic Lagrange interpolator in Farrow form works on the
+window with ``a = h0``, ``b = h1``, ``c = h2``, ``d = h3`` and interpolates
+between ``h1`` (``mu = 0``) and ``h2`` (``mu = 1``). Per part:
+
+``c3 = -a + 3b - 3c + d``
+
+``c2 = 3a - 6b + 3c``
+
+``c1 = -2a - 3b + 6c - d``
+
+``t2 = rq(c3 * mu, 17, 24) + c2``
+
+``t1 = rq(t2 * mu, 17, 24) + c1``
+
+``t0 = rq(t1 * mu, 17, 24)``
+
+``q = sat(b + rq(10923 * t0, 16, 24), AGC_W)``
+
+The constant 10923 is ``2^16 / 6`` rounded.
+
+6 Gardner Detector and Timing Filter
+====================================
+
+At an on-time interpolant ``q`` the detector output is
+
+``e = ymid.re * (q.re - yprev.re) + ymid.im * (q.im - yprev.im)``
+
+``et = rq(e, 4, 24)``
+
+and the proportional-integral filter computes
+
+``integ <- sat(integ + rq(et, timing_ki_shift, 22), 22)``
+
+``v <- sat(integ + rq(et, timing_kp_shift, 22), 22)``
+
+with ``integ`` written at once and ``v`` written with the delay of section 2.
+
+7 Carrier Loop
+==============
+
+The on-time interpolant is derotated by the carrier phase with the sine and
+cosine of ``theta`` from the shared sine and cosine generator, whose values
+``s`` and ``c`` (``SINCOS_W`` bits each) are defined in the channel
+conditioning section:
+
+``z.re = rq(q.re * c + q.im * s, 17, AGC_W)``
+
+``z.im = rq(q.im * c - q.re * s, 17, AGC_W)``
+
+The decision-directed QPSK phase detector and the second-order loop are
+
+``ep = sgn(z.re) * z.im - sgn(z.im) * z.re``
+
+``freq <- sat(freq + rq(4096 ep, pll_ki_shift, 24), 24)``
+
+``theta <- (theta + freq + rq(4096 ep, pll_kp_shift, 24)) mod 2^24``
+
+where the new ``freq`` is used. The soft outputs are
+``soft_i = rq(z.re, 2, SOFT_W)`` and ``soft_q = rq(z.im, 2, SOFT_W)``.
+
+Every ``mod`` value is treated as QPSK in this release, so BPSK, 8PSK,
+pi/4-QPSK and DQPSK channels run the QPSK loop with no differential decoding.
+The frequency-locked loop and the lock detectors are not implemented, so
+``fll_shift`` and both lock thresholds have no effect and both lock flags
+read 0.
+
+8 Records and Status
+====================
+
+Each on-time interpolant gives one ``record_t`` with the fields below.
+
+========================  ========================================================
+Field                     Value
+========================  ========================================================
+``channel``               Channel of the job, zero-extended
+``sequence_number``       ``sequence``, which then increments modulo 4,096
+``soft_i``, ``soft_q``    Section 7
+``restart``               ``restart_pending``, which is then cleared
+``skip``, ``stuff``       ``skip_seen`` and ``stuff_seen``, both then cleared
+``overload``              ``overload`` of the job's descriptor
+``timing_lock``           0
+``carrier_lock``          0
+``reserved`` fields       0
+========================  ========================================================
+
+``skip_seen`` and ``stuff_seen`` are set by the skips and stuffs of every step
+after the step of the previous record, up to and including the record's own
+step. The last record of a job has ``job_end`` set. Records of one channel
+leave in sequence order, and the order between channels is not specified.
+A record leaves at the earliest when the next record of its job has been
+formed, or after the job's last step, because ``job_end`` must be known. A job
+that forms no record, which needs a ``rate_step`` far below 0.5, sends no
+``job_end``.
+
+The output formatter asserts ``dropped`` in the clock of a record that found
+its FIFO full. The engine then increments ``dropped`` of that channel,
+saturating at 65,535. A restart clears it.
+
+The status beat is stored at the end of every job with the fields below.
+
+=========  ===================================================================
+Bits       Field
+=========  ===================================================================
+[0]        Timing lock (0)
+[1]        Carrier lock (0)
+[15:2]     0
+[31:16]    AGC gain ``G >> 8``, log2 amplitude in 2^-8, signed
+[47:32]    Frequency error ``freq >> 8``, 2^-16 turn per symbol, signed
+[63:48]    Dropped-symbol count ``dropped``
+=========  ===================================================================
+
+9 Loop Settings
+===============
+
+The reset values of ``loop_cfg_t`` are given below. They set an output level
+of 2^13 RMS for the AGC and loop bandwidths for QPSK at Es/N0 of 10 dB.
+
+==========================  ==========  ==========================================
+Field                       Reset       Effect
+==========================  ==========  ==========================================
+``agc_reference``           0x6800      Output power 2^26 (log2 26.0)
+``agc_shift``               5           Time constant 32 samples
+``timing_kp_shift``         3           Proportional gain of the timing filter
+``timing_ki_shift``         10          Integral gain of the timing filter
+``pll_kp_shift``            6           Proportional gain of the carrier loop
+``pll_ki_shift``            10          Integral gain of the carrier loop
+``fll_shift``               8           No effect in this release
+``timing_lock_threshold``   0x0800      No effect in this release
+``carrier_lock_threshold``  0x0800      No effect in this release
+==========================  ==========  ==========================================
+
+The package constants used above are ``AGC_W`` (18) and ``GAIN_W`` (22).
+
+10 Pipeline
+===========
+
+Every visit enters one token into a shared pipeline, which reads the slot's
+state at fixed clocks after the visit and writes it back later. A loop closes
+when its write lands before the read of the step that must see it. The table
+gives these clocks, counted from the visit of step ``k``.
+
+================================  ======  =======  ==============================================
+Path                              Read    Written  Next use
+================================  ======  =======  ==============================================
+AGC gain ``G``                    3       11       Step ``k + 1``, clock 19
+NCO ``eta``, ``hold``             1       3        Step ``k + 1``, clocks 16 and 17
+Timing filter ``v``               1       26       Step ``k + 2``, clock 33 (not step ``k + 1``)
+``integ``, ``ymid``, ``yprev``    19, 25  19, 25   Next interpolant, 16 clocks later or more
+Carrier ``theta``, ``freq``       19      33       Next on-time interpolant, 32 clocks later
+================================  ======  =======  ==============================================
+
+The sample is read from the buffer at clock 0 and arrives at clock 3. The
+scaled sample enters the window at clock 6, the interpolant leaves the Farrow
+interpolator at clock 19, and the soft symbol is ready at clock 29, after the
+``SINCOS_LATENCY`` (6) clocks of the sine and cosine generator. Every stage
+holds one multiply or one add.
+
+The sample buffers of the 16 slots form one array of 1,024 words of
+``2 COND_W`` bits in the one-read one-write RAM wrapper, written by the stream
+and read by the visits. The loop state of the slots stays in flops, one array
+per field, because each field is written at its own pipeline clock. No field
+array exceeds 4,096 bits.
+
+11 Unit Testbench
+=================
+
+The testbench drives the engine with conditioned-domain jobs and models the
+scheduler's credits, the context and status memories (with random gaps between
+load beats and random ``store_ready``) and the output formatter's ``dropped``.
+Every record is compared per channel, bit for bit and with its ``job_end``,
+against the transaction model, and the last status beat of every channel is
+compared at the end. The tests are listed below.
+
+=================  ============================================================
+Test               Case
+=================  ============================================================
+single_channel     One 25 kbaud channel over 24 jobs
+mixed_rates        Six channels at 6.25, 12.5 and 25 kbaud with 0, 1 and 2
+                   half-bands, +/-200 ppm and +/-300 Hz
+all_slots          32 channels at Es/N0 of 10 dB, every slot busy at once
+restarts           Restart jobs in the middle of three channels' streams
+skip_stuff         Rate steps 0.15% off nominal, so that skips and stuffs occur
+overload_drop      Overload descriptors and dropped records with stalled stores
+reset_traffic      Reset with most slots busy and a job half written, then a
+                   job in the first clock after the reset
+=================  ============================================================
+
+Lock time and bit error rate are not measured by these tests.
+

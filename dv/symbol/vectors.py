@@ -1,0 +1,237 @@
+#!/usr/bin/env python3
+# =============================================================================
+# vectors.py : jobs and expected records of the symbol engine tests
+# =============================================================================
+
+import argparse
+import sys
+import zlib
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+from gdc_model import symbol  # noqa: E402
+
+RATE_ONE = 1 << 19
+COND_MAX = (1 << 23) - 1
+
+# Loop settings at their register reset values
+RESET_CONFIG = symbol.LoopConfig(agc_reference=0x6800, agc_shift=5, timing_kp_shift=3,
+                                 timing_ki_shift=10, pll_kp_shift=6, pll_ki_shift=10)
+
+# Symbol rate and half-band count of each channel setting, with the
+# samples per job and the nominal rate step
+SETTINGS = {
+    "25k_hb0":   (25000.0, 0),
+    "12k5_hb0":  (12500.0, 0),
+    "12k5_hb1":  (12500.0, 1),
+    "6k25_hb1":  (6250.0, 1),
+    "6k25_hb2":  (6250.0, 2),
+}
+
+
+# -----------------------------------------------------------------------------
+# Channels and tests
+# -----------------------------------------------------------------------------
+
+@dataclass
+class Channel:
+    number: int
+    setting: str
+    amplitude: float = 2.0 ** 18
+    ppm: float = 0.0
+    rate_offset: int = 0
+    carrier_hz: float = 0.0
+    esn0_db: float = 20.0
+    jobs: int = 8
+    restart_at: list = field(default_factory=list)
+    overload_at: list = field(default_factory=list)
+
+
+@dataclass
+class Test:
+    name: str
+    channels: list
+    load_latency: int = 12
+    stall_percent: int = 0
+    drop_percent: int = 0
+    gap: int = 4
+    reset_job: int = -1
+    config: symbol.LoopConfig = field(default_factory=lambda: RESET_CONFIG)
+
+
+def tests():
+    rng = np.random.default_rng(7)
+    all_settings = list(SETTINGS)
+    out = []
+
+    out.append(Test("single_channel", [Channel(5, "25k_hb0", jobs=24)]))
+
+    out.append(Test("mixed_rates", [
+        Channel(3, "25k_hb0", amplitude=2.0 ** 16, ppm=200, carrier_hz=300, jobs=12),
+        Channel(64, "12k5_hb0", amplitude=2.0 ** 20, ppm=-200, carrier_hz=-300, jobs=12),
+        Channel(100, "12k5_hb1", amplitude=2.0 ** 14, ppm=200, carrier_hz=150, jobs=16),
+        Channel(700, "6k25_hb1", amplitude=2.0 ** 19, ppm=-200, carrier_hz=-150, jobs=16),
+        Channel(2047, "6k25_hb2", amplitude=2.0 ** 17, ppm=100, carrier_hz=300, jobs=24),
+        Channel(0, "25k_hb0", amplitude=2.0 ** 21, ppm=-100, jobs=12),
+    ]))
+
+    # Mostly full-length jobs, so that the slots fill faster than they drain
+    channels = []
+    busy_settings = ["25k_hb0", "12k5_hb0", "25k_hb0", "12k5_hb1", "12k5_hb0", "6k25_hb2"]
+    for index in range(32):
+        setting = busy_settings[index % len(busy_settings)]
+        channels.append(Channel(int(rng.integers(0, 2048 // 32)) * 32 + index, setting,
+                                amplitude=2.0 ** float(rng.uniform(13, 21)),
+                                ppm=float(rng.uniform(-200, 200)),
+                                carrier_hz=float(rng.uniform(-300, 300)),
+                                esn0_db=10.0, jobs=5))
+    out.append(Test("all_slots", channels, load_latency=30, stall_percent=20, gap=0))
+
+    out.append(Test("restarts", [
+        Channel(11, "25k_hb0", jobs=14, restart_at=[5, 9]),
+        Channel(12, "12k5_hb1", jobs=14, restart_at=[1, 7]),
+        Channel(13, "6k25_hb2", jobs=14, restart_at=[13]),
+    ]))
+
+    out.append(Test("skip_stuff", [
+        Channel(20, "25k_hb0", ppm=1500, rate_offset=800, jobs=16),
+        Channel(21, "6k25_hb2", ppm=1500, rate_offset=800, jobs=24),
+        Channel(22, "12k5_hb0", ppm=-1500, rate_offset=-400, jobs=12),
+    ]))
+
+    out.append(Test("overload_drop", [
+        Channel(30, "25k_hb0", amplitude=2.0 ** 17, jobs=16, overload_at=[4, 5, 6]),
+        Channel(31, "12k5_hb1", amplitude=2.0 ** 15, jobs=16, overload_at=[2]),
+    ], drop_percent=10, stall_percent=30))
+
+    out.append(Test("reset_traffic", [
+        Channel(40 + index, all_settings[index % len(all_settings)], jobs=8,
+                amplitude=2.0 ** (14 + index % 6))
+        for index in range(18)
+    ], gap=0, stall_percent=10, reset_job=60))
+    return out
+
+
+# -----------------------------------------------------------------------------
+# Conditioned-domain stimulus
+# -----------------------------------------------------------------------------
+
+def raised_cosine(t, beta=0.35):
+    t = np.asarray(t, dtype=float)
+    value = np.sinc(t) * np.cos(np.pi * beta * t)
+    denominator = 1.0 - (2.0 * beta * t) ** 2
+    edge = np.abs(denominator) < 1e-9
+    value = np.where(edge, np.pi / 4.0 * np.sinc(1.0 / (2.0 * beta)), value / np.where(edge, 1, denominator))
+    return value
+
+
+def channel_samples(channel, rng):
+    baud, halfbands = SETTINGS[channel.setting]
+    sample_rate = 50e3 / (1 << halfbands)
+    per_job = 64 >> halfbands
+    count = per_job * channel.jobs
+    symbols_needed = int(count * baud / sample_rate) + 24
+    data = (rng.integers(0, 2, symbols_needed) * 2 - 1) + 1j * (rng.integers(0, 2, symbols_needed) * 2 - 1)
+    data /= np.sqrt(2.0)
+
+    # Sample instants in symbols, with the rate offset and a random start
+    instants = np.arange(count) * baud * (1 + channel.ppm * 1e-6) / sample_rate + 8.0 + rng.uniform(0, 1)
+    signal = np.zeros(count, dtype=complex)
+    for offset in range(-8, 9):
+        index = np.floor(instants).astype(int) + offset
+        signal += data[index] * raised_cosine(instants - index)
+    noise_rms = 10 ** (-channel.esn0_db / 20.0)
+    signal += noise_rms * (rng.normal(size=count) + 1j * rng.normal(size=count)) / np.sqrt(2.0)
+    signal *= np.exp(2j * np.pi * (channel.carrier_hz / sample_rate * np.arange(count) + rng.uniform()))
+    signal *= channel.amplitude
+    re = np.clip(np.round(signal.real), -COND_MAX - 1, COND_MAX).astype(np.int64)
+    im = np.clip(np.round(signal.imag), -COND_MAX - 1, COND_MAX).astype(np.int64)
+    rate_step = int(round(RATE_ONE * 2.0 * baud / sample_rate)) + channel.rate_offset
+    return [(int(a), int(b)) for a, b in zip(re, im)], rate_step, halfbands, per_job
+
+
+# -----------------------------------------------------------------------------
+# Files
+# -----------------------------------------------------------------------------
+
+def write_test(test, folder):
+    rng = np.random.default_rng(zlib.crc32(test.name.encode()))
+    folder.mkdir(parents=True, exist_ok=True)
+    streams = []
+    for channel in test.channels:
+        samples, rate_step, halfbands, per_job = channel_samples(channel, rng)
+        jobs = []
+        for job in range(channel.jobs):
+            restart = job == 0 or job in channel.restart_at
+            overload = job in channel.overload_at
+            jobs.append((channel.number, restart, overload, rate_step, halfbands,
+                         samples[job * per_job:(job + 1) * per_job]))
+        streams.append(jobs)
+
+    # Jobs interleave round-robin over the channels, as a frame walk would
+    order = []
+    position = 0
+    while any(streams):
+        stream = streams[position % len(streams)]
+        if stream:
+            order.append(stream.pop(0))
+        position += 1
+
+    # A reset abandons the jobs before reset_job and that job itself, part way
+    # through its samples, and every channel restarts after it
+    reset_at = [-1] * len(order)
+    checked = range(len(order))
+    if test.reset_job >= 0:
+        reset_at[test.reset_job] = 20
+        checked = range(test.reset_job + 1, len(order))
+        seen = set()
+        for index in checked:
+            channel, restart, overload, rate_step, halfbands, samples = order[index]
+            if channel not in seen:
+                order[index] = (channel, True, overload, rate_step, halfbands, samples)
+                seen.add(channel)
+
+    states = {}
+    expected = []
+    for index in checked:
+        channel, restart, overload, rate_step, halfbands, samples = order[index]
+        state = states.setdefault(channel, symbol.SymbolState())
+        records = symbol.symbol_job(state, samples, channel, rate_step, overload, restart,
+                                    test.config)
+        for index, record in enumerate(records):
+            expected.append((channel, record.word(), int(index == len(records) - 1)))
+
+    cfg = test.config
+    with open(folder / "jobs.txt", "w") as handle:
+        handle.write(f"cfg {cfg.agc_reference} {cfg.agc_shift} {cfg.timing_kp_shift} "
+                     f"{cfg.timing_ki_shift} {cfg.pll_kp_shift} {cfg.pll_ki_shift}\n")
+        handle.write(f"opt {test.load_latency} {test.stall_percent} {test.drop_percent} {test.gap}\n")
+        handle.write(f"count {len(order)} {len(expected)} {len(states)}\n")
+        for index, (channel, restart, overload, rate_step, halfbands, samples) in enumerate(order):
+            handle.write(f"job {channel} {int(restart)} {int(overload)} {rate_step} {halfbands} "
+                         f"{len(samples)} {reset_at[index]}\n")
+            for re, im in samples:
+                handle.write(f"{re} {im}\n")
+    with open(folder / "expect.txt", "w") as handle:
+        for channel, word, job_end in expected:
+            handle.write(f"{channel} {word:016x} {job_end}\n")
+        for channel, state in sorted(states.items()):
+            word0, word1 = state.status_words()
+            handle.write(f"{channel} {(word1 << 32) | word0:016x} 2\n")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    for test in tests():
+        write_test(test, Path(args.out) / test.name)
+
+
+if __name__ == "__main__":
+    main()
