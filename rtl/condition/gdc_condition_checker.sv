@@ -34,7 +34,7 @@ module gdc_condition_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!$sampled(rst_n));
 
   // ===========================================================================
   // Matched-filter stream

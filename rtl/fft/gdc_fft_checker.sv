@@ -90,39 +90,39 @@ module gdc_fft_checker #(
   // Input framing
   // ===========================================================================
 
-  input_first: assert property (@(posedge clk) disable iff (!rst_n)
+  input_first: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     in_valid |-> (in_first == (in_seen == '0)));
 
-  input_last: assert property (@(posedge clk) disable iff (!rst_n)
+  input_last: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     in_valid |-> (in_last == (in_seen == LEVELS'(POINTS - 1))));
 
   // ===========================================================================
   // Output framing, count and index
   // ===========================================================================
 
-  output_first: assert property (@(posedge clk) disable iff (!rst_n)
+  output_first: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     out_valid |-> (out_first == (out_seen == '0)));
 
-  output_last: assert property (@(posedge clk) disable iff (!rst_n)
+  output_last: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     out_valid |-> (out_last == (out_seen == LEVELS'(POINTS - 1))));
 
-  output_index: assert property (@(posedge clk) disable iff (!rst_n)
+  output_index: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     out_valid |-> (out_index == expected_index));
 
-  output_has_input: assert property (@(posedge clk) disable iff (!rst_n)
+  output_has_input: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     out_valid && out_last |-> (stamp_count != '0));
 
   // ===========================================================================
   // Flush bound and tag queue
   // ===========================================================================
 
-  output_latency: assert property (@(posedge clk) disable iff (!rst_n)
+  output_latency: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     out_valid && out_last |-> (elapsed == STAMP_W'(LATENCY)));
 
-  output_overdue: assert property (@(posedge clk) disable iff (!rst_n)
+  output_overdue: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     (stamp_count != '0) |-> (elapsed <= STAMP_W'(LATENCY)));
 
-  tag_queue_bound: assert property (@(posedge clk) disable iff (!rst_n)
+  tag_queue_bound: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     tag_count <= ($clog2(TAG_DEPTH) + 1)'(TAG_DEPTH));
 
 endmodule

@@ -15,10 +15,10 @@ module gdc_fft_fifo_checker #(
   input logic [COUNT_W-1:0] count
 );
 
-  no_overflow: assert property (@(posedge clk) disable iff (!rst_n)
+  no_overflow: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     store && !from_memory |-> (count < COUNT_W'(DEPTH)));
 
-  no_underflow: assert property (@(posedge clk) disable iff (!rst_n)
+  no_underflow: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     pop |-> head_valid);
 
 endmodule

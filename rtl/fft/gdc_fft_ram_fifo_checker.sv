@@ -18,13 +18,13 @@ module gdc_fft_ram_fifo_checker #(
   input logic [WORD_COUNT_W-1:0] ram_words
 );
 
-  pending_not_lost: assert property (@(posedge clk) disable iff (!rst_n)
+  pending_not_lost: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     push && half_valid && pending_valid |-> do_write);
 
-  ram_no_overflow: assert property (@(posedge clk) disable iff (!rst_n)
+  ram_no_overflow: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     do_write && !do_read |-> (ram_words < WORD_COUNT_W'(WORDS)));
 
-  no_underflow: assert property (@(posedge clk) disable iff (!rst_n)
+  no_underflow: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     pop |-> head_valid);
 
 endmodule

@@ -14,10 +14,10 @@ module gdc_fft_reorder_checker #(
   input logic [1:0]                bank_read
 );
 
-  read_done_before_next: assert property (@(posedge clk) disable iff (!rst_n)
+  read_done_before_next: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     write_last |-> !read_active || (read_count == $clog2(POINTS)'(POINTS - 1)));
 
-  one_access_per_bank: assert property (@(posedge clk) disable iff (!rst_n)
+  one_access_per_bank: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     (bank_write & bank_read) == 2'b00);
 
 endmodule

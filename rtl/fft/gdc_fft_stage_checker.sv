@@ -15,11 +15,11 @@ module gdc_fft_stage_checker #(
 
   // The partner of every second-half point must be at the FIFO head, and the
   // previous block must have drained, or the stage would mix two blocks
-  butterfly_has_partner: assert property (@(posedge clk) disable iff (!rst_n)
+  butterfly_has_partner: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     do_butterfly |-> head_valid && (drain_count == '0));
 
   // A difference that is due never waits for the FIFO, so the drain time is fixed
-  drain_not_stalled: assert property (@(posedge clk) disable iff (!rst_n)
+  drain_not_stalled: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     (drain_count != '0) && !do_butterfly |-> do_drain);
 
 endmodule

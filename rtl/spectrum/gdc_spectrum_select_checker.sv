@@ -24,7 +24,7 @@ module gdc_spectrum_select_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!$sampled(rst_n));
 
   // ===========================================================================
   // Ownership seen at the pool interface

@@ -57,16 +57,16 @@ module gdc_symbol_checker
     end
   end
 
-  a_free_slot: assert property (@(posedge clk) disable iff (!rst_n)
+  a_free_slot: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     fill_first |-> (is_free != '0));
 
-  a_first_opens_job: assert property (@(posedge clk) disable iff (!rst_n)
+  a_first_opens_job: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     sample_valid |-> (sample_first == !in_job));
 
-  a_index_order: assert property (@(posedge clk) disable iff (!rst_n)
+  a_index_order: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     sample_valid && !sample_first |-> (sample_index == next_index));
 
-  a_first_index: assert property (@(posedge clk) disable iff (!rst_n)
+  a_first_index: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     sample_valid && sample_first |-> (sample_index == '0));
 
   // ===========================================================================
@@ -90,33 +90,33 @@ module gdc_symbol_checker
     end
   end
 
-  a_load_requested: assert property (@(posedge clk) disable iff (!rst_n)
+  a_load_requested: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     load_valid |-> (loads_open > 0) || (load_req && context_store_ready));
 
-  a_load_order: assert property (@(posedge clk) disable iff (!rst_n)
+  a_load_order: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     load_valid |-> (load_index == beat_expected));
 
-  a_load_into_waiting_slot: assert property (@(posedge clk) disable iff (!rst_n)
+  a_load_into_waiting_slot: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     state_load |-> is_wait[state_slot]);
 
-  a_store_from_stored_slot: assert property (@(posedge clk) disable iff (!rst_n)
+  a_store_from_stored_slot: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     store_active |-> is_store[store_slot]);
 
-  a_store_held: assert property (@(posedge clk) disable iff (!rst_n)
+  a_store_held: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     context_store_valid && !context_store_ready |=> context_store_valid &&
     (context_store_index == $past(context_store_index)));
 
-  a_status_held: assert property (@(posedge clk) disable iff (!rst_n)
+  a_status_held: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     status_store_valid && !status_store_ready |=> status_store_valid);
 
-  a_credit_after_status: assert property (@(posedge clk) disable iff (!rst_n)
+  a_credit_after_status: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     credit_valid |-> $past(status_store_valid && status_store_ready));
 
   // ===========================================================================
   // Records
   // ===========================================================================
 
-  a_record_reserved: assert property (@(posedge clk) disable iff (!rst_n)
+  a_record_reserved: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     record_valid |-> !record_reserved && (record_flags_reserved == '0) &&
                      !record_timing_lock && !record_carrier_lock);
 
