@@ -50,8 +50,12 @@ lint:
 # Tests
 # =============================================================================
 
+# Two-state tests first, since the four-state runs reuse their vectors
 test: model-test
-	$(PYTHON) dv/run_tests.py --results $(RESULTS)/test.txt
+	@status=0; \
+	$(PYTHON) dv/run_tests.py --results $(RESULTS)/test.txt || status=1; \
+	for extra in $(TEST_EXTRA); do $(MAKE) --no-print-directory $$extra || status=1; done; \
+	exit $$status
 
 model-test:
 	@mkdir -p $(RESULTS)

@@ -67,20 +67,27 @@ def build_unit(unit, args):
 
 def run_test(unit, name, seed, args):
     build = ROOT / "build" / unit
-    binary = build / "obj" / f"Vtb_{unit}"
-    log = build / f"{name}.log"
-    command = [str(binary), f"+test={name}", f"+seed={seed}", f"+vectors={build / 'vectors'}",
-               f"+verilator+seed+{seed}"]
+    plusargs = [f"+test={name}", f"+seed={seed}", f"+vectors={build / 'vectors'}"]
+    if args.simulator:
+        log = build / f"{name}.{args.tag}.log"
+        command = shlex.split(args.simulator) + [
+            "-f", f"dv/{unit}/tb.f", "--top", f"tb_{unit}", "--seed", seed] + plusargs
+    else:
+        log = build / f"{name}.log"
+        command = [str(build / "obj" / f"Vtb_{unit}")] + plusargs + [f"+verilator+seed+{seed}"]
     code = run(command, log, args.test_timeout)
     text = log.read_text(errors="replace")
     passed = code == 0 and PASS_PATTERN.format(name=name) in text
-    return passed, f"build/{unit}/{name}.log"
+    return passed, str(log.relative_to(ROOT))
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("units", nargs="*")
     parser.add_argument("--compile", default="verilator --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style")
+    parser.add_argument("--simulator", default="",
+                        help="run the tests in this simulator, which compiles and runs in one call")
+    parser.add_argument("--tag", default="test", help="kind written in the result lines")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--build-timeout", type=int, default=1200)
     parser.add_argument("--test-timeout", type=int, default=900)
@@ -92,8 +99,13 @@ def main():
     known = load_known(pathlib.Path(args.known))
     lines = []
 
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs // 4)) as pool:
-        built = dict(zip(units, pool.map(lambda unit: build_unit(unit, args), units)))
+    if args.simulator:
+        built = {unit: None if (ROOT / "build" / unit / "vectors").exists() or
+                 not (ROOT / "dv" / unit / "vectors.py").exists()
+                 else "vectors missing, run the two-state tests first" for unit in units}
+    else:
+        with ThreadPoolExecutor(max_workers=max(1, args.jobs // 4)) as pool:
+            built = dict(zip(units, pool.map(lambda unit: build_unit(unit, args), units)))
 
     work = []
     for unit in units:
@@ -111,7 +123,7 @@ def main():
         outcomes = list(pool.map(job, work))
 
     for (unit, name, _), passed, note in outcomes:
-        key = f"{unit}/{name}"
+        key = f"{unit}/{name}" if args.tag == "test" else f"{args.tag}:{unit}/{name}"
         if passed:
             state = "pass"
         elif key in known:
@@ -119,7 +131,7 @@ def main():
             note = f"{note} ({known[key]})"
         else:
             state = "fail"
-        lines.append(f"{state} test {key} {'' if passed else note}".rstrip())
+        lines.append(f"{state} {args.tag} {unit}/{name} {'' if passed else note}".rstrip())
 
     results = pathlib.Path(args.results)
     results.parent.mkdir(parents=True, exist_ok=True)
@@ -127,7 +139,7 @@ def main():
     print("\n".join(lines))
     failed = sum(line.startswith("fail") for line in lines)
     passed = sum(line.startswith("pass") for line in lines)
-    print(f"tests: {passed} passed, {failed} failed")
+    print(f"{args.tag}: {passed} passed, {failed} failed")
     return 1 if failed else 0
 
 
