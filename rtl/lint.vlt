@@ -5,11 +5,11 @@
 `verilator_config
 
 // The package holds every build's constants, so each build leaves some unused
-lint_off -rule UNUSEDPARAM -file "*/rtl/gdc_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/gdc_pkg.sv"
 
 // Interfaces carry every field of a boundary, and a unit may read only some
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/if/*.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*.sv"
 
 // Macro tiles pad the top column, and the pad bits are never read
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/ram/gdc_ram_sp.sv" -match "*tile_stage*"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/ram/gdc_ram_1r1w.sv" -match "*tile_stage*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ram/gdc_ram_sp.sv" -match "*tile_stage*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ram/gdc_ram_1r1w.sv" -match "*tile_stage*"
