@@ -77,7 +77,6 @@ module gdc_pfb
   // ===========================================================================
 
   run_state_e                   state;
-  logic                         ready;
   logic                         in_valid;
   logic [SAMPLE_W-1:0]          in_data;
   logic                         in_user;
@@ -98,11 +97,9 @@ module gdc_pfb
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ready    <= 1'b0;
       in_valid <= 1'b0;
     end else begin
-      ready    <= 1'b1;
-      in_valid <= s_axis_tvalid && ready;
+      in_valid <= s_axis_tvalid;
     end
   end
 
@@ -111,7 +108,9 @@ module gdc_pfb
     in_user <= s_axis_tuser;
   end
 
-  assign s_axis_tready = ready;
+  // Ready follows the reset input itself, so it is low exactly in the reset
+  // clocks and a sample is taken in the first clock after reset
+  assign s_axis_tready = rst_n;
 
   assign accepting    = (state == RUN_ACTIVE);
   assign take         = in_valid && accepting && !fifo_full;

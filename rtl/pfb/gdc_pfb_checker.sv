@@ -38,11 +38,11 @@ module gdc_pfb_checker
   // ===========================================================================
 
   a_ready_out_of_reset : assert property (
-    @(posedge clk) rst_n && $past(rst_n) |-> s_axis_tready
+    @(posedge clk) rst_n |-> s_axis_tready
   );
 
   a_ready_low_in_reset : assert property (
-    @(posedge clk) !$past(rst_n) |-> !s_axis_tready
+    @(posedge clk) !rst_n |-> !s_axis_tready
   );
 
   a_fifo_push : assert property (
