@@ -1,0 +1,433 @@
+.. ============================================================================
+.. interface.rst : ports, streams and registers of the receiver
+.. ============================================================================
+
+=====================
+Ports and Registers
+=====================
+
+The receiver is one synchronous block with a single clock (``clk``) and a
+synchronous active-low reset (``rst_n``). Complex baseband enters on an
+AXI4-Stream slave, symbol records leave on an AXI4-Stream master, and
+firmware controls the block through an APB4 completer with one level
+interrupt. Field widths that software sees are the same in every build. A
+reduced or formal build only narrows the ranges of channel and sub-band
+numbers that are accepted.
+
+1 Ports
+=======
+
+The top level ``gdc_top`` has the ports below. Every output is driven from a
+register, and ``m_axis_tvalid`` and ``pready`` are also gated low while
+``rst_n`` is low.
+
+==================  =========  =====  =============================================
+Port                Direction  Width  Function
+==================  =========  =====  =============================================
+``clk``             in         1      Core clock, 384 MHz
+``rst_n``           in         1      Synchronous reset, active low
+``s_axis_tvalid``   in         1      Input sample valid
+``s_axis_tready``   out        1      Input ready, low only in reset
+``s_axis_tdata``    in         32     Sample, Q in bits 31:16, I in bits 15:0
+``s_axis_tuser``    in         1      ADC over-range for this sample
+``m_axis_tvalid``   out        1      Record valid
+``m_axis_tready``   in         1      Record consumer ready
+``m_axis_tdata``    out        64     Record
+``psel``            in         1      APB select
+``penable``         in         1      APB enable
+``pwrite``          in         1      APB write
+``paddr``           in         16     APB byte address
+``pwdata``          in         32     APB write data
+``pstrb``           in         4      APB write strobes
+``pprot``           in         3      APB protection, ignored
+``prdata``          out        32     APB read data
+``pready``          out        1      APB ready
+``pslverr``         out        1      APB error
+``irq``             out        1      Interrupt, level, active high
+==================  =========  =====  =============================================
+
+2 Input Stream
+==============
+
+A sample is taken in every clock in which ``s_axis_tvalid`` and
+``s_axis_tready`` are both high. Samples are two's complement, 16 bits each
+for I and Q. ``s_axis_tready`` is held high whenever ``rst_n`` is high, so the
+source is never stalled. A sample that finds the front end's input FIFO full is
+dropped. It increments ``INPUT_OVERFLOW_COUNT`` and sets the front end's
+sticky overflow flag (``IRQ_STATUS.INPUT_OVERFLOW``). An input-overflow event
+is posted when the flag goes from 0 to 1. While ``CTRL.RUN`` is 0 samples are
+accepted and discarded. The nominal rate is one
+sample per 7.5 clocks, and frame timing is counted in samples, never in clocks.
+
+3 Output Stream and Records
+===========================
+
+Every symbol leaves as one 64-bit record. A record is transferred in a clock in
+which ``m_axis_tvalid`` and ``m_axis_tready`` are both high. Once
+``m_axis_tvalid`` is asserted it stays high, and ``m_axis_tdata`` stays
+unchanged, until the transfer takes place. ``m_axis_tvalid`` is low while
+``rst_n`` is low and in the first clock after reset. A record reaches the port
+no earlier than 2 clocks after the symbol engine hands it over, and with
+``m_axis_tready`` held high the port delivers one record per clock.
+
+Records of one channel leave in sequence order. The order between channels is
+not guaranteed. Records wait in a FIFO of 4,096 records. A record that arrives
+while 4,096 records are held is dropped, even if a record leaves in the same
+clock. Each dropped record increments the channel's dropped-symbol count (in
+STATUS) and ``RECORD_DROP_COUNT``. One record-drop event is posted for every
+channel job that lost one record or more, when the last record of that job
+arrives. The consumer can never stall the receiver.
+
+The record fields are listed below. Soft values are two's complement.
+
+=========  ============  ======================================================
+Bits       Field         Meaning
+=========  ============  ======================================================
+63         reserved      0
+62:52      channel       Channel number
+51:40      sequence      Symbol sequence number, modulo 4,096, 0 after a restart
+39         timing_lock   Timing loop locked
+38         carrier_lock  Carrier loop locked
+37         restart       First record after the channel was (re)started
+36         skip          Timing loop skipped an interpolant before this symbol
+35         stuff         Timing loop stuffed an interpolant for this symbol
+34         overload      Derived from an input window with an ADC overload
+33:32      reserved      0
+31:16      soft_q        Soft Q
+15:0       soft_i        Soft I
+=========  ============  ======================================================
+
+4 Register Access
+=================
+
+4.1 Transfers
+-------------
+
+The APB4 completer runs on ``clk``. Addresses are byte addresses and every
+register is 32 bits wide at an address that is a multiple of 4. A transfer to
+a direct register completes with no wait state, so ``pready`` is high in the
+first access-phase clock. A transfer to ``EVENT_DATA``, ``EVENT_STATUS``,
+``CHAN_DATA0..2``, ``STATUS_DATA0..1``, ``PROFILE_DATA`` or ``PFB_COEF_DATA``
+reaches into a unit. It has two wait states more than the unit takes to
+answer, and the unit answers when its memory has a free cycle. An engine that
+owns the memory can hold the answer off. The longest waits are for
+``PFB_COEF_DATA`` just after ``CTRL.RUN`` is cleared, which waits until the
+front end has stopped at the end of its PFB frame (up to 960 clocks), and for
+``CHAN_DATA`` just after reset, which waits for the clearing walk of the
+shadow table (one clock per channel). Every transfer completes within 4,096
+clocks.
+
+``pprot`` is ignored. Read data is 0 in bits that are not defined and in a
+transfer that completes with ``pslverr``. Writes to undefined bits are
+ignored.
+
+4.2 Strobes
+-----------
+
+A write must have all four strobes set. A write with any ``pstrb`` bit low
+completes with ``pslverr`` and changes nothing, including the auto-increment
+of an index. ``pstrb`` is ignored on reads.
+
+4.3 Errors
+----------
+
+A transfer completes with ``pslverr`` high, and has no effect, in the cases
+below. A read that completes with ``pslverr`` has no side effect either (no
+event is popped and no index moves).
+
+==========================================================  ========================================
+Case                                                        State left unchanged
+==========================================================  ========================================
+Address outside the register map or not a multiple of 4     Everything
+Write with any strobe low                                   Everything
+Write to a read-only register                               Everything
+Write of ``CHANNELS`` or more to ``CHAN_INDEX``             The index register
+Write of ``CHANNELS`` or more to ``STATUS_INDEX``           The index register
+Write to ``PROFILE_INDEX`` of 1,024 or more                 The index register
+Write to ``PFB_COEF_INDEX`` of 3,072 or more                The index register
+Write of 1 to ``COMMIT.START`` while a commit is pending    The pending commit and its result
+Write to ``CHAN_DATA0..2`` while a commit is pending        The shadow table
+Access to ``PFB_COEF_DATA`` while ``CTRL.RUN`` is 1         The coefficient and ``PFB_COEF_INDEX``
+Access that the unit behind it refuses                      The unit's memory and the index register
+==========================================================  ========================================
+
+4.4 Reset
+---------
+
+``pready`` is low while ``rst_n`` is low, and no transfer is taken in reset. A
+transfer whose setup phase starts in reset is taken in the first clock after
+reset and has one wait state more than section 4.1 gives. A transfer that starts in the first
+clock after reset is served normally, with the wait states of section 4.1 if it
+reaches into a unit. Reset sets every register to its reset value, empties the
+event queue and the record FIFO, and cancels a pending commit. After reset
+there is no active plan, ``CHAN_DATA`` reads every channel as disabled and
+``STATUS_DATA`` reads 0.
+
+5 Register Map
+==============
+
+The registers are listed below. Access types are RO (read only), RW (read and
+write), W1C (write 1 to clear), RC (read pops) and WC (a write of any value
+clears).
+
+=========  =========================  ======  ============  ==============================
+Offset     Register                   Access  Reset         Function
+=========  =========================  ======  ============  ==============================
+0x0000     ``ID``                     RO      0x4744_0100   Block identifier and version
+0x0004     ``CTRL``                   RW      0x0000_0000   Run control
+0x0008     ``COMMIT``                 RW      0x0000_0000   Commit start and result
+0x000C     ``COMMIT_STATUS``          RO      0x0000_0000   Reason of a rejection
+0x0010     ``IRQ_STATUS``             W1C     0x0000_0000   Interrupt status
+0x0014     ``IRQ_ENABLE``             RW      0x0000_0000   Interrupt enables
+0x0020     ``INPUT_OVERFLOW_COUNT``   WC      0x0000_0000   Dropped input samples
+0x0024     ``RECORD_DROP_COUNT``      WC      0x0000_0000   Dropped records
+0x0028     ``SUBBAND_OVERRUN_COUNT``  WC      0x0000_0000   Skipped forward jobs
+0x0030     ``OVERLOAD_THRESHOLD``     RW      0x0000_7000   Overload magnitude
+0x0034     ``OVERLOAD_WINDOW``        RW      0x0000_0400   Overload window in samples
+0x0038     ``OVERLOAD_LIMIT``         RW      0x0000_0010   Overload count limit
+0x0040     ``AGC_CONFIG``             RW      see 6.4       AGC reference and gain
+0x0044     ``TIMING_GAIN``            RW      see 6.4       Timing loop gains
+0x0048     ``CARRIER_GAIN``           RW      see 6.4       Carrier loop gains
+0x004C     ``LOCK_THRESHOLD``         RW      see 6.4       Lock detector thresholds
+0x0050     ``EVENT_DATA``             RC      0x0000_0000   Oldest event
+0x0054     ``EVENT_STATUS``           RO/W1C  0x0000_0000   Event count and lost flag
+0x0060     ``CHAN_INDEX``             RW      0x0000_0000   Channel of CHAN_DATA
+0x0064     ``CHAN_DATA0``             RW      see 7.1       Channel entry, word 0
+0x0068     ``CHAN_DATA1``             RW      see 7.1       Channel entry, word 1
+0x006C     ``CHAN_DATA2``             RW      see 7.1       Channel entry, word 2
+0x0070     ``STATUS_INDEX``           RW      0x0000_0000   Channel of STATUS_DATA
+0x0074     ``STATUS_DATA0``           RO      0x0000_0000   Channel status, word 0
+0x0078     ``STATUS_DATA1``           RO      0x0000_0000   Channel status, word 1
+0x0080     ``PROFILE_INDEX``          RW      0x0000_0000   Profile bin, p * 128 + b
+0x0084     ``PROFILE_DATA``           RW      0x0000_0000   Profile coefficient
+0x0088     ``PFB_COEF_INDEX``         RW      0x0000_0000   Prototype tap
+0x008C     ``PFB_COEF_DATA``          RW      0x0000_0000   Prototype coefficient
+=========  =========================  ======  ============  ==============================
+
+6 Register Fields
+=================
+
+6.1 Control and Commit
+----------------------
+
+``CTRL.RUN`` (bit 0) starts the receiver. When it goes from 0 to 1 the front
+end primes its delay line and the sub-band buffers before any forward job is
+issued. When it goes from 1 to 0 the front end stops at the end of the current
+PFB frame, jobs already issued complete, and no new forward job starts.
+
+A write with ``COMMIT.START`` (bit 0) set starts a commit of the shadow table,
+and a write with bit 0 clear has no effect. A commit is pending from that write
+until it is applied or rejected, which happens within three frames while
+``CTRL.RUN`` is 1. While ``CTRL.RUN`` is 0 and no job is in flight, a commit
+that passes admission is applied as soon as its build completes. A read of
+``COMMIT`` returns the fields below.
+
+=====  ==========  ============================================================
+Bit    Field       Meaning
+=====  ==========  ============================================================
+0      PENDING     A commit is pending
+1      APPLIED     The last finished commit was applied
+2      REJECTED    The last finished commit was rejected
+=====  ==========  ============================================================
+
+``APPLIED`` and ``REJECTED`` are both 0 after reset, and exactly one of them is
+1 once a commit has finished. They keep the result of the last finished commit
+while the next one is pending. ``COMMIT_STATUS`` describes the last finished
+commit. It reads 0 after reset and after a commit that was applied.
+
+=======  ==========  ==========================================================
+Bits     Field       Meaning
+=======  ==========  ==========================================================
+3:0      REASON      0 none, 1 sub-band not below ``SUBBANDS``, 2 profile,
+                     3 half-band count, 4 modulation, 5 load check failed
+26:16    INDEX       First offending channel
+=======  ==========  ==========================================================
+
+6.2 Interrupts
+--------------
+
+``irq`` is high while any bit of ``IRQ_STATUS`` and the same bit of
+``IRQ_ENABLE`` are both 1, and follows them one clock later. A status bit is
+set when a unit posts an event of its kind, whether or not the event queue has
+room, and a write of 1 clears it. ``INPUT_OVERFLOW`` and ``ADC_OVERLOAD`` show
+the front end's sticky flags. A write of 1 clears the flag in the front end, and
+clearing ``INPUT_OVERFLOW`` also clears ``INPUT_OVERFLOW_COUNT``. Because the
+front end posts its event only when a flag rises, a new event of these kinds
+follows only after the flag is cleared. ``EVENT_PENDING`` is 1 while the event
+queue holds an event, and writes to it are ignored.
+
+=====  ===================  ===================================================
+Bit    Field                Set by
+=====  ===================  ===================================================
+0      COMMIT_APPLIED       Commit-applied event
+1      COMMIT_REJECTED      Commit-rejected event
+2      INPUT_OVERFLOW       Front-end overflow flag (level)
+3      ADC_OVERLOAD         Front-end overload flag (level)
+4      RECORD_DROP          Record-drop event
+5      SUBBAND_OVERRUN      Sub-band overrun event
+6      EVENT_PENDING        Event queue not empty (level)
+7      EVENT_LOST           An event was dropped at a full queue
+=====  ===================  ===================================================
+
+6.3 Counters and Overload Detection
+-----------------------------------
+
+The counters saturate and are cleared by a write of any value.
+``INPUT_OVERFLOW_COUNT`` (bits 15:0) counts dropped input samples, and a write
+also clears the front end's overflow flag. ``RECORD_DROP_COUNT`` (32 bits)
+counts dropped records, and ``SUBBAND_OVERRUN_COUNT`` (32 bits) counts forward
+jobs skipped because no spectrum buffer was free.
+
+``OVERLOAD_THRESHOLD``, ``OVERLOAD_WINDOW`` and ``OVERLOAD_LIMIT`` (bits 15:0
+each) set the threshold, window and limit of the overload detection described
+in the Front End section. The front end takes them as static while it runs, so
+they must be changed only while ``CTRL.RUN`` is 0.
+
+6.4 Loop Gains and Thresholds
+-----------------------------
+
+These registers feed every channel of the symbol engine. A change takes effect
+at the next visit of each slot. Their meaning and reset values are given with
+the loops in the Symbol Engine section.
+
+==================  =======  ========================  ========================
+Register            Bits     Field                     Loop parameter
+==================  =======  ========================  ========================
+``AGC_CONFIG``      15:0     REFERENCE                 ``agc_reference``
+``AGC_CONFIG``      23:16    SHIFT                     ``agc_shift``
+``TIMING_GAIN``     7:0      KP_SHIFT                  ``timing_kp_shift``
+``TIMING_GAIN``     15:8     KI_SHIFT                  ``timing_ki_shift``
+``CARRIER_GAIN``    7:0      PLL_KP_SHIFT              ``pll_kp_shift``
+``CARRIER_GAIN``    15:8     PLL_KI_SHIFT              ``pll_ki_shift``
+``CARRIER_GAIN``    23:16    FLL_SHIFT                 ``fll_shift``
+``LOCK_THRESHOLD``  15:0     TIMING                    ``timing_lock_threshold``
+``LOCK_THRESHOLD``  31:16    CARRIER                   ``carrier_lock_threshold``
+==================  =======  ========================  ========================
+
+6.5 Event Queue
+---------------
+
+The event queue holds 64 events. A read of ``EVENT_DATA`` returns the oldest
+event and removes it from the queue. A read of an empty queue returns 0 (kind 0
+does not occur as an event) and has no effect. ``EVENT_DATA`` is read-only.
+``EVENT_STATUS.LOST`` and ``IRQ_STATUS.EVENT_LOST`` are set together but
+cleared separately.
+
+=======  ======  ==============================================================
+Bits     Field   Meaning
+=======  ======  ==============================================================
+6:0      COUNT   Events held, 0 to 64
+31       LOST    An event was dropped because the queue was full (write 1 to
+                 clear)
+=======  ======  ==============================================================
+
+7 Indirect Access
+=================
+
+7.1 Channel Entries
+-------------------
+
+``CHAN_INDEX`` (bits 10:0) selects a channel of the shadow table, whose entry
+is seen as three words. Every access to ``CHAN_DATA0..2`` reads or writes one
+word of that entry in the shadow table. Only the commit copies the shadow table
+into a plan, so the words can be written in any order. The range of every field
+is checked at commit admission, not at the write. After reset every entry reads
+0 (disabled).
+
+=========  =======  ===========  ===============================================
+Word       Bits     Field        Meaning
+=========  =======  ===========  ===============================================
+DATA0      0        ENABLE       Channel enabled
+DATA0      6:4      MOD          0 BPSK, 1 QPSK, 2 8PSK, 3 pi/4-QPSK, 4 DQPSK
+DATA0      15:8     SUBBAND      Sub-band number
+DATA0      25:16    BIN_OFFSET   Signed bin offset of the window centre
+DATA1      15:0     FINE_FREQ    Fine frequency of the channel NCO
+DATA1      18:16    PROFILE      Matched-filter profile
+DATA1      21:20    HALFBANDS    Half-band stages, 0 to 2
+DATA2      19:0     RATE_STEP    Timing step, unsigned with 19 fraction bits
+=========  =======  ===========  ===============================================
+
+7.2 Channel Status
+------------------
+
+``STATUS_INDEX`` (bits 10:0) selects a channel. A read of ``STATUS_DATA0`` or
+``STATUS_DATA1`` returns one word of the channel's status as stored at the end
+of its latest completed job. The two words are fetched separately, so a job
+that ends between the two reads can make them belong to different jobs. A
+channel that is disabled in the active plan reads 0.
+
+=========  =======  ============  ==============================================
+Word       Bits     Field         Meaning
+=========  =======  ============  ==============================================
+DATA0      0        TIMING_LOCK   Timing loop locked
+DATA0      1        CARRIER_LOCK  Carrier loop locked
+DATA0      31:16    AGC_GAIN      AGC gain in log2, 2^-8 units, signed
+DATA1      15:0     FREQ_ERROR    Carrier frequency error, 2^-16 turn per
+                                  symbol, signed
+DATA1      31:16    DROP_COUNT    Dropped symbols, saturating
+=========  =======  ============  ==============================================
+
+7.3 Profiles and Prototype
+--------------------------
+
+``PROFILE_INDEX`` (bits 9:0) selects bin ``b`` of profile ``p`` as
+``p * 128 + b``. ``PROFILE_DATA`` (bits 15:0) is the signed Q15 coefficient.
+``PFB_COEF_INDEX`` (bits 11:0) selects tap 0 to 3,071 of the prototype, and
+``PFB_COEF_DATA`` (bits 17:0) is its signed coefficient. Every read or write of
+a data register that completes without error advances its index by one, and
+the index wraps from the last entry to 0. Prototype reads and writes are
+refused while ``CTRL.RUN`` is 1.
+
+8 Events
+========
+
+An event is one 32-bit word with the kind in bits 31:28 and the information in
+bits 27:0. Bits of the information that are not listed are 0.
+
+====  ==================  =====================================================
+Kind  Event               Information
+====  ==================  =====================================================
+1     Lock change         Reserved, not posted by this release
+2     Commit applied      7:0 frame from which the plan is active, 8 applied
+                          at once (``CTRL.RUN`` 0, frame field 0)
+3     Commit rejected     3:0 reason, 14:4 channel (as ``COMMIT_STATUS``)
+4     Input overflow      15:0 ``INPUT_OVERFLOW_COUNT`` when the flag rose
+5     ADC overload        15:0 overload windows counted by the front end
+6     Record drop         10:0 channel
+7     Sub-band overrun    7:0 sub-band, 15:8 frame
+====  ==================  =====================================================
+
+Events from different units that arrive in the same clock are all queued, in
+the order front end, scheduler, symbol engine, output formatter. When the queue
+has room for only some of them, the earlier ones in that order are kept, and
+``EVENT_STATUS.LOST`` and ``IRQ_STATUS.EVENT_LOST`` are set.
+
+9 Requests that Meet
+====================
+
+Requests that meet on one register or resource are resolved as below.
+
+====================================================  =========================================
+Case                                                  Outcome
+====================================================  =========================================
+APB access to ``PFB_COEF_DATA`` while the fold runs   Refused while ``CTRL.RUN`` is 1. After
+                                                      RUN is cleared, the access waits until
+                                                      the front end has stopped
+APB access to ``PROFILE_DATA`` while bins are read    The access waits for a free cycle. A job
+                                                      that reads the profile during a write
+                                                      may see old and new bins
+APB access to ``CHAN_DATA`` during a commit build     Reads wait for a free cycle. Writes
+                                                      are refused
+APB read of ``STATUS_DATA`` during a status store     The read waits. The order is free, so
+                                                      it returns the old or the new status
+``COMMIT`` write while a commit is pending            Refused with ``pslverr``
+Event posted in the clock that ``EVENT_DATA`` pops    Both take place. Room is judged before
+                                                      the pop, so a full queue still loses
+                                                      the new event
+Status bit set in the clock that a write clears it    The bit stays 1
+Sample dropped as the overflow flag is cleared        The clear is lost, and the count
+                                                      increments
+Record drop or overrun counted as a write clears it   The counter reads 1 afterwards
+Event lost in the clock that ``LOST`` is cleared      The flag stays 1
+Record arrives at a full FIFO as another leaves       The arriving record is dropped
+====================================================  =========================================
