@@ -371,9 +371,9 @@ DATA1      31:16    DROP_COUNT    Dropped symbols, saturating
 --------------------------
 
 ``PROFILE_INDEX`` (bits 9:0) selects bin ``b`` of profile ``p`` as
-``p * 128 + b``. ``PROFILE_DATA`` (bits 15:0) is the signed Q15 coefficient.
+``p * 128 + b``. ``PROFILE_DATA`` (bits 12:0) is the signed coefficient, with 4,095 for unity.
 ``PFB_COEF_INDEX`` (bits 11:0) selects tap 0 to 3,071 of the prototype, and
-``PFB_COEF_DATA`` (bits 17:0) is its signed coefficient. Every read or write of
+``PFB_COEF_DATA`` (bits 13:0) is its signed coefficient. Every read or write of
 a data register that completes without error advances its index by one, and
 the index wraps from the last entry to 0. Prototype reads and writes are
 refused while ``CTRL.RUN`` is 1.

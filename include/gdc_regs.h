@@ -239,13 +239,13 @@
 #define GDC_PROFILE_INDEX_SHIFT            0
 #define GDC_PROFILE_INDEX_MASK             0x000003FFu
 #define GDC_PROFILE_DATA_SHIFT             0
-#define GDC_PROFILE_DATA_MASK              0x0000FFFFu
+#define GDC_PROFILE_DATA_MASK              0x00001FFFu
 #define GDC_PROFILE_INDEX_OF(p, b)         (((uint32_t)(p) << 7) | ((uint32_t)(b) & 0x7Fu))
 
 #define GDC_PFB_COEF_INDEX_SHIFT           0
 #define GDC_PFB_COEF_INDEX_MASK            0x00000FFFu
 #define GDC_PFB_COEF_DATA_SHIFT            0
-#define GDC_PFB_COEF_DATA_MASK             0x0003FFFFu
+#define GDC_PFB_COEF_DATA_MASK             0x00003FFFu
 
 #define GDC_CHAN_INDEX_SHIFT               0
 #define GDC_CHAN_INDEX_MASK                0x000007FFu

@@ -74,11 +74,11 @@ package gdc_pkg;
   // Input
   localparam int IN_W = 16;
 
-  // Polyphase fold: acc in Q32, fold out in Q17
-  localparam int PFB_COEF_W     = 18;
-  localparam int PFB_ACC_W      = 38;
-  localparam int FOLD_W         = 20;
-  localparam int FOLD_SHIFT     = 15;
+  // Polyphase fold
+  localparam int PFB_COEF_W     = 14;
+  localparam int PFB_ACC_W      = 34;
+  localparam int FOLD_W         = 22;
+  localparam int FOLD_SHIFT     = 9;
   localparam int PFB_LINE_DEPTH = 3200;
 
   // Polyphase front end structure
@@ -87,23 +87,23 @@ package gdc_pkg;
   localparam int OVERFLOW_COUNT_W = 16;
 
   // FFT engines: bit s of a shift mask halves the output of butterfly stage s
-  localparam int TWIDDLE_W = 18;
+  localparam int TWIDDLE_W = 15;
 
   localparam int FFT256_POINTS = 256;
-  localparam int FFT256_W      = 21;
-  localparam logic [7:0] FFT256_SHIFTS = 8'b1111_1111;
+  localparam int FFT256_W      = 23;
+  localparam logic [7:0] FFT256_SHIFTS = 8'b1111_1110;
 
   localparam int FFT1024_POINTS = 1024;
-  localparam int FFT1024_W      = 25;
+  localparam int FFT1024_W      = 24;
   localparam logic [9:0] FFT1024_SHIFTS = 10'b11111_00000;
 
   localparam int FFT128_POINTS = 128;
-  localparam int FFT128_W      = 28;
+  localparam int FFT128_W      = 30;
   localparam logic [6:0] FFT128_SHIFTS = 7'b111_0000;
 
-  // Sub-band buffer samples, Q17
-  localparam int SUB_W     = 19;
-  localparam int SUB_SHIFT = 0;
+  // Sub-band buffer samples
+  localparam int SUB_W     = 18;
+  localparam int SUB_SHIFT = 3;
   localparam int SUB_DEPTH = 1024;
 
   // Sub-band buffer structure, F0 is the first primed PFB frame
@@ -112,23 +112,23 @@ package gdc_pkg;
   localparam int FIRST_PRIMED_PFB_FRAME = PRIME_DELAY_FRAMES + PRIME_SUBBAND_FRAMES;
 
   // Spectrum bins, forward transform scaled by 1/32
-  localparam int SPEC_W      = 24;
+  localparam int SPEC_W      = 23;
   localparam int SPEC_SHIFT  = 0;
   localparam int SPEC_POOL   = 4;
   localparam int SPEC_BINS   = 1024;
   localparam int SPEC_BUF_W  = $clog2(SPEC_POOL);
   localparam int BIN_W       = $clog2(SPEC_BINS);
 
-  // Matched-filter profiles, signed Q15
+  // Matched-filter profiles and windowed bins
   localparam int PROFILES      = 8;
   localparam int PROFILE_W     = $clog2(PROFILES);
   localparam int PROFILE_BINS  = 128;
-  localparam int PROFILE_COEF_W = 16;
-  localparam int WINDOW_W      = 24;
-  localparam int WINDOW_SHIFT  = 15;
+  localparam int PROFILE_COEF_W = 13;
+  localparam int WINDOW_W      = 26;
+  localparam int WINDOW_SHIFT  = 9;
 
   // Matched-filter output (observation point)
-  localparam int MF_W        = 24;
+  localparam int MF_W        = 26;
   localparam int MF_SHIFT    = 0;
   localparam int MF_FIRST    = 32;
   localparam int MF_SAMPLES  = 64;

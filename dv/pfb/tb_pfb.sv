@@ -84,7 +84,7 @@ module tb_pfb;
   int          seed;
   logic [31:0] coef_words [PFB_TAPS];
   logic [31:0] input_words [SAMPLES];
-  logic [39:0] fold_words [CHECKED_FOLDS * PFB_BRANCHES];
+  logic [2*FOLD_W-1:0] fold_words [CHECKED_FOLDS * PFB_BRANCHES];
   logic        user_bits [SAMPLES];
   int          errors;
   longint      cycle;
@@ -256,11 +256,11 @@ module tb_pfb;
       end
       if (check_data && m >= FIRST_FOLD && m < FRAMES) begin
         for (int b = 0; b < PFB_BRANCHES; b++) begin
-          logic [39:0] word = fold_words[(m - FIRST_FOLD) * PFB_BRANCHES + b];
-          if (fold.re[b] !== word[39:20] || fold.im[b] !== word[19:0]) begin
+          logic [2*FOLD_W-1:0] word = fold_words[(m - FIRST_FOLD) * PFB_BRANCHES + b];
+          if (fold.re[b] !== word[2*FOLD_W-1:FOLD_W] || fold.im[b] !== word[FOLD_W-1:0]) begin
             if (mismatches < 8) begin
               $error("fold %0d branch %0d: (%0d, %0d), expected (%0d, %0d)", m, b,
-                     fold.re[b], fold.im[b], $signed(word[39:20]), $signed(word[19:0]));
+                     fold.re[b], fold.im[b], $signed(word[2*FOLD_W-1:FOLD_W]), $signed(word[FOLD_W-1:0]));
             end
             mismatches++;
           end
@@ -511,7 +511,7 @@ module tb_pfb;
     end
     access(1'b1, 5, 32'h0001_2345, error, rdata);
     access(1'b0, 5, '0, error, rdata);
-    if (error || rdata != 32'h0001_2345) begin
+    if (error || rdata != (32'h0001_2345 & ((32'd1 << PFB_COEF_W) - 1))) begin
       $error("coefficient write while stopped read back %h", rdata);
       errors++;
     end

@@ -40,7 +40,7 @@ def write_case(out, name, coef, x_re, x_im):
              for re, im in zip(x_re, x_im)]
     (out / f"coef_{name}.hex").write_text(hex_lines(coef, 8))
     (out / f"input_{name}.hex").write_text(hex_lines(words, 8))
-    (out / f"fold_{name}.hex").write_text(hex_lines(folds, 10))
+    (out / f"fold_{name}.hex").write_text(hex_lines(folds, (2 * P.FOLD_W + 3) // 4))
 
 
 def main():

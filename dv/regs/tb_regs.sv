@@ -575,13 +575,13 @@ module tb_regs;
                        (index + step) % 1024));
       end
       if (u_profile.memory[u_profile.last_index] !== 32'(step)) begin
-        fail("profile write data not masked to 16 bits");
+        fail("profile write data not masked to the coefficient width");
       end
     end
     expect_read(PROFILE_INDEX, 32'd2);
     write_reg(PROFILE_INDEX, 1023);
     u_profile.memory[1023] = 32'hFFFF_8001;
-    expect_read(PROFILE_DATA, 32'h0000_8001);
+    expect_read(PROFILE_DATA, 32'hFFFF_8001 & ((32'd1 << PROFILE_COEF_W) - 1));
     expect_read(PROFILE_INDEX, 32'd0);
     expect_read(PROFILE_DATA, 32'h0000_0002);
     expect_read(PROFILE_INDEX, 32'd1);
@@ -596,7 +596,7 @@ module tb_regs;
     end
     expect_read(PFB_COEF_INDEX, 32'd1);
     u_coef.memory[1] = 32'hFFFF_FFFF;
-    expect_read(PFB_COEF_DATA, 32'h0003_FFFF);
+    expect_read(PFB_COEF_DATA, (32'd1 << PFB_COEF_W) - 1);
     write_reg(PFB_COEF_INDEX, 3071);
     expect_read(PFB_COEF_DATA, 32'h0000_0002);
     expect_read(PFB_COEF_INDEX, 32'd0);

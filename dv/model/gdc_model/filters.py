@@ -56,9 +56,9 @@ def prototype_ideal(p=FULL):
 
 def prototype(p=FULL):
     ideal = prototype_ideal(p)
+    # The centre tap rounds to one past the largest code, so it saturates
     coef = np.floor(ideal + 0.5).astype(np.int64)
-    assert fixed.fits(coef, p.PFB_COEF_W)
-    return coef
+    return fixed.saturate(coef, p.PFB_COEF_W)
 
 
 # -----------------------------------------------------------------------------
