@@ -112,7 +112,7 @@ reaches into a unit. It has two wait states more than the unit takes to
 answer, and the unit answers when its memory has a free cycle. An engine that
 owns the memory can hold the answer off. The longest waits are for
 ``PFB_COEF_DATA`` just after ``CTRL.RUN`` is cleared, which waits until the
-front end has stopped at the end of its PFB frame (up to 960 clocks), and for
+front end has finished its last fold (up to about 800 clocks), and for
 ``CHAN_DATA`` just after reset, which waits for the clearing walk of the
 shadow table (one clock per channel). Every transfer completes within 4,096
 clocks.
@@ -212,8 +212,10 @@ Offset     Register                   Access  Reset         Function
 
 ``CTRL.RUN`` (bit 0) starts the receiver. When it goes from 0 to 1 the front
 end primes its delay line and the sub-band buffers before any forward job is
-issued. When it goes from 1 to 0 the front end stops at the end of the current
-PFB frame, jobs already issued complete, and no new forward job starts.
+issued. When it goes from 1 to 0 the front end stops taking samples at once.
+A fold that has started completes and the samples of the unfinished PFB frame
+are discarded, so the stop never waits on the input. Jobs already issued
+complete, and no new forward job starts.
 
 A write with ``COMMIT.START`` (bit 0) set starts a commit of the shadow table,
 and a write with bit 0 clear has no effect. A commit is pending from that write
