@@ -71,8 +71,9 @@ Step ``j`` performs, in order:
 3. Interpolant. For an interpolant with ``parity`` 0, ``ymid <- q`` and
    ``parity <- 1``. For ``parity`` 1, ``q`` is the symbol's on-time
    interpolant. The Gardner detector and timing filter run (section 6), then
-   ``yprev <- q``, the carrier loop derotates ``q`` and updates (section 7),
-   a record is formed (section 8), and ``parity <- 0``.
+   ``yprev <- q``, the carrier loop derotates ``q`` and updates with the
+   differential product and the FLL (sections 7 and 8), a record is formed
+   (section 10), the lock detectors update (section 9), and ``parity <- 0``.
 
 A hold set by the job's last step carries over in the context, so the first
 step of the channel's next job is then a step without a read.
@@ -88,6 +89,8 @@ Timing NCO     ``eta``, ``hold``                 1 step     NCO and read of the 
 Timing filter  ``v``                             2 steps    ``W`` of the NCO
 Timing filter  ``integ``, ``ymid``, ``yprev``    1 step     Next interpolant
 Carrier loop   ``theta``, ``freq``               1 symbol   Derotation of the next symbol
+Differential   ``zprev``                         1 symbol   Product of the next symbol
+Lock           Metrics and flags                 1 symbol   Next record and FLL gate
 =============  ================================  =========  ====================================
 
 The timing filter output is the one loop whose delay exceeds one step. The
@@ -122,6 +125,12 @@ Field                Bits     Format      Restart      Meaning
 ``freq``             24       signed      0            Carrier frequency, 2^-24 turn per symbol
 ``ymid``             2 x 18   signed      0            Mid interpolant of the current symbol
 ``yprev``            2 x 18   signed      0            On-time interpolant of the previous symbol
+``zprev``            2 x 18   signed      0            Derotated symbol of the previous record
+``tmetric``          20       signed      0            Timing lock metric
+``cmetric``          16       unsigned    4096         Carrier lock metric, phase error
+``zmetric``          12       unsigned    0            Carrier lock metric, amplitude
+``timing_lock``      1                    0            Timing lock flag
+``carrier_lock``     1                    0            Carrier lock flag
 ===================  =======  ==========  ===========  ============================================
 
 The context holds the state in ``SYM_CTX_BEATS`` (8) beats of ``CTX_BEAT_W``
@@ -134,12 +143,12 @@ Beat  Bits
       ``restart_pending`` [62]
 1     ``integ`` [21:0], ``v`` [43:22], ``skip_seen`` [44], ``stuff_seen`` [45],
       ``dropped`` [61:46]
-2     ``h0`` [35:0], ``theta`` [59:36]
-3     ``h1`` [35:0], ``freq`` [59:36]
-4     ``h2`` [35:0]
-5     ``h3`` [35:0]
-6     ``ymid`` [35:0]
-7     ``yprev`` [35:0]
+2     ``h0`` [35:0], ``theta`` [59:36], ``timing_lock`` [60]
+3     ``h1`` [35:0], ``freq`` [59:36], ``carrier_lock`` [60]
+4     ``h2`` [35:0], ``zprev.re`` [53:36]
+5     ``h3`` [35:0], ``zprev.im`` [53:36]
+6     ``ymid`` [35:0], ``cmetric`` [51:36], ``zmetric`` [63:52]
+7     ``yprev`` [35:0], ``tmetric`` [55:36]
 ====  =========================================================================================
 
 4 AGC
@@ -233,6 +242,8 @@ and the proportional-integral filter computes
 ``v <- sat(integ + rq(et, timing_kp_shift, 22), 22)``
 
 with ``integ`` written at once and ``v`` written with the delay of section 2.
+The timing lock detector of section 9 uses the same ``q`` and the ``ymid``
+read here, before ``ymid`` is replaced by the next symbol.
 
 7 Carrier Loop
 ==============
@@ -246,25 +257,133 @@ conditioning section:
 
 ``z.im = rq(q.im * c - q.re * s, 17, AGC_W)``
 
-The decision-directed QPSK phase detector and the second-order loop are
+**Detector forms.** Three decision-directed forms are used, on a complex
+integer ``u``. With ``a = |u.re|``, ``b = |u.im|`` and the axis gain
+``A(x) = x + (x >> 1)``, which stands in for the factor of 1.414 that an
+axis decision lacks against a diagonal one:
 
-``ep = sgn(z.re) * z.im - sgn(z.im) * z.re``
+* ``P4(u) = sgn(u.re) * u.im - sgn(u.im) * u.re``, for decisions at 45, 135,
+  225 and 315 degrees.
+* ``P2(u) = A(sgn(u.re) * u.im)``, for decisions at 0 and 180 degrees.
+* ``P8(u)``, for decisions at every multiple of 45 degrees, is
+  ``A(sgn(u.re) * u.im)`` when ``4096 b <= 1697 a``, otherwise
+  ``A(-sgn(u.im) * u.re)`` when ``4096 a <= 1697 b``, and otherwise ``P4(u)``.
+  The constant 1697 is ``4096 tan(22.5 degrees)`` rounded.
 
-``freq <- sat(freq + rq(4096 ep, pll_ki_shift, 24), 24)``
+**Modulations.** The table gives the constellation that each ``mod`` value
+expects after derotation and the forms used by the phase detector (on ``z``)
+and the frequency detector (section 8). Codes 5 to 7 run as QPSK.
+
+=========  ===============  ===================  ===========  ============  ===============================
+``mod``    Name             Points (degrees)     Phase        Frequency     Soft output
+=========  ===============  ===================  ===========  ============  ===============================
+0          BPSK             0, 180               ``P2(z)``    ``P2(w)``     ``rq(z.re, 2)``, ``rq(z.im, 2)``
+1          QPSK             45 + 90 k            ``P4(z)``    ``P4(r)``     ``rq(z.re, 2)``, ``rq(z.im, 2)``
+2          8PSK             45 k                 ``P8(z)``    ``P8(w)``     ``rq(z.re, 2)``, ``rq(z.im, 2)``
+3          pi/4-QPSK        45 k, alternating    ``P8(z)``    ``P4(w)``     ``rq(w.re, 2)``, ``rq(w.im, 2)``
+4          DQPSK            45 + 90 k            ``P4(z)``    ``P4(r)``     ``rq(r.re, 3)``, ``rq(r.im, 3)``
+=========  ===============  ===================  ===========  ============  ===============================
+
+Every soft output saturates to ``SOFT_W`` bits, and for BPSK, QPSK and 8PSK
+the soft outputs are those of the earlier release. The phase error is
+
+``ep = sat(P(z), 13)``
+
+with the form of the table. The limit keeps the large errors of an AGC that
+is still settling from pulling the loop into a false lock. For QPSK the loop
+therefore differs from the earlier release exactly when ``|P4(z)|`` exceeds
+4,095, and is otherwise bit-identical.
+
+**Loop filter.** The second-order loop is
+
+``freq <- sat(freq + rq(4096 ep, pll_ki_shift, 24) + f, 24)``
 
 ``theta <- (theta + freq + rq(4096 ep, pll_kp_shift, 24)) mod 2^24``
 
-where the new ``freq`` is used. The soft outputs are
-``soft_i = rq(z.re, 2, SOFT_W)`` and ``soft_q = rq(z.im, 2, SOFT_W)``.
+where the new ``freq`` is used and ``f`` is the frequency-locked loop term of
+section 8.
 
-Every ``mod`` value is treated as QPSK in this release, so BPSK, 8PSK,
-pi/4-QPSK and DQPSK channels run the QPSK loop with no differential decoding.
-The frequency-locked loop and the lock detectors are not implemented, so
-``fll_shift`` and both lock thresholds have no effect and both lock flags
-read 0.
+8 Differential Product and FLL
+==============================
 
-8 Records and Status
-====================
+**Differential product.** Every record forms the product of its derotated
+symbol with the conjugate of the previous one, exactly
+
+``w.re = rq(z.re * zprev.re + z.im * zprev.im, 13, AGC_W)``
+
+``w.im = rq(z.im * zprev.re - z.re * zprev.im, 13, AGC_W)``
+
+and then ``zprev <- z``. The rotated product is ``r.re = w.re - w.im`` and
+``r.im = w.re + w.im`` (19 bits, no rounding), which turns phase steps of
+0, 90, 180 and 270 degrees into the 45-degree points of ``P4``. After a
+restart ``zprev`` is 0, so the first record of a differential channel has
+``w = r = 0`` and soft outputs of 0.
+
+**Differential decoding.** For pi/4-QPSK the soft outputs carry ``w``, the
+phase step from the previous symbol, which lies at 45, 135, 225 or 315
+degrees. For DQPSK they carry ``r``, the phase step turned by 45 degrees, so
+that a step of 0 degrees reads as ``(+, +)``, 90 degrees as ``(-, +)``, 180
+degrees as ``(-, -)`` and 270 degrees as ``(+, -)``. A constant phase error of
+the carrier loop, including a false lock on a rotated constellation, cancels
+in both.
+
+**Frequency-locked loop.** The cross-product frequency detector is
+``fe = sat(P(w), 13)`` or ``fe = sat(P(r), 13)`` with the form of the table in
+section 7. It measures the phase advance between successive symbols after the
+data step has been removed by the decision. Its term in the frequency update
+is
+
+``f = rq(4096 fe, fll_shift, 24)`` when ``fll_shift`` is not 0 and
+``carrier_lock`` is 0, and ``f = 0`` otherwise.
+
+``carrier_lock`` here is the flag as it stands before the record's own lock
+update, which is the value the record carries (section 9). So the FLL runs
+from a restart until the carrier lock flag is first set, and again whenever
+it is cleared. The term enters ``freq`` in the same update as the integral
+term, so its delay is the carrier loop delay of one symbol. ``fll_shift``
+of 0 switches the FLL off.
+
+9 Lock Detectors
+================
+
+Both detectors update once per record, after the record has taken the flags
+as they stood, so the flags of record ``n`` reflect the symbols up to record
+``n - 1``, and the status beat reflects every symbol of the job.
+
+**Timing lock.** The metric compares the on-time and mid interpolants in the
+L1 norm. With ``q`` and ``ymid`` of section 6,
+
+``tm = |q.re| + |q.im| - |ymid.re| - |ymid.im|``
+
+``tmetric <- tmetric + rq(tm - tmetric, 6, 20)``
+
+With ``L = timing_lock_threshold``, the flag is then set when
+``tmetric >= L`` and cleared when ``tmetric < L - (L >> 2)``, and otherwise
+kept.
+
+**Carrier lock.** Two metrics follow the magnitude of the phase error and
+the amplitude of the derotated symbol, and the flag compares their ratio, which
+does not depend on the signal level. With ``P(z)`` the detector output of
+section 7 before its limit,
+
+``cmetric <- cmetric + rq(min(|P(z)|, 65535) - cmetric, 5, 17)``
+
+``zmetric <- zmetric + rq(min((|z.re| + |z.im|) >> 4, 4095) - zmetric, 5, 13)``
+
+With ``L = carrier_lock_threshold`` and ``K`` = 512 for 8PSK and pi/4-QPSK
+and 256 for the other modulations, the flag is then set when
+``K cmetric < L zmetric`` and cleared when
+``K cmetric >= (L + (L >> 2)) zmetric``, and otherwise kept. ``L`` is thus
+the largest ratio of mean phase error to mean ``|z.re| + |z.im|`` that counts
+as locked, in units of 2^-12, and half that for the two modulations with
+eight decision points, whose sectors are half as wide. A restart sets
+``cmetric`` to 4,096 and ``zmetric`` to 0, so the flag stays clear until both
+metrics have settled.
+
+A threshold of 0 holds its flag at 0 while the metrics still run.
+
+10 Records and Status
+=====================
 
 Each on-time interpolant gives one ``record_t`` with the fields below.
 
@@ -277,8 +396,8 @@ Field                     Value
 ``restart``               ``restart_pending``, which is then cleared
 ``skip``, ``stuff``       ``skip_seen`` and ``stuff_seen``, both then cleared
 ``overload``              ``overload`` of the job's descriptor
-``timing_lock``           0
-``carrier_lock``          0
+``timing_lock``           ``timing_lock`` before the record's update (section 9)
+``carrier_lock``          ``carrier_lock`` before the record's update (section 9)
 ``reserved`` fields       0
 ========================  ========================================================
 
@@ -300,19 +419,20 @@ The status beat is stored at the end of every job with the fields below.
 =========  ===================================================================
 Bits       Field
 =========  ===================================================================
-[0]        Timing lock (0)
-[1]        Carrier lock (0)
+[0]        Timing lock ``timing_lock``
+[1]        Carrier lock ``carrier_lock``
 [15:2]     0
 [31:16]    AGC gain ``G >> 8``, log2 amplitude in 2^-8, signed
 [47:32]    Frequency error ``freq >> 8``, 2^-16 turn per symbol, signed
 [63:48]    Dropped-symbol count ``dropped``
 =========  ===================================================================
 
-9 Loop Settings
-===============
+11 Loop Settings
+================
 
 The reset values of ``loop_cfg_t`` are given below. They set an output level
-of 2^13 RMS for the AGC and loop bandwidths for QPSK at Es/N0 of 10 dB.
+of 2^13 RMS for the AGC and loop bandwidths for QPSK and 8PSK at Es/N0 of
+10 dB.
 
 ==========================  ==========  ==========================================
 Field                       Reset       Effect
@@ -323,14 +443,14 @@ Field                       Reset       Effect
 ``timing_ki_shift``         10          Integral gain of the timing filter
 ``pll_kp_shift``            6           Proportional gain of the carrier loop
 ``pll_ki_shift``            10          Integral gain of the carrier loop
-``fll_shift``               8           No effect in this release
-``timing_lock_threshold``   0x0800      No effect in this release
-``carrier_lock_threshold``  0x0800      No effect in this release
+``fll_shift``               9           FLL gain, 0 switches the FLL off
+``timing_lock_threshold``   0x0400      Timing lock set at ``tmetric`` 1,024
+``carrier_lock_threshold``  0x0500      Carrier lock set below a ratio of 0.3125
 ==========================  ==========  ==========================================
 
 The package constants used above are ``AGC_W`` (18) and ``GAIN_W`` (22).
 
-10 Pipeline
+12 Pipeline
 ===========
 
 Every visit enters one token into a shared pipeline, which reads the slot's
@@ -345,14 +465,22 @@ AGC gain ``G``                    3       11       Step ``k + 1``, clock 19
 NCO ``eta``, ``hold``             1       3        Step ``k + 1``, clocks 16 and 17
 Timing filter ``v``               1       26       Step ``k + 2``, clock 33 (not step ``k + 1``)
 ``integ``, ``ymid``, ``yprev``    19, 25  19, 25   Next interpolant, 16 clocks later or more
-Carrier ``theta``, ``freq``       19      33       Next on-time interpolant, 32 clocks later
+Carrier ``theta``, ``freq``       19      41, 40   Next on-time interpolant, 32 clocks later
+Differential ``zprev``            28      28       Next on-time interpolant
+Lock flags                        19      25, 39   Next on-time interpolant
+Lock metrics                      22, 35  24, 37   Next on-time interpolant
 ================================  ======  =======  ==============================================
 
 The sample is read from the buffer at clock 0 and arrives at clock 3. The
 scaled sample enters the window at clock 6, the interpolant leaves the Farrow
-interpolator at clock 19, and the soft symbol is ready at clock 29, after the
-``SINCOS_LATENCY`` (6) clocks of the sine and cosine generator. Every stage
-holds one multiply or one add.
+interpolator at clock 19, and the derotated symbol ``z`` is ready at clock 28,
+after the ``SINCOS_LATENCY`` (6) clocks of the sine and cosine generator. The
+phase detector gives ``ep`` at clock 33 and the frequency detector gives
+``fe`` at clock 37, each through four stages for the 22.5-degree sector test,
+the decision and the axis gain, and one for the limit. The soft symbol is
+ready at clock 33. Every stage holds one multiply or one add, except the
+phase update, which adds ``freq`` and the proportional term to ``theta`` in
+one 24-bit stage as in the earlier release.
 
 The sample buffers of the 16 slots form one array of 1,024 words of
 ``2 COND_W`` bits in the one-read one-write RAM wrapper, written by the stream
@@ -360,7 +488,7 @@ and read by the visits. The loop state of the slots stays in flops, one array
 per field, because each field is written at its own pipeline clock. No field
 array exceeds 4,096 bits.
 
-11 Unit Testbench
+13 Unit Testbench
 =================
 
 The testbench drives the engine with conditioned-domain jobs and models the
@@ -382,6 +510,11 @@ skip_stuff         Rate steps 0.15% off nominal, so that skips and stuffs occur
 overload_drop      Overload descriptors and dropped records with stalled stores
 reset_traffic      Reset with most slots busy and a job half written, then a
                    job in the first clock after the reset
+modulations        One channel of every modulation at +/-200 ppm and +/-300 Hz,
+                   Es/N0 of 10 to 20 dB, 256 to 384 symbols each
+lock_flags         QPSK and 8PSK at 10 and 16 dB with a restart part way, and
+                   one channel of noise alone
+lock_settings      FLL off and lock thresholds away from their reset values
 =================  ============================================================
 
 Lock time and bit error rate are not measured by these tests.

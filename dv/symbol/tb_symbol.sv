@@ -50,6 +50,7 @@ module tb_symbol;
     int          halfbands;
     int          count;
     int          reset_at;
+    int          modulation;
     int          first_sample;
   } job_t;
 
@@ -83,13 +84,14 @@ module tb_symbol;
     int    handle;
     int    code;
     string word;
-    int    a, b, c, d, e, f;
+    int    a, b, c, d, e, f, g, h, i;
     longint unsigned value;
     job_t  job;
 
     handle = $fopen({folder, "/jobs.txt"}, "r");
     if (handle == 0) $fatal(1, "cannot open %s/jobs.txt", folder);
-    code = $fscanf(handle, "cfg %d %d %d %d %d %d\n", a, b, c, d, e, f);
+    code = $fscanf(handle, "cfg %d %d %d %d %d %d %d %d %d\n", a, b, c, d, e, f, g, h, i);
+    if (code != 9) $fatal(1, "%s: malformed cfg line", test_name);
     loop_cfg                        = '0;
     loop_cfg.agc_reference          = 16'(a);
     loop_cfg.agc_shift              = 8'(b);
@@ -97,13 +99,13 @@ module tb_symbol;
     loop_cfg.timing_ki_shift        = 8'(d);
     loop_cfg.pll_kp_shift           = 8'(e);
     loop_cfg.pll_ki_shift           = 8'(f);
-    loop_cfg.fll_shift              = 8'd8;
-    loop_cfg.timing_lock_threshold  = 16'h0800;
-    loop_cfg.carrier_lock_threshold = 16'h0800;
+    loop_cfg.fll_shift              = 8'(g);
+    loop_cfg.timing_lock_threshold  = 16'(h);
+    loop_cfg.carrier_lock_threshold = 16'(i);
     code = $fscanf(handle, "opt %d %d %d %d\n", load_latency, stall_percent, drop_percent, gap);
     code = $fscanf(handle, "count %d %d %d\n", a, record_count, b);
-    while ($fscanf(handle, "job %d %d %d %d %d %d %d\n", job.channel, a, b, job.rate_step,
-                   job.halfbands, job.count, job.reset_at) == 7) begin
+    while ($fscanf(handle, "job %d %d %d %d %d %d %d %d\n", job.channel, a, b, job.rate_step,
+                   job.halfbands, job.count, job.reset_at, job.modulation) == 8) begin
       job.restart      = bit'(a);
       job.overload     = bit'(b);
       job.first_sample = sample_re.size();
@@ -187,7 +189,7 @@ module tb_symbol;
       desc.overload   = jobs[j].overload;
       desc.rate_step  = RATE_STEP_W'(jobs[j].rate_step);
       desc.halfbands  = HALFBANDS_W'(jobs[j].halfbands);
-      desc.mod        = MOD_QPSK;
+      desc.mod        = mod_e'(jobs[j].modulation);
       for (int k = 0; k < jobs[j].count; k++) begin
         if (k == jobs[j].reset_at) begin
           reset_engine();
@@ -432,6 +434,13 @@ bind gdc_symbol_engine gdc_symbol_checker u_checker (
   .record_flags_reserved (records.record.flags.reserved),
   .record_timing_lock  (records.record.flags.timing_lock),
   .record_carrier_lock (records.record.flags.carrier_lock),
+  .record_restart      (records.record.flags.restart),
+  .timing_threshold    (loop_cfg.timing_lock_threshold),
+  .carrier_threshold   (loop_cfg.carrier_lock_threshold),
+  .symbol_valid        (symbol_valid),
+  .symbol_slot         (symbol_slot),
+  .soft_valid          (soft_valid),
+  .soft_slot           (soft_slot),
   .is_free             (is_free),
   .is_wait             (is_wait),
   .is_store            (is_store),

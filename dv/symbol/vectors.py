@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import dataclasses
 import sys
 import zlib
 from dataclasses import dataclass, field
@@ -21,7 +22,12 @@ COND_MAX = (1 << 23) - 1
 
 # Loop settings at their register reset values
 RESET_CONFIG = symbol.LoopConfig(agc_reference=0x6800, agc_shift=5, timing_kp_shift=3,
-                                 timing_ki_shift=10, pll_kp_shift=6, pll_ki_shift=10)
+                                 timing_ki_shift=10, pll_kp_shift=6, pll_ki_shift=10,
+                                 fll_shift=9, timing_lock_threshold=0x0400,
+                                 carrier_lock_threshold=0x0500)
+
+# mod_e codes
+MODULATIONS = {"bpsk": 0, "qpsk": 1, "8psk": 2, "pi4qpsk": 3, "dqpsk": 4}
 
 # Symbol rate and half-band count of each channel setting, with the
 # samples per job and the nominal rate step
@@ -50,6 +56,7 @@ class Channel:
     jobs: int = 8
     restart_at: list = field(default_factory=list)
     overload_at: list = field(default_factory=list)
+    modulation: str = "qpsk"
 
 
 @dataclass
@@ -114,6 +121,44 @@ def tests():
                 amplitude=2.0 ** (14 + index % 6))
         for index in range(18)
     ], gap=0, stall_percent=10, reset_job=60))
+
+    # Every modulation at the offset limits, long enough for the loops to settle
+    out.append(Test("modulations", [
+        Channel(200 + index, setting, ppm=ppm, carrier_hz=hz, esn0_db=esn0, jobs=jobs,
+                modulation=name, amplitude=2.0 ** 17)
+        for index, (name, setting, ppm, hz, esn0, jobs) in enumerate([
+            ("bpsk",    "25k_hb0",  200,  300,  10.0, 12),
+            ("qpsk",    "12k5_hb0", -200, -300, 10.0, 16),
+            ("8psk",    "25k_hb0",  200,  -300, 16.0, 12),
+            ("pi4qpsk", "12k5_hb1", -200, 300,  16.0, 20),
+            ("dqpsk",   "25k_hb0",  200,  300,  16.0, 12),
+            ("8psk",    "6k25_hb2", -200, 300,  20.0, 40),
+        ])
+    ]))
+
+    # Lock flags from a restart, through a second restart, and on noise alone
+    flags = [
+        Channel(300 + index, setting, ppm=ppm, carrier_hz=hz, esn0_db=esn0, jobs=jobs,
+                modulation=name, amplitude=2.0 ** 16, restart_at=[jobs // 2 + 1])
+        for index, (name, setting, ppm, hz, esn0, jobs) in enumerate([
+            ("qpsk", "25k_hb0",  200,  300,  10.0, 24),
+            ("qpsk", "25k_hb0",  -200, -300, 16.0, 24),
+            ("8psk", "25k_hb0",  -200, 300,  10.0, 24),
+            ("8psk", "25k_hb0",  200,  -300, 16.0, 24),
+            ("qpsk", "6k25_hb1", 200,  300,  10.0, 40),
+        ])
+    ]
+    flags.append(Channel(310, "12k5_hb0", esn0_db=-20.0, jobs=16, amplitude=2.0 ** 14))
+    out.append(Test("lock_flags", flags))
+
+    # FLL off and other thresholds
+    settings = dataclasses.replace(RESET_CONFIG, fll_shift=0, timing_lock_threshold=0x0C00,
+                                   carrier_lock_threshold=0x0300)
+    out.append(Test("lock_settings", [
+        Channel(320, "25k_hb0", ppm=100, carrier_hz=100, esn0_db=13.0, jobs=20),
+        Channel(321, "12k5_hb0", ppm=-100, carrier_hz=-50, esn0_db=13.0, jobs=20,
+                modulation="8psk"),
+    ], config=settings))
     return out
 
 
@@ -130,14 +175,28 @@ def raised_cosine(t, beta=0.35):
     return value
 
 
+def constellation(name, count, rng):
+    if name == "bpsk":
+        return (rng.integers(0, 2, count) * 2 - 1).astype(complex)
+    if name == "8psk":
+        return np.exp(1j * np.pi / 4 * rng.integers(0, 8, count))
+    if name == "pi4qpsk":
+        steps = np.pi / 4 * (2 * rng.integers(0, 4, count) + 1)
+        return np.exp(1j * np.cumsum(steps))
+    if name == "dqpsk":
+        steps = np.pi / 2 * rng.integers(0, 4, count)
+        return np.exp(1j * (np.pi / 4 + np.cumsum(steps)))
+    data = (rng.integers(0, 2, count) * 2 - 1) + 1j * (rng.integers(0, 2, count) * 2 - 1)
+    return data / np.sqrt(2.0)
+
+
 def channel_samples(channel, rng):
     baud, halfbands = SETTINGS[channel.setting]
     sample_rate = 50e3 / (1 << halfbands)
     per_job = 64 >> halfbands
     count = per_job * channel.jobs
     symbols_needed = int(count * baud / sample_rate) + 24
-    data = (rng.integers(0, 2, symbols_needed) * 2 - 1) + 1j * (rng.integers(0, 2, symbols_needed) * 2 - 1)
-    data /= np.sqrt(2.0)
+    data = constellation(channel.modulation, symbols_needed, rng)
 
     # Sample instants in symbols, with the rate offset and a random start
     instants = np.arange(count) * baud * (1 + channel.ppm * 1e-6) / sample_rate + 8.0 + rng.uniform(0, 1)
@@ -170,7 +229,8 @@ def write_test(test, folder):
             restart = job == 0 or job in channel.restart_at
             overload = job in channel.overload_at
             jobs.append((channel.number, restart, overload, rate_step, halfbands,
-                         samples[job * per_job:(job + 1) * per_job]))
+                         samples[job * per_job:(job + 1) * per_job],
+                         MODULATIONS[channel.modulation]))
         streams.append(jobs)
 
     # Jobs interleave round-robin over the channels, as a frame walk would
@@ -191,30 +251,33 @@ def write_test(test, folder):
         checked = range(test.reset_job + 1, len(order))
         seen = set()
         for index in checked:
-            channel, restart, overload, rate_step, halfbands, samples = order[index]
+            channel, restart, overload, rate_step, halfbands, samples, mod = order[index]
             if channel not in seen:
-                order[index] = (channel, True, overload, rate_step, halfbands, samples)
+                order[index] = (channel, True, overload, rate_step, halfbands, samples, mod)
                 seen.add(channel)
 
     states = {}
     expected = []
     for index in checked:
-        channel, restart, overload, rate_step, halfbands, samples = order[index]
+        channel, restart, overload, rate_step, halfbands, samples, mod = order[index]
         state = states.setdefault(channel, symbol.SymbolState())
         records = symbol.symbol_job(state, samples, channel, rate_step, overload, restart,
-                                    test.config)
+                                    test.config, mod=mod)
         for index, record in enumerate(records):
             expected.append((channel, record.word(), int(index == len(records) - 1)))
 
     cfg = test.config
     with open(folder / "jobs.txt", "w") as handle:
         handle.write(f"cfg {cfg.agc_reference} {cfg.agc_shift} {cfg.timing_kp_shift} "
-                     f"{cfg.timing_ki_shift} {cfg.pll_kp_shift} {cfg.pll_ki_shift}\n")
+                     f"{cfg.timing_ki_shift} {cfg.pll_kp_shift} {cfg.pll_ki_shift} "
+                     f"{cfg.fll_shift} {cfg.timing_lock_threshold} "
+                     f"{cfg.carrier_lock_threshold}\n")
         handle.write(f"opt {test.load_latency} {test.stall_percent} {test.drop_percent} {test.gap}\n")
         handle.write(f"count {len(order)} {len(expected)} {len(states)}\n")
-        for index, (channel, restart, overload, rate_step, halfbands, samples) in enumerate(order):
+        for index, (channel, restart, overload, rate_step, halfbands, samples, mod) in \
+                enumerate(order):
             handle.write(f"job {channel} {int(restart)} {int(overload)} {rate_step} {halfbands} "
-                         f"{len(samples)} {reset_at[index]}\n")
+                         f"{len(samples)} {reset_at[index]} {mod}\n")
             for re, im in samples:
                 handle.write(f"{re} {im}\n")
     with open(folder / "expect.txt", "w") as handle:

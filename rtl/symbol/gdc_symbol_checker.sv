@@ -28,6 +28,15 @@ module gdc_symbol_checker
   input logic [1:0]                  record_flags_reserved,
   input logic                        record_timing_lock,
   input logic                        record_carrier_lock,
+  input logic                        record_restart,
+  input logic [15:0]                 timing_threshold,
+  input logic [15:0]                 carrier_threshold,
+
+  // Symbol-rate loops
+  input logic                        symbol_valid,
+  input slot_t                       symbol_slot,
+  input logic                        soft_valid,
+  input slot_t                       soft_slot,
 
   // Slot bookkeeping
   input logic [ENGINE_SLOTS-1:0]     is_free,
@@ -117,7 +126,81 @@ module gdc_symbol_checker
   // ===========================================================================
 
   a_record_reserved: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
-    record_valid |-> !record_reserved && (record_flags_reserved == '0) &&
-                     !record_timing_lock && !record_carrier_lock);
+    record_valid |-> !record_reserved && (record_flags_reserved == '0));
+
+  // A restart clears both flags, and the first record carries them cleared
+  a_restart_unlocked: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+    record_valid && record_restart |-> !record_timing_lock && !record_carrier_lock);
+
+  a_timing_lock_off: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+    record_valid && $stable(timing_threshold) && (timing_threshold == '0) |->
+    !record_timing_lock);
+
+  a_carrier_lock_off: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+    record_valid && $stable(carrier_threshold) && (carrier_threshold == '0) |->
+    !record_carrier_lock);
+
+  // ===========================================================================
+  // Symbol-rate loop spacing
+  // ===========================================================================
+
+  // The carrier loop, the differential product and the lock metrics write
+  // back up to 21 clocks after the interpolant, so two on-time interpolants
+  // of one slot must be two visits apart
+  localparam int SYMBOL_SPACING = 2 * ENGINE_SLOTS;
+
+  int unsigned symbol_clock [ENGINE_SLOTS];
+  logic [ENGINE_SLOTS-1:0] symbol_seen;
+  int unsigned clock_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clock_count <= 0;
+      symbol_seen <= '0;
+    end else begin
+      clock_count <= clock_count + 1;
+      if (symbol_valid) begin
+        symbol_clock[symbol_slot] <= clock_count;
+        symbol_seen[symbol_slot]  <= 1'b1;
+      end
+    end
+  end
+
+  a_symbol_spacing: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+    symbol_valid && symbol_seen[symbol_slot] |->
+    (clock_count - symbol_clock[symbol_slot] >= SYMBOL_SPACING));
+
+  // Soft symbols leave the carrier loop in interpolant order, fourteen
+  // clocks after the interpolant
+  localparam int SOFT_DELAY = 14;
+
+  logic  symbol_line_valid [SOFT_DELAY];
+  slot_t symbol_line_slot [SOFT_DELAY];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < SOFT_DELAY; stage++) begin
+        symbol_line_valid[stage] <= 1'b0;
+      end
+    end else begin
+      symbol_line_valid[0] <= symbol_valid;
+      for (int stage = 1; stage < SOFT_DELAY; stage++) begin
+        symbol_line_valid[stage] <= symbol_line_valid[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    symbol_line_slot[0] <= symbol_slot;
+    for (int stage = 1; stage < SOFT_DELAY; stage++) begin
+      symbol_line_slot[stage] <= symbol_line_slot[stage-1];
+    end
+  end
+
+  a_soft_follows_symbol: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+    soft_valid == symbol_line_valid[SOFT_DELAY-1]);
+
+  a_soft_slot: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+    soft_valid |-> (soft_slot == symbol_line_slot[SOFT_DELAY-1]));
 
 endmodule

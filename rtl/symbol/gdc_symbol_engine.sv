@@ -8,11 +8,7 @@ module gdc_symbol_engine
 (
   input  logic          clk,
   input  logic          rst_n,
-  // The frequency-locked loop and the lock detectors are not built yet, so
-  // their fields of loop_cfg are unread
-  // verilator lint_off UNUSEDSIGNAL
   input  loop_cfg_t     loop_cfg,
-  // verilator lint_on UNUSEDSIGNAL
   gdc_stream_if.sink    samples,
   gdc_ctx_if.client     symbol_context,
   gdc_ctx_if.client     status,
@@ -60,6 +56,7 @@ module gdc_symbol_engine
   logic [DRAIN_W-1:0]         drain_count [ENGINE_SLOTS];
   logic [CHANNEL_W-1:0]       channel [ENGINE_SLOTS];
   logic [RATE_STEP_W-1:0]     rate_step [ENGINE_SLOTS];
+  carrier_mode_t              mode [ENGINE_SLOTS];
   logic [ENGINE_SLOTS-1:0]    overload;
   logic [DROP_COUNT_W-1:0]    dropped [ENGINE_SLOTS];
 
@@ -233,13 +230,21 @@ module gdc_symbol_engine
       load_timing.window[0]       = staging[2][35:0];
       load_carrier.phase          = staging[2][59:36];
       load_timing.window[1]       = staging[3][35:0];
+      load_carrier.timing_lock    = staging[2][60];
       load_carrier.frequency      = staging[3][59:36];
+      load_carrier.carrier_lock   = staging[3][60];
       load_timing.window[2]       = staging[4][35:0];
+      load_carrier.previous.re    = staging[4][53:36];
       load_timing.window[3]       = staging[5][35:0];
+      load_carrier.previous.im    = staging[5][53:36];
       load_timing.middle          = staging[6][35:0];
+      load_carrier.carrier_metric = staging[6][51:36];
+      load_carrier.amplitude_metric = staging[6][63:52];
       load_timing.previous        = staging[7][35:0];
+      load_carrier.timing_metric  = staging[7][55:36];
     end else begin
       load_timing.restart_pending = 1'b1;
+      load_carrier.carrier_metric = CARRIER_METRIC_RESTART;
     end
   end
 
@@ -281,12 +286,15 @@ module gdc_symbol_engine
   logic                     symbol_valid;
   slot_t                    symbol_slot;
   agc_sample_t              symbol;
+  agc_sample_t              symbol_middle;
   symbol_meta_t             symbol_meta;
   logic                     soft_valid;
   slot_t                    soft_slot;
   logic signed [SOFT_W-1:0] soft_i;
   logic signed [SOFT_W-1:0] soft_q;
   symbol_meta_t             soft_meta;
+  logic                     soft_timing_lock;
+  logic                     soft_carrier_lock;
   slot_t                    store_slot;
   logic signed [GAIN_W-1:0] store_gain;
   timing_state_t            store_timing;
@@ -309,46 +317,54 @@ module gdc_symbol_engine
   );
 
   gdc_timing u_timing (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .kp_shift     (loop_cfg.timing_kp_shift),
-    .ki_shift     (loop_cfg.timing_ki_shift),
-    .step_valid   (step_1),
-    .step_read    (read_1),
-    .step_slot    (slot_1),
-    .rate_step    (rate_step_1),
-    .hold         (hold),
-    .scaled       (scaled),
-    .symbol_valid (symbol_valid),
-    .symbol_slot  (symbol_slot),
-    .symbol       (symbol),
-    .symbol_meta  (symbol_meta),
-    .load_valid   (state_load),
-    .load_slot    (state_slot),
-    .load_state   (load_timing),
-    .store_slot   (store_slot),
-    .store_state  (store_timing)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .kp_shift      (loop_cfg.timing_kp_shift),
+    .ki_shift      (loop_cfg.timing_ki_shift),
+    .step_valid    (step_1),
+    .step_read     (read_1),
+    .step_slot     (slot_1),
+    .rate_step     (rate_step_1),
+    .hold          (hold),
+    .scaled        (scaled),
+    .symbol_valid  (symbol_valid),
+    .symbol_slot   (symbol_slot),
+    .symbol        (symbol),
+    .symbol_middle (symbol_middle),
+    .symbol_meta   (symbol_meta),
+    .load_valid    (state_load),
+    .load_slot     (state_slot),
+    .load_state    (load_timing),
+    .store_slot    (store_slot),
+    .store_state   (store_timing)
   );
 
   gdc_carrier u_carrier (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .kp_shift     (loop_cfg.pll_kp_shift),
-    .ki_shift     (loop_cfg.pll_ki_shift),
-    .symbol_valid (symbol_valid),
-    .symbol_slot  (symbol_slot),
-    .symbol       (symbol),
-    .symbol_meta  (symbol_meta),
-    .soft_valid   (soft_valid),
-    .soft_slot    (soft_slot),
-    .soft_i       (soft_i),
-    .soft_q       (soft_q),
-    .soft_meta    (soft_meta),
-    .load_valid   (state_load),
-    .load_slot    (state_slot),
-    .load_state   (load_carrier),
-    .store_slot   (store_slot),
-    .store_state  (store_carrier)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .kp_shift          (loop_cfg.pll_kp_shift),
+    .ki_shift          (loop_cfg.pll_ki_shift),
+    .fll_shift         (loop_cfg.fll_shift),
+    .timing_threshold  (loop_cfg.timing_lock_threshold),
+    .carrier_threshold (loop_cfg.carrier_lock_threshold),
+    .symbol_valid      (symbol_valid),
+    .symbol_slot       (symbol_slot),
+    .symbol            (symbol),
+    .symbol_middle     (symbol_middle),
+    .symbol_mode       (mode[symbol_slot]),
+    .symbol_meta       (symbol_meta),
+    .soft_valid        (soft_valid),
+    .soft_slot         (soft_slot),
+    .soft_i            (soft_i),
+    .soft_q            (soft_q),
+    .soft_meta         (soft_meta),
+    .soft_timing_lock  (soft_timing_lock),
+    .soft_carrier_lock (soft_carrier_lock),
+    .load_valid        (state_load),
+    .load_slot         (state_slot),
+    .load_state        (load_carrier),
+    .store_slot        (store_slot),
+    .store_state       (store_carrier)
   );
 
   // ===========================================================================
@@ -372,6 +388,8 @@ module gdc_symbol_engine
     fresh.flags.skip         = soft_meta.skip;
     fresh.flags.stuff        = soft_meta.stuff;
     fresh.flags.overload     = overload[soft_slot];
+    fresh.flags.timing_lock  = soft_timing_lock;
+    fresh.flags.carrier_lock = soft_carrier_lock;
     fresh.soft_i             = soft_i;
     fresh.soft_q             = soft_q;
   end
@@ -458,19 +476,24 @@ module gdc_symbol_engine
       BEAT_W'(1): store_data = {2'b00, dropped[store_slot], store_timing.stuff_seen,
                                 store_timing.skip_seen, store_timing.control,
                                 store_timing.integral};
-      BEAT_W'(2): store_data = {4'h0, store_carrier.phase, store_timing.window[0]};
-      BEAT_W'(3): store_data = {4'h0, store_carrier.frequency, store_timing.window[1]};
-      BEAT_W'(4): store_data = CTX_BEAT_W'(store_timing.window[2]);
-      BEAT_W'(5): store_data = CTX_BEAT_W'(store_timing.window[3]);
-      BEAT_W'(6): store_data = CTX_BEAT_W'(store_timing.middle);
-      default:    store_data = CTX_BEAT_W'(store_timing.previous);
+      BEAT_W'(2): store_data = {3'h0, store_carrier.timing_lock, store_carrier.phase,
+                                store_timing.window[0]};
+      BEAT_W'(3): store_data = {3'h0, store_carrier.carrier_lock, store_carrier.frequency,
+                                store_timing.window[1]};
+      BEAT_W'(4): store_data = {10'h000, store_carrier.previous.re, store_timing.window[2]};
+      BEAT_W'(5): store_data = {10'h000, store_carrier.previous.im, store_timing.window[3]};
+      BEAT_W'(6): store_data = {store_carrier.amplitude_metric, store_carrier.carrier_metric,
+                                store_timing.middle};
+      default:    store_data = {8'h00, store_carrier.timing_metric, store_timing.previous};
     endcase
   end
 
   assign status_data = {dropped[store_slot],
                         store_carrier.frequency[CARRIER_W-1 -: 16],
                         16'(store_gain >>> 8),
-                        16'h0000};
+                        14'h0000,
+                        store_carrier.carrier_lock,
+                        store_carrier.timing_lock};
 
   assign symbol_context.store_valid   = store_active && !store_context_done;
   assign symbol_context.store_channel = channel[store_slot];
@@ -549,6 +572,7 @@ module gdc_symbol_engine
       if (fill_first && is_free[slot] && (free_slot == slot_t'(slot))) begin
         channel[slot]      <= descriptor.channel;
         rate_step[slot]    <= descriptor.rate_step;
+        mode[slot]         <= carrier_mode(descriptor.mod);
         overload[slot]     <= descriptor.overload;
         written[slot]      <= COUNT_W'(1);
         read_pointer[slot] <= '0;

@@ -46,10 +46,78 @@ package gdc_symbol_pkg;
     agc_sample_t                   previous;
   } timing_state_t;
 
+  // Phase and frequency errors are limited to this width before the loop
+  localparam int LOOP_ERROR_W = 13;
+
+  localparam int TIMING_METRIC_W    = 20;
+  localparam int CARRIER_METRIC_W   = 16;
+  localparam int AMPLITUDE_METRIC_W = 12;
+
   typedef struct packed {
-    logic [CARRIER_W-1:0]        phase;
-    logic signed [CARRIER_W-1:0] frequency;
+    logic [CARRIER_W-1:0]               phase;
+    logic signed [CARRIER_W-1:0]        frequency;
+    agc_sample_t                        previous;
+    logic signed [TIMING_METRIC_W-1:0]  timing_metric;
+    logic [CARRIER_METRIC_W-1:0]        carrier_metric;
+    logic [AMPLITUDE_METRIC_W-1:0]      amplitude_metric;
+    logic                               timing_lock;
+    logic                               carrier_lock;
   } carrier_state_t;
+
+  // Restart value of the carrier metric, the largest limited phase error
+  localparam logic [CARRIER_METRIC_W-1:0] CARRIER_METRIC_RESTART = 16'd4096;
+
+  // ===========================================================================
+  // Modulations
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    FORM_AXIS     = 2'd0,
+    FORM_DIAGONAL = 2'd1,
+    FORM_EIGHT    = 2'd2
+  } detector_form_e;
+
+  typedef enum logic [1:0] {
+    SOFT_DIRECT  = 2'd0,
+    SOFT_PRODUCT = 2'd1,
+    SOFT_ROTATED = 2'd2
+  } soft_source_e;
+
+  typedef struct packed {
+    detector_form_e phase_form;
+    detector_form_e frequency_form;
+    logic           frequency_rotated;
+    soft_source_e   soft_source;
+  } carrier_mode_t;
+
+  function automatic carrier_mode_t carrier_mode(input mod_e mod);
+    carrier_mode_t mode;
+    mode = '{phase_form: FORM_DIAGONAL, frequency_form: FORM_DIAGONAL,
+             frequency_rotated: 1'b1, soft_source: SOFT_DIRECT};
+    case (mod)
+      MOD_BPSK: begin
+        mode.phase_form        = FORM_AXIS;
+        mode.frequency_form    = FORM_AXIS;
+        mode.frequency_rotated = 1'b0;
+      end
+      MOD_8PSK: begin
+        mode.phase_form        = FORM_EIGHT;
+        mode.frequency_form    = FORM_EIGHT;
+        mode.frequency_rotated = 1'b0;
+      end
+      MOD_PI4QPSK: begin
+        mode.phase_form        = FORM_EIGHT;
+        mode.frequency_rotated = 1'b0;
+        mode.soft_source       = SOFT_PRODUCT;
+      end
+      MOD_DQPSK: begin
+        mode.soft_source = SOFT_ROTATED;
+      end
+      default: begin
+      end
+    endcase
+    return mode;
+  endfunction
 
   // Record fields that travel with an on-time interpolant
   typedef struct packed {

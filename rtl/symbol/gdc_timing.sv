@@ -25,6 +25,7 @@ module gdc_timing
   output logic                     symbol_valid,
   output slot_t                    symbol_slot,
   output agc_sample_t              symbol,
+  output agc_sample_t              symbol_middle,
   output symbol_meta_t             symbol_meta,
 
   // Slot state load and store
@@ -385,10 +386,11 @@ module gdc_timing
   assign on_time_19     = on_time_line[FARROW_DEPTH-1];
   assign slot_19        = slot_line[FARROW_DEPTH-1];
 
-  assign symbol_valid = interpolate_19 && on_time_19;
-  assign symbol_slot  = slot_19;
-  assign symbol       = interpolant;
-  assign symbol_meta  = meta_line[FARROW_DEPTH-1];
+  assign symbol_valid  = interpolate_19 && on_time_19;
+  assign symbol_slot   = slot_19;
+  assign symbol        = interpolant;
+  assign symbol_middle = middle[slot_19];
+  assign symbol_meta   = meta_line[FARROW_DEPTH-1];
 
   // ===========================================================================
   // Gardner detector

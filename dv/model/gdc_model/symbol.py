@@ -11,6 +11,21 @@ ETA_ONE      = 1 << 24
 PHASE_MODULO = 1 << 24
 SEQUENCE_MOD = 1 << FULL.SEQUENCE_W
 
+MOD_BPSK    = 0
+MOD_QPSK    = 1
+MOD_8PSK    = 2
+MOD_PI4QPSK = 3
+MOD_DQPSK   = 4
+
+TAN_22_5     = 1697
+DETECTOR_W   = 13
+CMETRIC_RESTART = 4096
+TMETRIC_W    = 20
+CMETRIC_RQ_W = 17
+CMETRIC_MAX  = 65535
+ZMETRIC_MAX  = 4095
+ZMETRIC_RQ_W = 13
+
 
 # -----------------------------------------------------------------------------
 # Integer helpers on Python ints
@@ -47,6 +62,9 @@ class LoopConfig:
     timing_ki_shift: int = 10
     pll_kp_shift:    int = 6
     pll_ki_shift:    int = 10
+    fll_shift:       int = 9
+    timing_lock_threshold:  int = 0x0400
+    carrier_lock_threshold: int = 0x0500
 
 
 @dataclass
@@ -96,10 +114,17 @@ class SymbolState:
         self.freq = 0
         self.ymid = (0, 0)
         self.yprev = (0, 0)
+        self.zprev = (0, 0)
+        self.tmetric = 0
+        self.cmetric = CMETRIC_RESTART
+        self.zmetric = 0
+        self.timing_lock = 0
+        self.carrier_lock = 0
 
     def status_words(self):
         """STATUS_DATA0 and STATUS_DATA1 after the channel's latest job."""
-        word0 = ((self.gain >> 8) & 0xFFFF) << 16
+        word0 = self.timing_lock | self.carrier_lock << 1
+        word0 |= ((self.gain >> 8) & 0xFFFF) << 16
         word1 = ((self.freq >> 8) & 0xFFFF) | (self.dropped & 0xFFFF) << 16
         return word0, word1
 
@@ -149,11 +174,66 @@ def farrow(window, mu, p=FULL):
 
 
 # -----------------------------------------------------------------------------
+# Decision-directed detectors
+# -----------------------------------------------------------------------------
+
+def axis_gain(value):
+    return value + (value >> 1)
+
+
+def detect_p4(u):
+    return sgn(u[0]) * u[1] - sgn(u[1]) * u[0]
+
+
+def detect_p2(u):
+    return axis_gain(sgn(u[0]) * u[1])
+
+
+def detect_p8(u):
+    a, b = abs(u[0]), abs(u[1])
+    if 4096 * b <= TAN_22_5 * a:
+        return axis_gain(sgn(u[0]) * u[1])
+    if 4096 * a <= TAN_22_5 * b:
+        return axis_gain(-sgn(u[1]) * u[0])
+    return detect_p4(u)
+
+
+# Phase form on z, frequency form and its input, soft output and its shift
+MODULATIONS = {
+    MOD_BPSK:    (detect_p2, detect_p2, "w", "z", 2),
+    MOD_QPSK:    (detect_p4, detect_p4, "r", "z", 2),
+    MOD_8PSK:    (detect_p8, detect_p8, "w", "z", 2),
+    MOD_PI4QPSK: (detect_p8, detect_p4, "w", "w", 2),
+    MOD_DQPSK:   (detect_p4, detect_p4, "r", "r", 3),
+}
+
+
+def modulation(mod):
+    return MODULATIONS.get(mod, MODULATIONS[MOD_QPSK])
+
+
+def differential(z, zprev, p=FULL):
+    w_re = rq(z[0] * zprev[0] + z[1] * zprev[1], 13, p.AGC_W)
+    w_im = rq(z[1] * zprev[0] - z[0] * zprev[1], 13, p.AGC_W)
+    return (w_re, w_im), (w_re - w_im, w_re + w_im)
+
+
+def hysteresis(flag, set_now, clear_now, threshold):
+    if threshold == 0:
+        return 0
+    if set_now:
+        return 1
+    if clear_now:
+        return 0
+    return flag
+
+
+# -----------------------------------------------------------------------------
 # Channel job
 # -----------------------------------------------------------------------------
 
 def symbol_job(state, samples, channel, rate_step, overload, restart,
-               cfg=LoopConfig(), p=FULL):
+               cfg=LoopConfig(), p=FULL, mod=MOD_QPSK):
     """Records of one job from its conditioned samples [(re, im), ...]."""
     if restart:
         state.__init__()
@@ -198,7 +278,7 @@ def symbol_job(state, samples, channel, rate_step, overload, restart,
                 state.ymid = interpolant
                 state.parity = 1
             else:
-                records.append(_on_time(state, interpolant, channel, overload, cfg, p))
+                records.append(_on_time(state, interpolant, channel, overload, cfg, p, mod))
                 state.parity = 0
 
         v_lag2, v_lag1 = v_lag1, state.v
@@ -206,7 +286,9 @@ def symbol_job(state, samples, channel, rate_step, overload, restart,
     return records
 
 
-def _on_time(state, q, channel, overload, cfg, p):
+def _on_time(state, q, channel, overload, cfg, p, mod):
+    phase_form, frequency_form, frequency_input, soft_source, soft_shift = modulation(mod)
+
     # Gardner detector and PI filter
     error = (state.ymid[0] * (q[0] - state.yprev[0])
              + state.ymid[1] * (q[1] - state.yprev[1]))
@@ -215,21 +297,52 @@ def _on_time(state, q, channel, overload, cfg, p):
     state.v = sat(state.integ + rq(error, cfg.timing_kp_shift, 22), 22)
     state.yprev = q
 
-    # Derotation and carrier loop
+    # Derotation
     sin, cos = sincos(state.theta)
     sin, cos = int(sin), int(cos)
-    z_re = rq(q[0] * cos + q[1] * sin, 17, p.AGC_W)
-    z_im = rq(q[1] * cos - q[0] * sin, 17, p.AGC_W)
-    phase_error = sgn(z_re) * z_im - sgn(z_im) * z_re
-    state.freq = sat(state.freq + rq(4096 * phase_error, cfg.pll_ki_shift, 24), 24)
+    z = (rq(q[0] * cos + q[1] * sin, 17, p.AGC_W),
+         rq(q[1] * cos - q[0] * sin, 17, p.AGC_W))
+
+    # Differential product
+    w, r = differential(z, state.zprev, p)
+    state.zprev = z
+
+    # Carrier loop with the FLL term
+    phase_detector = phase_form(z)
+    phase_error = sat(phase_detector, DETECTOR_W)
+    fll = 0
+    if cfg.fll_shift != 0 and not state.carrier_lock:
+        frequency_error = sat(frequency_form(w if frequency_input == "w" else r), DETECTOR_W)
+        fll = rq(4096 * frequency_error, cfg.fll_shift, 24)
+    state.freq = sat(state.freq + rq(4096 * phase_error, cfg.pll_ki_shift, 24) + fll, 24)
     state.theta = (state.theta + state.freq
                    + rq(4096 * phase_error, cfg.pll_kp_shift, 24)) % PHASE_MODULO
 
-    record = Record(channel, state.sequence, rq(z_re, 2, p.SOFT_W), rq(z_im, 2, p.SOFT_W),
+    # Record with the flags as they stood
+    soft = {"z": z, "w": w, "r": r}[soft_source]
+    record = Record(channel, state.sequence,
+                    rq(soft[0], soft_shift, p.SOFT_W), rq(soft[1], soft_shift, p.SOFT_W),
                     bool(state.restart_pending), bool(state.skip_seen),
-                    bool(state.stuff_seen), bool(overload))
+                    bool(state.stuff_seen), bool(overload),
+                    bool(state.timing_lock), bool(state.carrier_lock))
     state.sequence = (state.sequence + 1) % SEQUENCE_MOD
     state.restart_pending = 0
     state.skip_seen = 0
     state.stuff_seen = 0
+
+    # Lock detectors
+    timing = abs(q[0]) + abs(q[1]) - abs(state.ymid[0]) - abs(state.ymid[1])
+    state.tmetric += rq(timing - state.tmetric, 6, TMETRIC_W)
+    level = cfg.timing_lock_threshold
+    state.timing_lock = hysteresis(state.timing_lock, state.tmetric >= level,
+                                   state.tmetric < level - (level >> 2), level)
+
+    state.cmetric += rq(min(abs(phase_detector), CMETRIC_MAX) - state.cmetric, 5, CMETRIC_RQ_W)
+    amplitude = min((abs(z[0]) + abs(z[1])) >> 4, ZMETRIC_MAX)
+    state.zmetric += rq(amplitude - state.zmetric, 5, ZMETRIC_RQ_W)
+    level = cfg.carrier_lock_threshold
+    sectors = 512 if mod in (MOD_8PSK, MOD_PI4QPSK) else 256
+    state.carrier_lock = hysteresis(
+        state.carrier_lock, sectors * state.cmetric < level * state.zmetric,
+        sectors * state.cmetric >= (level + (level >> 2)) * state.zmetric, level)
     return record
