@@ -104,9 +104,9 @@ module gdc_regs
     timing_ki_shift        : 8'd10,
     pll_kp_shift           : 8'd6,
     pll_ki_shift           : 8'd10,
-    fll_shift              : 8'd8,
-    timing_lock_threshold  : 16'h0800,
-    carrier_lock_threshold : 16'h0800
+    fll_shift              : 8'd9,
+    timing_lock_threshold  : 16'h0400,
+    carrier_lock_threshold : 16'h0500
   };
 
   localparam int IRQ_BITS      = 8;
