@@ -17,14 +17,14 @@ MOD_8PSK    = 2
 MOD_PI4QPSK = 3
 MOD_DQPSK   = 4
 
-TAN_22_5     = 1697
-DETECTOR_W   = 13
+TAN_22_5        = 1697
+DETECTOR_W      = 13
+TMETRIC_W       = 20
 CMETRIC_RESTART = 4096
-TMETRIC_W    = 20
-CMETRIC_RQ_W = 17
-CMETRIC_MAX  = 65535
-ZMETRIC_MAX  = 4095
-ZMETRIC_RQ_W = 13
+CMETRIC_MAX     = 65535
+CMETRIC_RQ_W    = 17
+ZMETRIC_MAX     = 4095
+ZMETRIC_RQ_W    = 13
 
 
 # -----------------------------------------------------------------------------
@@ -63,6 +63,7 @@ class LoopConfig:
     pll_kp_shift:    int = 6
     pll_ki_shift:    int = 10
     fll_shift:       int = 9
+
     timing_lock_threshold:  int = 0x0400
     carrier_lock_threshold: int = 0x0500
 
@@ -341,8 +342,8 @@ def _on_time(state, q, channel, overload, cfg, p, mod):
     amplitude = min((abs(z[0]) + abs(z[1])) >> 4, ZMETRIC_MAX)
     state.zmetric += rq(amplitude - state.zmetric, 5, ZMETRIC_RQ_W)
     level = cfg.carrier_lock_threshold
-    sectors = 512 if mod in (MOD_8PSK, MOD_PI4QPSK) else 256
+    ratio_scale = 512 if mod in (MOD_8PSK, MOD_PI4QPSK) else 256
     state.carrier_lock = hysteresis(
-        state.carrier_lock, sectors * state.cmetric < level * state.zmetric,
-        sectors * state.cmetric >= (level + (level >> 2)) * state.zmetric, level)
+        state.carrier_lock, ratio_scale * state.cmetric < level * state.zmetric,
+        ratio_scale * state.cmetric >= (level + (level >> 2)) * state.zmetric, level)
     return record

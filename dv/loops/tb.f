@@ -1,0 +1,10 @@
+rtl/gdc_pkg.sv
+rtl/if/gdc_stream_if.sv
+rtl/if/gdc_ctx_if.sv
+rtl/if/gdc_credit_if.sv
+rtl/if/gdc_record_if.sv
+rtl/ram/gdc_ram_1r1w.sv
+rtl/condition/gdc_sine_table.sv
+rtl/condition/gdc_sincos.sv
+-f rtl/symbol.f
+dv/loops/tb_loops.sv

@@ -1,0 +1,423 @@
+#!/usr/bin/env python3
+# =============================================================================
+# loops.py : lock time and bit error rate of the symbol loops
+# =============================================================================
+
+import argparse
+import sys
+from concurrent.futures import ProcessPoolExecutor
+from dataclasses import dataclass
+from pathlib import Path
+
+import numpy as np
+from scipy import special
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from gdc_model import symbol  # noqa: E402
+
+RATE_ONE    = 1 << 19
+COND_MAX    = (1 << 23) - 1
+BASE_RATE   = 50e3
+ROLL_OFF    = 0.35
+SPAN        = 8
+LEVEL       = 2.0 ** 13
+LOCK_TARGET = 300
+BER_TARGET  = 1e-3
+LOSS_TARGET = 0.5
+BLOCK       = 128
+QPSK_BITS   = np.array([0b00, 0b01, 0b11, 0b10])
+QUADRANT    = np.array([0, 1, 3, 2])
+
+BITS = {symbol.MOD_QPSK: 2, symbol.MOD_8PSK: 3}
+NAMES = {symbol.MOD_QPSK: "QPSK", symbol.MOD_8PSK: "8PSK"}
+
+
+# -----------------------------------------------------------------------------
+# Closed-form curves
+# -----------------------------------------------------------------------------
+
+def qfunc(x):
+    return 0.5 * special.erfc(np.asarray(x) / np.sqrt(2.0))
+
+
+def qpsk_ber(ebn0_db):
+    return qfunc(np.sqrt(2.0 * 10 ** (np.asarray(ebn0_db) / 10.0)))
+
+
+def psk8_ser(esn0_db):
+    """Nearest-neighbour bound, tight above about 8 dB."""
+    return 2.0 * qfunc(np.sqrt(2.0 * 10 ** (np.asarray(esn0_db) / 10.0)) * np.sin(np.pi / 8))
+
+
+def psk8_ber(esn0_db):
+    """Gray mapping, one bit per symbol error."""
+    return psk8_ser(esn0_db) / 3.0
+
+
+def qpsk_ebn0_at(ber):
+    """Eb/N0 in dB at which the QPSK curve reaches ber."""
+    x = special.erfcinv(2.0 * ber)
+    return 10.0 * np.log10(x * x)
+
+
+# -----------------------------------------------------------------------------
+# Conditioned-domain stimulus
+# -----------------------------------------------------------------------------
+
+@dataclass
+class Case:
+    name:       str
+    mod:        int
+    baud:       float
+    halfbands:  int
+    esn0_db:    float
+    ppm:        float
+    carrier_hz: float
+    symbols:    int
+    seed:       int
+    channel:    int = 0
+    level:      float = LEVEL
+
+
+def raised_cosine(t, beta=ROLL_OFF):
+    t = np.asarray(t, dtype=float)
+    denominator = 1.0 - (2.0 * beta * t) ** 2
+    edge = np.abs(denominator) < 1e-9
+    value = np.sinc(t) * np.cos(np.pi * beta * t) / np.where(edge, 1.0, denominator)
+    return np.where(edge, np.pi / 4.0 * np.sinc(1.0 / (2.0 * beta)), value)
+
+
+def root_raised_cosine(t, beta=ROLL_OFF):
+    """Unit-energy pulse for a symbol period of 1."""
+    t = np.asarray(t, dtype=float)
+    value = np.empty_like(t)
+    centre = np.abs(t) < 1e-9
+    edge = np.abs(np.abs(4.0 * beta * t) - 1.0) < 1e-9
+    normal = ~(centre | edge)
+    tn = t[normal]
+    value[normal] = ((np.sin(np.pi * tn * (1 - beta))
+                      + 4 * beta * tn * np.cos(np.pi * tn * (1 + beta)))
+                     / (np.pi * tn * (1 - (4 * beta * tn) ** 2)))
+    value[centre] = 1 - beta + 4 * beta / np.pi
+    value[edge] = beta / np.sqrt(2) * ((1 + 2 / np.pi) * np.sin(np.pi / (4 * beta))
+                                       + (1 - 2 / np.pi) * np.cos(np.pi / (4 * beta)))
+    return value
+
+
+def points(mod):
+    if mod == symbol.MOD_8PSK:
+        return np.exp(1j * np.pi / 4 * np.arange(8))
+    return np.exp(1j * (np.pi / 4 + np.pi / 2 * np.arange(4)))
+
+
+def stimulus(case, start=None):
+    """Samples, rate step and symbol indices of one case.
+
+    The samples are those after the matched filter, so the signal carries the
+    raised-cosine pulse and the noise is white noise through the root pulse.
+    Symbol k is centred at time k symbols, and Es/N0 holds at that instant.
+    A given start puts sample 0 at time SPAN + start instead of a random one.
+    """
+    rng = np.random.default_rng(case.seed)
+    sample_rate = BASE_RATE / (1 << case.halfbands)
+    per_job = 64 >> case.halfbands
+    per_symbol = sample_rate / case.baud
+    jobs = int(np.ceil(case.symbols * per_symbol / per_job))
+    count = jobs * per_job
+
+    constellation = points(case.mod)
+    index = rng.integers(0, len(constellation), int(count / per_symbol) + 4 * SPAN + 8)
+    data = constellation[index]
+
+    # Signal at the sample instants
+    random_start = rng.uniform(0, 1)
+    instants = np.arange(count) / per_symbol + SPAN + (random_start if start is None else start)
+    signal = np.zeros(count, dtype=complex)
+    for offset in range(-SPAN, SPAN + 1):
+        k = np.floor(instants).astype(int) + offset
+        signal += data[np.clip(k, 0, len(data) - 1)] * raised_cosine(instants - k)
+
+    # Noise through the matched filter
+    taps = root_raised_cosine(np.arange(-SPAN * per_symbol, SPAN * per_symbol + 1) / per_symbol)
+    taps /= np.sqrt(per_symbol)
+    size = count + len(taps)
+    white = (rng.normal(size=size) + 1j * rng.normal(size=size)) / np.sqrt(2)
+    coloured = np.convolve(white, taps, mode="valid")[:count]
+    signal += np.sqrt(10 ** (-case.esn0_db / 10.0)) * coloured
+
+    # Carrier offset and level
+    phase = 2 * np.pi * (case.carrier_hz / sample_rate * np.arange(count) + rng.uniform())
+    signal *= case.level * np.exp(1j * phase)
+    re = np.clip(np.round(signal.real), -COND_MAX - 1, COND_MAX).astype(np.int64)
+    im = np.clip(np.round(signal.imag), -COND_MAX - 1, COND_MAX).astype(np.int64)
+
+    rate_step = int(round(RATE_ONE * 2.0 * case.baud / sample_rate * (1 + case.ppm * 1e-6)))
+    samples = [(int(a), int(b)) for a, b in zip(re, im)]
+    return samples, rate_step, per_job, index
+
+
+def run_model(case, samples, rate_step, per_job, cfg=symbol.LoopConfig()):
+    state = symbol.SymbolState()
+    records = []
+    for start in range(0, len(samples), per_job):
+        records += symbol.symbol_job(state, samples[start:start + per_job], case.channel,
+                                     rate_step, False, start == 0, cfg, mod=case.mod)
+    return records
+
+
+# -----------------------------------------------------------------------------
+# Lock time and errors from records
+# -----------------------------------------------------------------------------
+
+@dataclass
+class Result:
+    case:         Case
+    records:      int
+    first_lock:   int
+    held:         int
+    losses:       int
+    slips:        int
+    bits:         int
+    bit_errors:   int
+    symbol_errors: int
+    strict_errors: int = 0
+
+    @property
+    def ber(self):
+        return self.bit_errors / self.bits if self.bits else float("nan")
+
+
+def decisions(mod, soft_i, soft_q):
+    soft_i = np.asarray(soft_i)
+    soft_q = np.asarray(soft_q)
+    if mod == symbol.MOD_8PSK:
+        angle = np.arctan2(soft_q.astype(float), soft_i.astype(float))
+        return np.round(angle / (np.pi / 4)).astype(int) % 8
+    return QUADRANT[(soft_q < 0).astype(int) * 2 + (soft_i < 0).astype(int)]
+
+
+def gray(value):
+    return value ^ (value >> 1)
+
+
+def align(order, index, block, base):
+    """Delay from record to symbol index and rotation that match block best."""
+    best = None
+    for delay in range(0, 2 * SPAN + 8):
+        sent = index[base + delay:base + delay + len(block)]
+        if len(sent) < len(block):
+            break
+        for rotation in range(order):
+            hits = int(np.sum((sent + rotation) % order == block))
+            if best is None or hits > best[0]:
+                best = (hits, delay, rotation)
+    return best[1], best[2]
+
+
+def labels(mod, symbols):
+    """Gray bits of symbol indices, (Q < 0, I < 0) for QPSK."""
+    return QPSK_BITS[symbols] if mod != symbol.MOD_8PSK else gray(symbols)
+
+
+def truth(case, index, soft_i, soft_q, lock):
+    """Expected hard bits of every record from lock on, -1 before it.
+
+    One alignment, found over the first block after lock, holds for the whole
+    run, so a later slip shows up as errors.
+    """
+    order = 8 if case.mod == symbol.MOD_8PSK else 4
+    result = np.full(len(soft_i), -1, dtype=int)
+    if lock >= len(soft_i):
+        return result
+    decided = decisions(case.mod, soft_i[lock:lock + BLOCK], soft_q[lock:lock + BLOCK])
+    delay, rotation = align(order, index, decided, lock)
+    sent = (index[lock + delay:lock + delay + len(soft_i) - lock] + rotation) % order
+    result[lock:lock + len(sent)] = labels(case.mod, sent)
+    return result
+
+
+def analyse(case, index, soft_i, soft_q, timing_lock, carrier_lock):
+    """Lock time from the flags, then bit errors after lock.
+
+    The symbol that a record belongs to and the rotation of the constellation
+    are found as the best match in every block of records after lock, and a
+    change between blocks is counted as a slip.
+    """
+    both = np.asarray(timing_lock, bool) & np.asarray(carrier_lock, bool)
+    count = len(both)
+    first = int(np.argmax(both)) if both.any() else count
+    unlocked = np.nonzero(~both)[0]
+    held = int(unlocked[-1]) + 1 if len(unlocked) else 0
+    losses = int(np.sum(both[first:-1] & ~both[first + 1:])) if first < count else 0
+    lock = first
+    if lock >= count:
+        return Result(case, count, first, held, losses, 0, 0, 0, 0)
+
+    order = 8 if case.mod == symbol.MOD_8PSK else 4
+    decided = decisions(case.mod, soft_i[lock:], soft_q[lock:])
+    bit_errors = symbol_errors = bits = slips = 0
+    previous = None
+    for start in range(0, len(decided) - BLOCK + 1, BLOCK):
+        block = decided[start:start + BLOCK]
+        delay, rotation = align(order, index, block, lock + start)
+        slips += previous is not None and previous != (delay, rotation)
+        previous = (delay, rotation)
+        sent = (index[lock + start + delay:lock + start + delay + BLOCK] + rotation) % order
+        wrong = labels(case.mod, sent) ^ labels(case.mod, block)
+        bit_errors += int(sum(bin(int(v)).count("1") for v in wrong))
+        symbol_errors += int(np.sum(sent != block))
+        bits += BLOCK * BITS[case.mod]
+
+    # One alignment for the whole run, as the testbench counts
+    expected = truth(case, index, soft_i, soft_q, lock)[lock:]
+    observed = labels(case.mod, decided)
+    strict = int(sum(bin(int(v)).count("1") for v in (expected ^ observed)[expected >= 0]))
+    return Result(case, count, first, held, losses, slips, bits, bit_errors, symbol_errors,
+                  strict)
+
+
+def run_case(case):
+    samples, rate_step, per_job, index = stimulus(case)
+    records = run_model(case, samples, rate_step, per_job)
+    return analyse(case, index,
+                   [r.soft_i for r in records], [r.soft_q for r in records],
+                   [r.timing_lock for r in records], [r.carrier_lock for r in records])
+
+
+# -----------------------------------------------------------------------------
+# Case lists
+# -----------------------------------------------------------------------------
+
+SETTINGS = (
+    ("25k",  25000.0, 0),
+    ("12k5", 12500.0, 1),
+    ("6k25", 6250.0,  2),
+)
+
+
+def lock_cases(symbols=800, seed=100):
+    cases = []
+    for rate_name, baud, halfbands in SETTINGS:
+        for mod in (symbol.MOD_QPSK, symbol.MOD_8PSK):
+            for esn0 in (10.0, 16.0):
+                for ppm, carrier in ((200, 300), (-200, -300), (200, -300), (-200, 300)):
+                    name = (f"{NAMES[mod]}_{rate_name}_hb{halfbands}_{esn0:.0f}dB_"
+                            f"{ppm:+d}ppm_{carrier:+d}Hz")
+                    cases.append(Case(name, mod, baud, halfbands, esn0, ppm, carrier, symbols,
+                                      seed + len(cases), channel=len(cases)))
+
+    # Input 18 dB above the AGC output level, so that the AGC starts far from it
+    for mod in (symbol.MOD_QPSK, symbol.MOD_8PSK):
+        name = f"{NAMES[mod]}_25k_hb0_16dB_+200ppm_+300Hz_high"
+        cases.append(Case(name, mod, 25000.0, 0, 16.0, 200, 300, symbols, seed + len(cases),
+                          channel=len(cases), level=LEVEL * 8))
+    return cases
+
+
+BER_SETTINGS = (
+    ("25k",  25000.0, 0),
+    ("12k5", 12500.0, 0),
+    ("12k5", 12500.0, 1),
+    ("6k25", 6250.0,  2),
+)
+
+OFFSETS = ((200, 300), (-200, -300), (200, -300), (-200, 300))
+
+
+def ber_cases(esn0_list=(8.8, 9.8, 10.8, 11.8), symbols=20000, repeats=4, seed=500,
+              channel=200):
+    cases = []
+    for esn0 in esn0_list:
+        for repeat in range(repeats):
+            rate_name, baud, halfbands = BER_SETTINGS[repeat % len(BER_SETTINGS)]
+            ppm, carrier = OFFSETS[(repeat + len(cases) // repeats) % len(OFFSETS)]
+            name = f"QPSK_{rate_name}_hb{halfbands}_{esn0:.1f}dB_{ppm:+d}ppm_{carrier:+d}Hz"
+            if repeats > len(BER_SETTINGS):
+                name += f"_{repeat // len(BER_SETTINGS)}"
+            cases.append(Case(name, symbol.MOD_QPSK, baud, halfbands, esn0, ppm, carrier,
+                              symbols, seed + len(cases), channel=channel + len(cases)))
+    return cases
+
+
+# -----------------------------------------------------------------------------
+# Report
+# -----------------------------------------------------------------------------
+
+def lock_table(results):
+    lines = [f"{'case':<38} {'lock':>5} {'held':>5} {'drops':>5} {'slips':>5} {'SER':>9} "
+             f"{'theory':>9}  {'lock':<4}  held"]
+    for result in results:
+        case = result.case
+        if case.mod == symbol.MOD_8PSK:
+            theory = psk8_ser(case.esn0_db)
+        else:
+            theory = 2 * qpsk_ber(case.esn0_db - 10 * np.log10(2))
+        ser = result.symbol_errors / max(1, result.bits // BITS[case.mod])
+        locked = result.first_lock < result.records
+        held = "pass" if result.losses == 0 and result.slips == 0 else "FAIL"
+        lines.append(f"{case.name:<38} {result.first_lock if locked else 'none':>5} "
+                     f"{result.held if locked else 'none':>5} {result.losses:>5} "
+                     f"{result.slips:>5} {ser:>9.2e} {float(theory):>9.2e}  "
+                     f"{'pass' if locked and result.first_lock <= LOCK_TARGET else 'FAIL':<4}  "
+                     f"{held if locked else '-'}")
+    return lines
+
+
+def ber_table(results):
+    lines = [f"{'Es/N0':>6} {'Eb/N0':>6} {'bits':>9} {'errors':>7} {'BER':>9} {'theory':>9} "
+             f"{'lock max':>8} {'slips':>5} {'strict':>9}"]
+    curve = []
+    for esn0 in sorted({r.case.esn0_db for r in results}):
+        group = [r for r in results if r.case.esn0_db == esn0]
+        bits = sum(r.bits for r in group)
+        errors = sum(r.bit_errors for r in group)
+        ebn0 = esn0 - 10 * np.log10(2)
+        ber = errors / bits if bits else float("nan")
+        curve.append((ebn0, ber))
+        lines.append(f"{esn0:>6.1f} {ebn0:>6.2f} {bits:>9} {errors:>7} {ber:>9.2e} "
+                     f"{float(qpsk_ber(ebn0)):>9.2e} {max(r.first_lock for r in group):>8} "
+                     f"{sum(r.slips for r in group):>5} "
+                     f"{sum(r.strict_errors for r in group) / max(1, bits):>9.2e}")
+
+    # Eb/N0 at 1e-3 from the measured curve, linear in log10(BER)
+    ideal = qpsk_ebn0_at(BER_TARGET)
+    needed = float("nan")
+    for (x0, b0), (x1, b1) in zip(curve, curve[1:]):
+        if b0 >= BER_TARGET >= b1 > 0:
+            needed = x0 + (x1 - x0) * (np.log10(b0 / BER_TARGET) / np.log10(b0 / b1))
+    loss = needed - ideal
+    verdict = "pass" if loss <= LOSS_TARGET else "FAIL"
+    lines.append(f"Eb/N0 at BER 1e-3: theory {ideal:.2f} dB, measured {needed:.2f} dB, "
+                 f"loss {loss:.2f} dB (target {LOSS_TARGET} dB) {verdict}")
+    return lines, loss
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--symbols", type=int, default=800, help="symbols per lock case")
+    parser.add_argument("--ber-symbols", type=int, default=20000, help="symbols per BER run")
+    parser.add_argument("--jobs", type=int, default=8)
+    parser.add_argument("--skip-ber", action="store_true")
+    args = parser.parse_args()
+
+    with ProcessPoolExecutor(max_workers=args.jobs) as pool:
+        locks = list(pool.map(run_case, lock_cases(args.symbols)))
+        bers = []
+        if not args.skip_ber:
+            bers = list(pool.map(run_case, ber_cases(symbols=args.ber_symbols)))
+
+    print("Symbols to lock (both flags first set), flags held after it, bit-exact model")
+    print("\n".join(lock_table(locks)))
+    failed = sum(r.first_lock >= min(r.records, LOCK_TARGET + 1) or r.losses or r.slips
+                 for r in locks)
+    loss = 0.0
+    if bers:
+        print("\nQPSK bit error rate after lock, bit-exact model")
+        lines, loss = ber_table(bers)
+        print("\n".join(lines))
+    return 1 if failed or not loss <= LOSS_TARGET else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

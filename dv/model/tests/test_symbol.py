@@ -1,0 +1,136 @@
+# =============================================================================
+# test_symbol.py : detectors, lock flags and loops of the symbol model
+# =============================================================================
+
+import re
+from pathlib import Path
+
+import numpy as np
+
+import loops
+from gdc_model import symbol
+
+DOC = Path(__file__).resolve().parents[3] / "doc" / "symbol_engine.rst"
+
+
+# -----------------------------------------------------------------------------
+# Settings and state
+# -----------------------------------------------------------------------------
+
+def test_config_defaults_are_reset_values():
+    table = re.findall(r"^``(\w+)``\s+(0x[0-9A-Fa-f]+|\d+)\s", DOC.read_text(), re.M)
+    resets = {name: int(value, 0) for name, value in table}
+    cfg = symbol.LoopConfig()
+    for name in cfg.__dataclass_fields__:
+        assert getattr(cfg, name) == resets[name], name
+
+
+def test_restart_values_and_status_bits():
+    state = symbol.SymbolState()
+    assert state.cmetric == 4096 and state.zprev == (0, 0)
+    state.timing_lock, state.carrier_lock = 1, 1
+    state.gain, state.freq, state.dropped = -0x1234, 0x12345, 7
+    word0, word1 = state.status_words()
+    assert word0 & 3 == 3 and word0 >> 16 == (-0x1234 >> 8) & 0xFFFF
+    assert word1 == 0x0123 | 7 << 16
+
+
+# -----------------------------------------------------------------------------
+# Detector forms
+# -----------------------------------------------------------------------------
+
+def test_detectors_are_zero_on_their_points():
+    assert symbol.detect_p4((1000, 1000)) == 0 and symbol.detect_p4((-1000, 1000)) == 0
+    assert symbol.detect_p2((1000, 0)) == 0 and symbol.detect_p2((-1000, 0)) == 0
+    for point in ((1000, 0), (0, 1000), (-1000, 0), (0, -1000), (707, 707), (-707, -707)):
+        assert symbol.detect_p8(point) == 0
+
+
+def test_detectors_follow_a_small_rotation():
+    for angle in (np.pi / 4, 3 * np.pi / 4, 0.0, np.pi / 2, np.pi):
+        ahead = (int(4000 * np.cos(angle + 0.05)), int(4000 * np.sin(angle + 0.05)))
+        behind = (int(4000 * np.cos(angle - 0.05)), int(4000 * np.sin(angle - 0.05)))
+        assert symbol.detect_p8(ahead) > 0 > symbol.detect_p8(behind)
+    assert symbol.detect_p2((4000, 100)) == 150 and symbol.detect_p2((-4000, 100)) == -150
+    assert symbol.detect_p2((4000, -3)) == -5
+
+
+def test_dqpsk_steps_read_as_documented():
+    z = (8192, 0)
+    steps = {0: (1, 1), 90: (-1, 1), 180: (-1, -1), 270: (1, -1)}
+    for degrees, signs in steps.items():
+        angle = -np.radians(degrees)
+        zprev = (int(8192 * np.cos(angle)), int(8192 * np.sin(angle)))
+        _, r = symbol.differential(z, zprev)
+        assert (np.sign(r[0]), np.sign(r[1])) == signs
+
+
+def test_first_differential_record_is_zero():
+    samples = [(3000, 2000), (-2500, 1800)] * 32
+    for mod in (symbol.MOD_PI4QPSK, symbol.MOD_DQPSK):
+        records = symbol.symbol_job(symbol.SymbolState(), samples, 1, 1 << 19, False, True,
+                                    mod=mod)
+        assert (records[0].soft_i, records[0].soft_q) == (0, 0)
+
+
+# -----------------------------------------------------------------------------
+# Lock flags and loops
+# -----------------------------------------------------------------------------
+
+def test_hysteresis_and_zero_threshold():
+    assert symbol.hysteresis(0, True, False, 0) == 0
+    assert symbol.hysteresis(1, False, False, 100) == 1
+    assert symbol.hysteresis(1, False, True, 100) == 0
+
+
+def run(case, cfg=symbol.LoopConfig()):
+    samples, rate_step, per_job, _ = loops.stimulus(case)
+    state = symbol.SymbolState()
+    records = []
+    for start in range(0, len(samples), per_job):
+        records += symbol.symbol_job(state, samples[start:start + per_job], 0, rate_step,
+                                     False, start == 0, cfg, mod=case.mod)
+    return state, records
+
+
+def test_qpsk_locks_and_tracks_carrier():
+    case = loops.Case("clean", symbol.MOD_QPSK, 25000.0, 0, 40.0, 200, 300, 400, 11)
+    state, records = run(case)
+    both = [r.timing_lock and r.carrier_lock for r in records]
+    assert both.index(True) < loops.LOCK_TARGET
+    assert all(r.carrier_lock for r in records[loops.LOCK_TARGET:])
+    assert abs(state.freq / 2 ** 24 - 300 / 25000) < 0.001
+    assert not records[0].timing_lock and not records[0].carrier_lock
+
+
+def test_zero_thresholds_hold_flags_low():
+    case = loops.Case("clean", symbol.MOD_8PSK, 12500.0, 1, 40.0, -200, -300, 300, 12)
+    cfg = symbol.LoopConfig(timing_lock_threshold=0, carrier_lock_threshold=0)
+    state, records = run(case, cfg)
+    assert not any(r.timing_lock or r.carrier_lock for r in records)
+    assert state.cmetric < cfg.carrier_lock_threshold + 2000
+
+
+# -----------------------------------------------------------------------------
+# Reference curves and stimulus
+# -----------------------------------------------------------------------------
+
+def test_closed_form_curves():
+    assert abs(loops.qpsk_ebn0_at(1e-3) - 6.79) < 0.01
+    assert abs(float(loops.qpsk_ber(6.79)) - 1e-3) < 2e-5
+    assert 0.08 < float(loops.psk8_ser(10.0)) < 0.095
+
+
+def test_stimulus_meets_es_n0_at_ideal_instants():
+    # Every second sample sits on a symbol, so ideal decisions give the curve
+    case = loops.Case("ideal", symbol.MOD_QPSK, 25000.0, 0, 7.0, 0, 0, 40000, 13,
+                      level=2.0 ** 20)
+    samples, _, _, index = loops.stimulus(case, start=0.0)
+    x = np.array(samples[::2], dtype=float) @ np.array([1, 1j])
+    sent = loops.points(case.mod)[index[loops.SPAN:loops.SPAN + len(x)]]
+    x *= np.exp(-1j * np.angle(np.sum(x * np.conj(sent))))
+    decided = loops.decisions(case.mod, x.real, x.imag)
+    wrong = loops.QPSK_BITS[decided] ^ loops.QPSK_BITS[index[loops.SPAN:loops.SPAN + len(x)]]
+    ber = sum(bin(int(v)).count("1") for v in wrong) / (2 * len(x))
+    theory = float(loops.qpsk_ber(7.0 - 10 * np.log10(2)))
+    assert abs(ber / theory - 1) < 0.1
