@@ -1,0 +1,414 @@
+.. ============================================================================
+.. scheduler.rst : channel scheduler and context manager
+.. ============================================================================
+
+=====================================
+Channel Scheduler and Context Manager
+=====================================
+
+1 Function
+==========
+
+``gdc_scheduler`` decides which forward jobs start, walks each complete spectrum
+and issues one channel job per channel of its sub-band, and keeps the channel
+contexts and status. Firmware writes channel entries into a shadow table and
+commits them. A commit builds a plan into one of two plan buffers, and the plan
+becomes active at a frame boundary, so that every changed channel switches at
+the same boundary and untouched channels run on with their contexts.
+
+The unit is built from the modules below, which share the package
+``gdc_pkg``.
+
+===========================  ================================================
+Module                       Contents
+===========================  ================================================
+``gdc_scheduler``            Slot decision, plan state, commit, restart and
+                             status marks, STATUS access, events
+``gdc_scheduler_shadow``     Shadow table, clearing walk, CHAN access
+``gdc_scheduler_builder``    Plan builder and range check
+``gdc_scheduler_plans``      Two plan buffers (entries, job lists, indexes)
+``gdc_scheduler_issue``      Forward queue, spectrum walks, in-flight marks,
+                             issue queue, credits
+``gdc_scheduler_context``    One context memory with its load and store port
+``gdc_scheduler_checker``    Bound assertions (simulation and formal only)
+===========================  ================================================
+
+2 Ports
+=======
+
+The ports are listed in the table. Interfaces are those of ``rtl/if``.
+
+===================  ============================  ===========================================
+Port                 Type                          Use
+===================  ============================  ===========================================
+``clk``, ``rst_n``   input                         Core clock, synchronous active-low reset
+``run``              input                         ``CTRL.RUN``
+``slot``             ``gdc_slot_if.scheduler``     Slot starts in, forward-job decision out
+``spectrum``         ``gdc_spectrum_if``           Spectrum complete, overrun, release
+``job``              ``gdc_job_if.source``         Channel-job descriptors (``job_desc_t``)
+``credit``           ``gdc_credit_if``             Credit return with the channel
+``cond_ctx``         ``gdc_ctx_if.manager``        Conditioning context, ``COND_CTX_BEATS`` beats
+``sym_ctx``          ``gdc_ctx_if.manager``        Symbol context, ``SYM_CTX_BEATS`` beats
+``status_ctx``       ``gdc_ctx_if.manager``        Status, one beat of ``STATUS_W`` bits
+``chan_access``      ``gdc_access_if``             CHAN window, index ``channel * 4 + word``
+``status_access``    ``gdc_access_if``             STATUS window, index ``channel * 2 + word``
+``commit_request``   input                         One-clock pulse for a write of 1 to COMMIT
+``commit_pending``   output                        Commit accepted and not yet applied or rejected
+``commit_applied``   output                        Last commit was applied
+``commit_rejected``  output                        Last commit was rejected
+``reject_reason``    output ``reject_reason_e``    Reason of the last rejection
+``reject_index``     output, 11 bits               First offending channel of the last rejection
+``events``           ``gdc_event_if.source``       Commit applied, commit rejected, sub-band overrun
+===================  ============================  ===========================================
+
+``chan_access`` needs ``INDEX_W`` of at least ``CHANNEL_W + 2`` and
+``status_access`` at least ``CHANNEL_W + 1``. Index bits above the channel
+field must be zero, or the access ends with an error.
+
+3 Channel Table
+===============
+
+3.1 Entry Layout
+----------------
+
+A channel entry (``chan_entry_t``) is written as three 32-bit words. Bits not
+listed read as zero and are ignored on write.
+
+=====  ========  ===============  ============================================
+Word   Bits      Field            Meaning
+=====  ========  ===============  ============================================
+0      0         ``enable``       Channel enabled
+0      6:4       ``mod``          Modulation (``mod_e``)
+0      15:8      ``subband``      Sub-band, below ``SUBBANDS``
+0      25:16     ``bin_offset``   Signed bin offset
+1      15:0      ``fine_freq``    Fine frequency
+1      18:16     ``profile``      Matched-filter profile
+1      21:20     ``halfbands``    Half-band stages, 0 to 2
+2      19:0      ``rate_step``    Timing-loop rate step
+=====  ========  ===============  ============================================
+
+3.2 Access
+----------
+
+A CHAN access completes in at most ``RAM_READ_LATENCY + 2`` clocks once it is
+taken. Word 3 and channels past ``CHANNELS`` end with an error. A write while
+``commit_pending`` is 1 ends with an error and has no effect. Reads are always
+allowed, and a read during a build takes the shadow memory for one clock ahead
+of the builder.
+
+After reset the table is cleared by a walk of ``CHANNELS`` clocks, during which
+CHAN accesses wait. Every entry then reads as zero (disabled). The walk does
+not delay a commit request, which waits for it.
+
+4 Plans and Commit
+==================
+
+4.1 Plan Buffers
+----------------
+
+Each plan buffer contains a copy of every channel entry, a job list and a
+sub-band index. The job list holds the channel numbers of the enabled
+channels, sorted by sub-band and, within a sub-band, by channel number. The
+index gives for each sub-band the start of its range in the job list and its
+length. The active plan's per-sub-band "has channels" bits and per-channel
+enable bits are also held in flops for the slot decision and for STATUS.
+
+4.2 Build
+---------
+
+A commit request while no commit is pending sets ``commit_pending``. The build
+starts once the clearing walk is done and the previous plan buffer has been
+released (section 5.2), into the buffer that is not active. It runs in three
+steps:
+
+1. The count walk reads every shadow entry, checks the fields of every enabled
+   entry and counts the enabled channels of each sub-band.
+2. The prefix step turns the counts into range starts, one sub-band per clock,
+   and writes the sub-band index.
+3. The fill walk reads every shadow entry together with the active plan's
+   entry for the same channel, copies the entry, appends the channel to its
+   sub-band's range and marks the channel changed when the two entries differ.
+   A disabled entry compares as all zero, and with no active plan every
+   entry is compared with a disabled one.
+
+The build takes ``2 * CHANNELS + SUBBANDS`` clocks plus a few clocks of read
+latency, and longer only when CHAN reads or job issue take the memories it
+shares. A commit request while one is pending is ignored, so the register file
+must answer it with an error.
+
+4.3 Range Check
+---------------
+
+The field check covers enabled entries only. The first failing check in
+channel order, and the first failing field of that entry in the order below,
+rejects the commit.
+
+====================  =====  =====================================
+Reason                Code   Failing field
+====================  =====  =====================================
+``REJECT_SUBBAND``    1      ``subband`` at or above ``SUBBANDS``
+``REJECT_PROFILE``    2      ``profile`` at or above ``PROFILES``
+``REJECT_HALFBANDS``  3      ``halfbands`` above 2
+``REJECT_MOD``        4      ``mod`` above ``MOD_DQPSK``
+``REJECT_LOAD``       5      Reserved for the load check
+====================  =====  =====================================
+
+A rejection clears ``commit_pending``, sets ``commit_rejected``, keeps the
+active plan and posts a commit-rejected event. The load check of the
+architecture (the inverse-FFT queue run twice around the frame against the
+spectrum pool) is not built yet, so every plan whose fields are in range is
+admitted.
+
+5 Epochs
+========
+
+5.1 Activation
+--------------
+
+A built plan becomes active at the first slot start of slot 0 after the build
+completes, with the frame number of that start as its activation frame. While
+``run`` is 0 and no work is outstanding (no forward job, spectrum walk or
+channel job in flight and every credit returned), it becomes active as soon as
+the build completes. Activation clears ``commit_pending``, sets
+``commit_applied`` and posts a commit-applied event.
+
+After reset there is no active plan and both buffers are free. No forward job
+is issued until a plan is active.
+
+5.2 Plan of a Job
+-----------------
+
+The slot decision always uses the active plan, and the forward job carries the
+buffer of that plan to its spectrum walk and to every channel job of the walk.
+A channel job therefore reads the plan of its own frame, including a late job
+of the last slots of frame ``n - 1`` that issues after the boundary of frame
+``n``.
+
+The previous plan buffer is released once no forward job, spectrum walk or
+channel job of it is outstanding. A forward job is outstanding from its
+decision until its spectrum is dropped (overrun) or the last job of its walk
+has been accepted. A slot without a forward job leaves nothing outstanding, so
+priming, ``run`` at 0 or an empty sub-band never hold a buffer. A new build
+waits for the release.
+
+6 Job Issue
+===========
+
+6.1 Slot Decision
+-----------------
+
+In the clock after ``slot.start`` the scheduler drives ``slot.issue`` to 1 when
+``run`` and ``slot.primed`` were 1 at the start, a plan is active and the
+active plan has channels in ``slot.subband``. Forward jobs are also held back
+after a rise of ``run`` until the work from before it has drained (section 7).
+
+6.2 Spectrum Walk
+-----------------
+
+Forward jobs wait in a queue of ``FWD_QUEUE_DEPTH`` entries and complete in
+order. A ``spectrum.complete`` pairs with the oldest forward job, and the
+spectrum then waits in a walk queue of ``SPEC_POOL`` entries. Walks run one at
+a time in completion order. A walk reads the sub-band's range from the index
+and then the job list, one position per clock, ahead of issue.
+
+A channel whose in-flight mark is set is passed over and retried after the
+rest of the range. Retry passes repeat over the range until every passed-over
+channel has been issued. The in-flight mark is set when the channel is taken
+into the issue queue and cleared by the credit return for that channel, so a
+channel waiting in the issue queue also blocks its next spectrum.
+
+6.3 Descriptor and Pacing
+-------------------------
+
+A channel job carries the fields of ``job_desc_t``: the channel, the frame
+number and pool buffer of its spectrum, the entry fields of its plan, the
+spectrum's overload bit, the restart bit (section 7) and ``last_of_spectrum``,
+which is set on the last job of the walk, after any retry. Jobs leave through
+a queue of ``ISSUE_QUEUE_DEPTH`` entries. A job is loaded into the output
+register only when a credit is held and at least ``CHANNEL_JOB_CLOCKS`` clocks
+have passed since the previous load. Within a frame the job order is slot
+order, then job-list order, except for a retried channel.
+
+6.4 Credits
+-----------
+
+The scheduler starts with ``ENGINE_SLOTS`` credits, takes one per job and gets
+one back per ``credit.valid``. The symbol engine must return the credit only
+after the job's last store to every context memory, because the next job of
+the channel may load its context at once.
+
+6.5 Overrun
+-----------
+
+A ``spectrum.overrun`` drops the oldest forward job. Its channels get no job
+in that frame and a sub-band overrun event is posted.
+
+7 Restart
+=========
+
+Each channel has two restart marks. The new mark is set at activation for
+every changed channel and is taken only by a job of the active plan, which is
+a job whose frame is at or after the activation frame. The old mark is taken
+by any job. At each activation a new mark not yet taken turns into an old mark,
+because every job still outstanding is then at or after the activation that
+set it. A job carries ``restart`` = 1 when it takes a mark, and the marks are
+cleared when it is loaded into the output register (the old mark always, the
+new mark when the job is of the active plan). A change therefore restarts a
+channel exactly once, even when its first job under the new entry is skipped,
+and a late job of the old plan never takes the restart of the change.
+
+When ``run`` rises, the old mark is set for every enabled channel of the
+active plan. If work from before the rise is still outstanding, forward jobs
+are held back and the marks are set only when it has drained, so that they go
+to jobs of the new run. With the full-size priming time this hold never
+delays a forward job.
+
+8 Contexts and Status
+=====================
+
+8.1 Memories
+------------
+
+The table gives the context memories. Each is one ``gdc_ram_sp`` of
+``CTX_BEAT_W`` bits, and a channel's beats sit at ``channel * beats + beat``.
+
+===============  ==================  ====================
+Memory           Beats per channel   Full-build depth
+===============  ==================  ====================
+Conditioning     ``COND_CTX_BEATS``  53,248
+Symbol           ``SYM_CTX_BEATS``   16,384
+Status           1                   2,048
+===============  ==================  ====================
+
+8.2 Load and Store
+------------------
+
+``store_ready`` is 1 whenever the unit is out of reset, and a store beat is
+written two clocks after it is taken. A load request is held in a one-entry
+buffer and read one beat per clock in index order. Stores take the memory
+ahead of loads, so load beats can arrive with gaps, and each beat comes with
+its ``load_index``. A client must not request a second load before the first
+has started. Because a channel has at most one job in flight and the credit
+follows the job's last store, a context is never read before its previous
+write-back.
+
+8.3 STATUS
+----------
+
+A STATUS read (word 0 is bits 31:0 of the status beat, word 1 bits 63:32)
+takes a clock in which the status memory has no load and no store, so it never
+delays the engines. Writes end with an error.
+
+A read returns zero while the channel is disabled in the active plan, and from
+the activation of a plan that changed the channel until the first job under
+the new entry has stored its status. Otherwise it returns the status stored
+at the end of the channel's latest completed job. After reset every read
+returns zero.
+
+9 Events
+========
+
+Events are posted one per clock in the priority order of the table. The table
+gives the ``info`` field of each.
+
+=========================  =========  ================================================
+Event                      Priority   ``info``
+=========================  =========  ================================================
+``EVENT_SUBBAND_OVERRUN``  1          Bits 7:0 sub-band, bits 15:8 frame number
+``EVENT_COMMIT_REJECTED``  2          Bits 3:0 reason, bits 14:4 channel
+``EVENT_COMMIT_APPLIED``   3          Bits 7:0 activation frame, bit 8 set when the
+                                      plan was applied at once with ``run`` at 0
+=========================  =========  ================================================
+
+10 Reset
+========
+
+Reset clears every queue, mark, counter and plan state, and no RAM content
+written before the reset is used again. After reset there is no active plan,
+both plan buffers are free, the shadow table is cleared by its walk, STATUS
+reads zero and every credit is held. ``job.valid``, both access ``done``
+outputs and every ``store_ready`` are 0 during reset. The first commit
+compares against an all-disabled plan, so every enabled channel restarts.
+
+11 Builds and Time Base
+=======================
+
+The unit builds in the full, reduced and formal configurations of
+``gdc_pkg``. The scheduler counts no slot time of its own. It follows
+``slot.start`` and paces jobs by ``CHANNEL_JOB_CLOCKS``, which is 2 in the
+formal build, so the formal build's scaled time base reaches several frames
+and commits within a short proof depth.
+
+12 Assertions
+=============
+
+``gdc_scheduler_checker`` is bound into ``gdc_scheduler``. Its properties are
+listed in the table.
+
+================================  ============================================================
+Property                          Statement
+================================  ============================================================
+``a_no_two_in_flight``            No job for a channel whose previous job has no credit back
+``a_credit_of_issued``            A credit returns only for a channel with a job in flight
+``a_credit_count``                At most ``ENGINE_SLOTS`` jobs in flight
+``a_credit_returned``             With jobs in flight, a credit returns at least every
+                                  ``CREDIT_BOUND`` clocks
+``a_job_from_complete_spectrum``  A job reads only a complete, unreleased spectrum
+``a_job_frame_order``             A channel's job frames strictly increase within a run
+``a_activation_boundary``         A plan activates at a slot-0 start, or at once when idle with
+                                  ``run`` at 0
+``a_epoch_of_job``                A job uses the active plan exactly when its frame is at or
+                                  after the activation frame
+``a_restart_once``                A restart job takes an owed restart
+``a_restart_taken``               A job owed a restart carries it
+``a_build_after_release``         The buffer under construction holds no outstanding work
+``a_build_buffer_free``           The walk never reads the buffer under construction
+``a_job_stable``                  A descriptor is held until accepted
+``a_spectrum_matches``            A complete spectrum matches the oldest forward job
+``a_*_in_flight``                 Context loads and stores only for channels in flight
+================================  ============================================================
+
+13 Verification
+===============
+
+The testbench ``tb_scheduler`` runs the formal build with the slot and
+spectrum times stretched by eight, so that full-size context traffic fits the
+frame. It contains stub models of the slot timer, the spectrum pool (complete
+a fixed time after the forward job, release after the walk's last job) and the
+symbol engine (context loads checked against the last write-back, stores,
+status and a credit after a programmable delay). Its reference computes every
+expected forward job, job list, descriptor, restart bit and STATUS value from
+the entries it writes, and checks the order rule of section 6.3.
+
+The tests are listed in the table. All passed in their last run with the
+checker bound, the random tests on eleven and four fixed seeds. The reduced
+build keeps the full time base and takes about a minute per test, so it is not
+in the test list. ``basic``, ``move_in_flight``, ``fine_freq_change``,
+``reset_mid_traffic``, ``run_restart``, ``status_blank``, ``pending_refused``
+and ``run_toggle_commits`` were run once by hand in it and passed.
+``late_restart`` cannot reach its case there, because a short list ends long
+before the next frame boundary.
+
+=======================  ==================================================================
+Test                     Case
+=======================  ==================================================================
+``basic``                One plan, eight frames, one restart per channel, STATUS
+``move_in_flight``       A channel last in the last slot moves to first in slot 0 while its
+                         job is in flight, and is passed over and retried
+``reset_mid_traffic``    Reset in traffic, access in the first clock, RUN with no plan
+                         gives no job, recommit of the same set restarts every channel
+``fine_freq_change``     A fine-frequency change restarts that channel exactly once
+``run_toggle_commits``   RUN toggle, then three commits, all applied
+``pending_refused``      CHAN write and COMMIT while pending refused, range rejections
+``late_restart``         A late old-plan job of the last slot keeps ``restart`` 0, and a
+                         second commit waits for its walk
+``run_restart``          RUN rise restarts every enabled channel once
+``status_blank``         STATUS zero after a change until the first new job stores, and
+                         while disabled
+``overrun``              A stalled job sink fills the pool, forward jobs are dropped with
+                         events
+``run_quick_toggle``     RUN falls and rises with jobs outstanding, and the restarts go to
+                         jobs of the new run
+``random``               Random entries, commits, RUN toggles, sink and engine timing
+``random_dense``         As ``random`` with all channels in the first and last slots
+=======================  ==================================================================

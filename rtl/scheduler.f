@@ -1,0 +1,6 @@
+rtl/scheduler/gdc_scheduler_shadow.sv
+rtl/scheduler/gdc_scheduler_builder.sv
+rtl/scheduler/gdc_scheduler_plans.sv
+rtl/scheduler/gdc_scheduler_issue.sv
+rtl/scheduler/gdc_scheduler_context.sv
+rtl/scheduler/gdc_scheduler.sv

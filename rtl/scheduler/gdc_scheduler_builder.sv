@@ -1,0 +1,286 @@
+// =============================================================================
+// gdc_scheduler_builder.sv : plan builder walking the shadow table
+// =============================================================================
+
+module gdc_scheduler_builder
+  import gdc_pkg::*;
+(
+  input  logic                  clk,
+  input  logic                  rst_n,
+  input  logic                  start,
+  input  logic                  compare_valid,
+  output logic                  busy,
+  output logic                  done,
+  output logic                  rejected,
+  output reject_reason_e        reason,
+  output logic [CHANNEL_W-1:0]  offending,
+
+  output logic                  shadow_read,
+  output logic [CHANNEL_W-1:0]  shadow_channel,
+  input  logic                  shadow_grant,
+  input  chan_entry_t           shadow_entry,
+
+  output logic                  compare_read,
+  output logic [CHANNEL_W-1:0]  compare_channel,
+  input  logic                  compare_grant,
+  input  chan_entry_t           compare_entry,
+
+  output logic                  entry_write,
+  output logic [CHANNEL_W-1:0]  entry_channel,
+  output chan_entry_t           entry_data,
+  output logic                  list_write,
+  output logic [CHANNEL_W-1:0]  list_position,
+  output logic [CHANNEL_W-1:0]  list_channel,
+  output logic                  index_write,
+  output logic [SUBBAND_W-1:0]  index_subband,
+  output logic [CHANNEL_W-1:0]  index_start,
+  output logic [JOB_LIST_W-1:0] index_count,
+
+  output logic [SUBBANDS-1:0]   has_channels,
+  output logic [CHANNELS-1:0]   changed,
+  output logic [CHANNELS-1:0]   enabled
+);
+
+  localparam int PLAN_READ_LATENCY = RAM_READ_LATENCY + 1;
+
+  typedef enum logic [2:0] {
+    BUILD_IDLE,
+    BUILD_COUNT,
+    BUILD_COUNT_DRAIN,
+    BUILD_PREFIX,
+    BUILD_FILL,
+    BUILD_FILL_DRAIN
+  } build_state_e;
+
+  function automatic chan_entry_t normalize(chan_entry_t entry);
+    return entry.enable ? entry : '0;
+  endfunction
+
+  build_state_e              state;
+  logic [CHANNEL_W-1:0]      channel;
+  logic                      last_channel;
+  logic                      issue;
+  logic                      compare_enable;
+  logic [SUBBAND_W-1:0]      subband;
+  logic [JOB_LIST_W-1:0]     running;
+  logic [JOB_LIST_W-1:0]     count [SUBBANDS];
+  logic                      error_seen;
+
+  // Read returns, shadow data through the raw macro latency
+  logic [RAM_READ_LATENCY-1:0]  shadow_valid;
+  logic [CHANNEL_W-1:0]         shadow_tag [RAM_READ_LATENCY];
+  logic [PLAN_READ_LATENCY-1:0] fill_valid;
+  logic [CHANNEL_W-1:0]         fill_tag [PLAN_READ_LATENCY];
+  chan_entry_t                  shadow_hold;
+  logic                         count_return;
+  logic                         fill_return;
+  chan_entry_t                  returned;
+  logic [SUBBAND_W-1:0]         returned_subband;
+  reject_reason_e               returned_reason;
+
+  assign last_channel = (channel == CHANNEL_W'(CHANNELS - 1));
+  assign busy         = (state != BUILD_IDLE);
+
+  // ===========================================================================
+  // Read issue
+  // ===========================================================================
+
+  assign shadow_read     = (state == BUILD_COUNT) || (state == BUILD_FILL);
+  assign shadow_channel  = channel;
+  assign compare_read    = (state == BUILD_FILL) && compare_enable;
+  assign compare_channel = channel;
+
+  always_comb begin
+    issue = 1'b0;
+    if (state == BUILD_COUNT) begin
+      issue = shadow_grant;
+    end else if (state == BUILD_FILL) begin
+      issue = shadow_grant && (compare_grant || !compare_enable);
+    end
+  end
+
+  // The shadow word arrives one clock before the plan entry, so it is held
+  always_ff @(posedge clk) begin
+    shadow_hold <= shadow_entry;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_valid <= '0;
+      fill_valid   <= '0;
+      for (int stage = 0; stage < RAM_READ_LATENCY; stage++) begin
+        shadow_tag[stage] <= '0;
+      end
+      for (int stage = 0; stage < PLAN_READ_LATENCY; stage++) begin
+        fill_tag[stage] <= '0;
+      end
+    end else begin
+      shadow_valid <= {shadow_valid[RAM_READ_LATENCY-2:0], issue && (state == BUILD_COUNT)};
+      fill_valid   <= {fill_valid[PLAN_READ_LATENCY-2:0], issue && (state == BUILD_FILL)};
+      shadow_tag[0] <= channel;
+      fill_tag[0]   <= channel;
+      for (int stage = 1; stage < RAM_READ_LATENCY; stage++) begin
+        shadow_tag[stage] <= shadow_tag[stage-1];
+      end
+      for (int stage = 1; stage < PLAN_READ_LATENCY; stage++) begin
+        fill_tag[stage] <= fill_tag[stage-1];
+      end
+    end
+  end
+
+  assign count_return     = shadow_valid[RAM_READ_LATENCY-1];
+  assign fill_return      = fill_valid[PLAN_READ_LATENCY-1];
+  assign returned         = count_return ? shadow_entry : shadow_hold;
+  assign returned_subband = SUBBAND_W'(returned.subband);
+
+  // Range check, first failing field
+  always_comb begin
+    if (!returned.enable) begin
+      returned_reason = REJECT_NONE;
+    end else if (32'(returned.subband) >= SUBBANDS) begin
+      returned_reason = REJECT_SUBBAND;
+    end else if (32'(returned.profile) >= PROFILES) begin
+      returned_reason = REJECT_PROFILE;
+    end else if (32'(returned.halfbands) > HALFBAND_STAGES) begin
+      returned_reason = REJECT_HALFBANDS;
+    end else if (returned.mod > MOD_DQPSK) begin
+      returned_reason = REJECT_MOD;
+    end else begin
+      returned_reason = REJECT_NONE;
+    end
+  end
+
+  // ===========================================================================
+  // Walks
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state          <= BUILD_IDLE;
+      channel        <= '0;
+      subband        <= '0;
+      running        <= '0;
+      compare_enable <= 1'b0;
+      error_seen     <= 1'b0;
+      done           <= 1'b0;
+      rejected       <= 1'b0;
+      reason         <= REJECT_NONE;
+      offending      <= '0;
+      has_channels   <= '0;
+      changed        <= '0;
+      enabled        <= '0;
+      for (int band = 0; band < SUBBANDS; band++) begin
+        count[band] <= '0;
+      end
+    end else begin
+      done <= 1'b0;
+
+      case (state)
+        BUILD_IDLE: begin
+          if (start) begin
+            state          <= BUILD_COUNT;
+            channel        <= '0;
+            compare_enable <= compare_valid;
+            error_seen     <= 1'b0;
+            rejected       <= 1'b0;
+            reason         <= REJECT_NONE;
+            offending      <= '0;
+            for (int band = 0; band < SUBBANDS; band++) begin
+              count[band] <= '0;
+            end
+          end
+        end
+
+        BUILD_COUNT: begin
+          if (issue) begin
+            channel <= channel + 1'b1;
+            if (last_channel) begin
+              state <= BUILD_COUNT_DRAIN;
+            end
+          end
+        end
+
+        BUILD_COUNT_DRAIN: begin
+          if (shadow_valid == '0) begin
+            if (error_seen) begin
+              state    <= BUILD_IDLE;
+              done     <= 1'b1;
+              rejected <= 1'b1;
+            end else begin
+              state   <= BUILD_PREFIX;
+              subband <= '0;
+              running <= '0;
+            end
+          end
+        end
+
+        // Counts turn into fill positions as the prefix sums pass
+        BUILD_PREFIX: begin
+          count[subband]        <= running;
+          has_channels[subband] <= (count[subband] != '0);
+          running               <= running + count[subband];
+          subband               <= subband + 1'b1;
+          if (subband == SUBBAND_W'(SUBBANDS - 1)) begin
+            state   <= BUILD_FILL;
+            channel <= '0;
+          end
+        end
+
+        BUILD_FILL: begin
+          if (issue) begin
+            channel <= channel + 1'b1;
+            if (last_channel) begin
+              state <= BUILD_FILL_DRAIN;
+            end
+          end
+        end
+
+        default: begin
+          if (fill_valid == '0) begin
+            state <= BUILD_IDLE;
+            done  <= 1'b1;
+          end
+        end
+      endcase
+
+      // Count walk returns
+      if (count_return) begin
+        if (returned_reason != REJECT_NONE) begin
+          if (!error_seen) begin
+            error_seen <= 1'b1;
+            reason     <= returned_reason;
+            offending  <= shadow_tag[RAM_READ_LATENCY-1];
+          end
+        end else if (returned.enable) begin
+          count[returned_subband] <= count[returned_subband] + 1'b1;
+        end
+      end
+
+      // Fill walk returns
+      if (fill_return) begin
+        changed[fill_tag[PLAN_READ_LATENCY-1]] <=
+          normalize(returned) != normalize(compare_enable ? compare_entry : '0);
+        enabled[fill_tag[PLAN_READ_LATENCY-1]] <= returned.enable;
+        if (returned.enable) begin
+          count[returned_subband] <= count[returned_subband] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Plan writes
+  // ===========================================================================
+
+  assign entry_write   = fill_return;
+  assign entry_channel = fill_tag[PLAN_READ_LATENCY-1];
+  assign entry_data    = returned;
+  assign list_write    = fill_return && returned.enable;
+  assign list_position = CHANNEL_W'(count[returned_subband]);
+  assign list_channel  = fill_tag[PLAN_READ_LATENCY-1];
+  assign index_write   = (state == BUILD_PREFIX);
+  assign index_subband = subband;
+  assign index_start   = CHANNEL_W'(running);
+  assign index_count   = count[subband];
+
+endmodule

@@ -1,0 +1,193 @@
+// =============================================================================
+// gdc_scheduler_context.sv : per-channel context memory
+// =============================================================================
+
+module gdc_scheduler_context
+  import gdc_pkg::*;
+#(
+  parameter int BEATS = 8
+) (
+  input  logic                  clk,
+  input  logic                  rst_n,
+  gdc_ctx_if.manager            ctx,
+
+  // Side read of beat 0, taken only in a cycle the engines leave free
+  input  logic                  side_read,
+  input  logic [CHANNEL_W-1:0]  side_channel,
+  output logic                  side_grant,
+  output logic                  side_valid,
+  output logic [CTX_BEAT_W-1:0] side_data,
+
+  output logic                  store_written,
+  output logic [CHANNEL_W-1:0]  store_written_channel
+);
+
+  localparam int DEPTH     = CHANNELS * BEATS;
+  localparam int ADDRESS_W = $clog2(DEPTH);
+  localparam int BEAT_W    = (BEATS > 1) ? $clog2(BEATS) : 1;
+
+  typedef enum logic [1:0] {
+    LOAD_IDLE,
+    LOAD_BASE,
+    LOAD_READ
+  } load_state_e;
+
+  // ===========================================================================
+  // Store pipeline
+  // ===========================================================================
+
+  // Stores take the memory ahead of loads, and a load fills the cycles that
+  // stores leave. The store port therefore never stalls out of reset.
+  logic                   ready;
+  logic                   store_base_valid;
+  logic [ADDRESS_W-1:0]   store_base;
+  logic [BEAT_W-1:0]      store_beat;
+  logic [CHANNEL_W-1:0]   store_base_channel;
+  logic [CTX_BEAT_W-1:0]  store_base_data;
+  logic                   store_valid;
+  logic [ADDRESS_W-1:0]   store_address;
+  logic [CHANNEL_W-1:0]   store_channel;
+  logic [CTX_BEAT_W-1:0]  store_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready <= 1'b0;
+    end else begin
+      ready <= 1'b1;
+    end
+  end
+
+  assign ctx.store_ready = ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      store_base_valid <= 1'b0;
+      store_valid      <= 1'b0;
+    end else begin
+      store_base_valid <= ctx.store_valid && ready;
+      store_valid      <= store_base_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    store_base         <= ADDRESS_W'(ctx.store_channel) * ADDRESS_W'(BEATS);
+    store_beat         <= BEAT_W'(ctx.store_index);
+    store_base_channel <= ctx.store_channel;
+    store_base_data    <= ctx.store_data;
+    store_address      <= store_base + ADDRESS_W'(store_beat);
+    store_channel      <= store_base_channel;
+    store_data         <= store_base_data;
+  end
+
+  assign store_written         = store_valid;
+  assign store_written_channel = store_channel;
+
+  // ===========================================================================
+  // Loads
+  // ===========================================================================
+
+  load_state_e            load_state;
+  logic                   load_waiting;
+  logic [CHANNEL_W-1:0]   load_waiting_channel;
+  logic [CHANNEL_W-1:0]   load_channel;
+  logic [ADDRESS_W-1:0]   load_address;
+  logic [BEAT_W-1:0]      load_beat;
+  logic                   load_read;
+
+  assign load_read = (load_state == LOAD_READ) && !store_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_state           <= LOAD_IDLE;
+      load_waiting         <= 1'b0;
+      load_waiting_channel <= '0;
+      load_channel         <= '0;
+      load_address         <= '0;
+      load_beat            <= '0;
+    end else begin
+      if (ctx.load_req && ready) begin
+        load_waiting         <= 1'b1;
+        load_waiting_channel <= ctx.load_channel;
+      end
+
+      case (load_state)
+        LOAD_IDLE: begin
+          if (load_waiting) begin
+            load_state   <= LOAD_BASE;
+            load_channel <= load_waiting_channel;
+            load_waiting <= ctx.load_req && ready;
+          end
+        end
+
+        LOAD_BASE: begin
+          load_state   <= LOAD_READ;
+          load_address <= ADDRESS_W'(load_channel) * ADDRESS_W'(BEATS);
+          load_beat    <= '0;
+        end
+
+        default: begin
+          if (load_read) begin
+            load_address <= load_address + 1'b1;
+            load_beat    <= load_beat + 1'b1;
+            if (load_beat == BEAT_W'(BEATS - 1)) begin
+              load_state <= LOAD_IDLE;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Memory
+  // ===========================================================================
+
+  logic                        ram_enable;
+  logic [ADDRESS_W-1:0]        ram_address;
+  logic [CTX_BEAT_W-1:0]       ram_read_data;
+  logic [RAM_READ_LATENCY-1:0] load_return;
+  logic [RAM_READ_LATENCY-1:0] side_return;
+  logic [BEAT_W-1:0]           beat_return [RAM_READ_LATENCY];
+
+  assign side_grant  = side_read && !store_valid && !load_read;
+  assign ram_enable  = store_valid || load_read || side_grant;
+  assign ram_address = store_valid ? store_address :
+                       load_read   ? load_address  : ADDRESS_W'(side_channel) * ADDRESS_W'(BEATS);
+
+  gdc_ram_sp #(
+    .DEPTH (DEPTH),
+    .WIDTH (CTX_BEAT_W),
+    .MACRO ("2048x39")
+  ) u_memory (
+    .clk        (clk),
+    .enable     (ram_enable),
+    .write      (store_valid),
+    .address    (ram_address),
+    .write_data (store_data),
+    .read_data  (ram_read_data)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_return <= '0;
+      side_return <= '0;
+      for (int stage = 0; stage < RAM_READ_LATENCY; stage++) begin
+        beat_return[stage] <= '0;
+      end
+    end else begin
+      load_return    <= {load_return[RAM_READ_LATENCY-2:0], load_read};
+      side_return    <= {side_return[RAM_READ_LATENCY-2:0], side_grant};
+      beat_return[0] <= load_beat;
+      for (int stage = 1; stage < RAM_READ_LATENCY; stage++) begin
+        beat_return[stage] <= beat_return[stage-1];
+      end
+    end
+  end
+
+  assign ctx.load_valid = load_return[RAM_READ_LATENCY-1];
+  assign ctx.load_index = CTX_BEAT_INDEX_W'(beat_return[RAM_READ_LATENCY-1]);
+  assign ctx.load_data  = ram_read_data;
+  assign side_valid     = side_return[RAM_READ_LATENCY-1];
+  assign side_data      = ram_read_data;
+
+endmodule
