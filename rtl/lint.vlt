@@ -13,3 +13,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*.sv"
 // Macro tiles pad the top column, and the pad bits are never read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ram/gdc_ram_sp.sv" -match "*tile_stage*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ram/gdc_ram_1r1w.sv" -match "*tile_stage*"
+
+// Slot phase decode read only by the bound checker
+lint_off -rule UNUSEDSIGNAL -file "*rtl/symbol/gdc_symbol_engine.sv" -match "*is_wait*"
