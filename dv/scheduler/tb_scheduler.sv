@@ -34,6 +34,8 @@ module tb_scheduler;
   gdc_job_if                           job (.clk(clk));
   gdc_credit_if                        credit (.clk(clk));
   gdc_ctx_if                           cond_ctx (.clk(clk));
+  bit                                  cond_store_stalled;
+  int                                  cond_store_quiet;
   gdc_ctx_if                           sym_ctx (.clk(clk));
   gdc_ctx_if                           status_ctx (.clk(clk));
   gdc_access_if #(.INDEX_W(CHAN_INDEX_W))   chan_access (.clk(clk));
@@ -636,8 +638,13 @@ module tb_scheduler;
       credit.valid         <= 1'b0;
       cond_ctx.load_req    <= 1'b0;
       sym_ctx.load_req     <= 1'b0;
-      cond_ctx.store_valid <= 1'b0;
       sym_ctx.store_valid  <= 1'b0;
+
+      // The conditioning store port can stall, so a beat is held until taken
+      cond_store_stalled = cond_ctx.store_valid && !cond_ctx.store_ready;
+      if (!cond_store_stalled) begin
+        cond_ctx.store_valid <= 1'b0;
+      end
       status_ctx.store_valid <= 1'b0;
 
       // Accepted job
@@ -728,7 +735,8 @@ module tb_scheduler;
         end
       end
 
-      if (cond_store_queue.size() != 0 && cond_ctx.store_ready) begin
+      cond_store_quiet = (cond_store_queue.size() != 0 || cond_store_stalled) ? 0 : cond_store_quiet + 1;
+      if (cond_store_queue.size() != 0 && !cond_store_stalled) begin
         int code;
         int channel;
         int beat;
@@ -772,7 +780,8 @@ module tb_scheduler;
         status_ctx.store_data    <= data;
       end
 
-      if (credit_due.size() != 0 && cycle >= credit_due[0]) begin
+      // A credit waits until every conditioning store has been taken
+      if (credit_due.size() != 0 && cycle >= credit_due[0] && cond_store_quiet >= 3) begin
         int channel;
         channel = credit_which.pop_front();
         void'(credit_due.pop_front());

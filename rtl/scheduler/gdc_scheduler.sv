@@ -428,7 +428,8 @@ module gdc_scheduler
   logic [CTX_BEAT_W-1:0] unused_sym_data;
 
   gdc_scheduler_context #(
-    .BEATS (COND_CTX_BEATS)
+    .BEATS      (COND_CTX_BEATS),
+    .LOAD_FIRST (1'b1)
   ) u_cond_context (
     .clk                   (clk),
     .rst_n                 (rst_n),

@@ -5,7 +5,8 @@
 module gdc_scheduler_context
   import gdc_pkg::*;
 #(
-  parameter int BEATS = 8
+  parameter int BEATS      = 8,
+  parameter bit LOAD_FIRST = 1'b0
 ) (
   input  logic                  clk,
   input  logic                  rst_n,
@@ -37,7 +38,13 @@ module gdc_scheduler_context
   // ===========================================================================
 
   // Stores take the memory ahead of loads, and a load fills the cycles that
-  // stores leave. The store port therefore never stalls out of reset.
+  // stores leave. With LOAD_FIRST the store port stalls instead while a load
+  // is waiting or running, because the conditioning unit needs its context
+  // within a fixed time of the job start and stores only have to finish
+  // before the channel's next job.
+  load_state_e            load_state;
+  logic                   load_waiting;
+  logic                   store_accept;
   logic                   ready;
   logic                   store_base_valid;
   logic [ADDRESS_W-1:0]   store_base;
@@ -57,14 +64,15 @@ module gdc_scheduler_context
     end
   end
 
-  assign ctx.store_ready = ready;
+  assign store_accept    = ready && !(LOAD_FIRST && (load_waiting || (load_state != LOAD_IDLE)));
+  assign ctx.store_ready = store_accept;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       store_base_valid <= 1'b0;
       store_valid      <= 1'b0;
     end else begin
-      store_base_valid <= ctx.store_valid && ready;
+      store_base_valid <= ctx.store_valid && store_accept;
       store_valid      <= store_base_valid;
     end
   end
@@ -86,8 +94,6 @@ module gdc_scheduler_context
   // Loads
   // ===========================================================================
 
-  load_state_e            load_state;
-  logic                   load_waiting;
   logic [CHANNEL_W-1:0]   load_waiting_channel;
   logic [CHANNEL_W-1:0]   load_channel;
   logic [ADDRESS_W-1:0]   load_address;
