@@ -439,10 +439,10 @@ Field                       Reset       Effect
 ==========================  ==========  ==========================================
 ``agc_reference``           0x6800      Output power 2^26 (log2 26.0)
 ``agc_shift``               5           Time constant 32 samples
-``timing_kp_shift``         3           Proportional gain of the timing filter
-``timing_ki_shift``         10          Integral gain of the timing filter
-``pll_kp_shift``            6           Proportional gain of the carrier loop
-``pll_ki_shift``            10          Integral gain of the carrier loop
+``timing_kp_shift``         4           Proportional gain of the timing filter
+``timing_ki_shift``         13          Integral gain of the timing filter
+``pll_kp_shift``            7           Proportional gain of the carrier loop
+``pll_ki_shift``            11          Integral gain of the carrier loop
 ``fll_shift``               9           FLL gain, 0 switches the FLL off
 ``timing_lock_threshold``   0x0400      Timing lock set at ``tmetric`` 1,024
 ``carrier_lock_threshold``  0x0500      Carrier lock set below a ratio of 0.3125

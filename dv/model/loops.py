@@ -4,9 +4,11 @@
 # =============================================================================
 
 import argparse
+import dataclasses
 import sys
 from concurrent.futures import ProcessPoolExecutor
 from dataclasses import dataclass
+from functools import partial
 from pathlib import Path
 
 import numpy as np
@@ -277,9 +279,9 @@ def analyse(case, index, soft_i, soft_q, timing_lock, carrier_lock):
                   strict)
 
 
-def run_case(case):
+def run_case(case, cfg=symbol.LoopConfig()):
     samples, rate_step, per_job, index = stimulus(case)
-    records = run_model(case, samples, rate_step, per_job)
+    records = run_model(case, samples, rate_step, per_job, cfg)
     return analyse(case, index,
                    [r.soft_i for r in records], [r.soft_q for r in records],
                    [r.timing_lock for r in records], [r.carrier_lock for r in records])
@@ -399,13 +401,23 @@ def main():
     parser.add_argument("--ber-symbols", type=int, default=20000, help="symbols per BER run")
     parser.add_argument("--jobs", type=int, default=8)
     parser.add_argument("--skip-ber", action="store_true")
+    parser.add_argument("--config", nargs="*", default=[], metavar="FIELD=VALUE",
+                        help="loop settings other than the reset values")
     args = parser.parse_args()
 
+    cfg = symbol.LoopConfig()
+    for setting in args.config:
+        field, value = setting.split("=")
+        cfg = dataclasses.replace(cfg, **{field: int(value, 0)})
+    if args.config:
+        print(f"Loop settings {cfg}")
+
+    case = partial(run_case, cfg=cfg)
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
-        locks = list(pool.map(run_case, lock_cases(args.symbols)))
+        locks = list(pool.map(case, lock_cases(args.symbols)))
         bers = []
         if not args.skip_ber:
-            bers = list(pool.map(run_case, ber_cases(symbols=args.ber_symbols)))
+            bers = list(pool.map(case, ber_cases(symbols=args.ber_symbols)))
 
     print("Symbols to lock (both flags first set), flags held after it, bit-exact model")
     print("\n".join(lock_table(locks)))

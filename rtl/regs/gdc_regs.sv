@@ -100,10 +100,10 @@ module gdc_regs
   localparam loop_cfg_t LOOP_RESET = '{
     agc_reference          : 16'h6800,
     agc_shift              : 8'd5,
-    timing_kp_shift        : 8'd3,
-    timing_ki_shift        : 8'd10,
-    pll_kp_shift           : 8'd6,
-    pll_ki_shift           : 8'd10,
+    timing_kp_shift        : 8'd4,
+    timing_ki_shift        : 8'd13,
+    pll_kp_shift           : 8'd7,
+    pll_ki_shift           : 8'd11,
     fll_shift              : 8'd9,
     timing_lock_threshold  : 16'h0400,
     carrier_lock_threshold : 16'h0500

@@ -58,10 +58,10 @@ def clamp(value, low, high):
 class LoopConfig:
     agc_reference:   int = 0x6800
     agc_shift:       int = 5
-    timing_kp_shift: int = 3
-    timing_ki_shift: int = 10
-    pll_kp_shift:    int = 6
-    pll_ki_shift:    int = 10
+    timing_kp_shift: int = 4
+    timing_ki_shift: int = 13
+    pll_kp_shift:    int = 7
+    pll_ki_shift:    int = 11
     fll_shift:       int = 9
 
     timing_lock_threshold:  int = 0x0400
