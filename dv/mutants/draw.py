@@ -1,0 +1,137 @@
+#!/usr/bin/env python3
+# =============================================================================
+# draw.py : draw mutant lines and pick their faults
+# =============================================================================
+
+import argparse
+import pathlib
+import re
+import subprocess
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+
+# Unit folders of the RTL and the testbench that owns each
+UNITS = {
+    "fft": "fft",
+    "pfb": "pfb",
+    "subband": "subband",
+    "spectrum": "spectrum",
+    "condition": "condition",
+    "scheduler": "scheduler",
+    "symbol": "symbol",
+    "output": "output",
+    "regs": "regs",
+}
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r" >= ", " > "),
+    (r" > ", " >= "),
+    (r" < ", " <= "),
+    (r"\+ 1\b", "- 1"),
+    (r"- 1\b", "+ 1"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"!(?=[A-Za-z_(])", ""),
+    (r"~(?=[A-Za-z_(])", ""),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r">>>", ">>"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case)\b|state|valid|ready|count|pending|busy|credit|enable|first|last|"
+    r"done|start|issue|release|full|empty|pointer|restart|commit|flight|run\b")
+
+
+def candidate_lines(path):
+    text = path.read_text().splitlines()
+    in_comment = False
+    for number, line in enumerate(text, 1):
+        stripped = line.strip()
+        if stripped.startswith("/*"):
+            in_comment = True
+        if in_comment:
+            in_comment = "*/" not in stripped
+            continue
+        code = line.split("//")[0]
+        if not code.strip() or re.search(r"\b(assert|cover|assume|\$error|\$display)\b", code):
+            continue
+        if re.match(r"\s*(localparam|parameter|import|input|output|logic|typedef|module|endmodule)\b", code):
+            continue
+        for pattern, _ in OPERATORS:
+            if re.search(pattern, code):
+                yield number, line
+                break
+
+
+def pick(line):
+    code = line.split("//")[0]
+    for pattern, replacement in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            return line[:match.start()] + replacement + line[match.end():]
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", default="geelong-ddc mutants")
+    parser.add_argument("--table", default=str(ROOT / "dv" / "mutants" / "mutants.tsv"))
+    parser.add_argument("--source", default=str(ROOT),
+                        help="tree to draw from, for example a checkout of the last commit")
+    args = parser.parse_args()
+    source_root = pathlib.Path(args.source)
+
+    control, datapath = [], []
+    for folder, unit in UNITS.items():
+        for path in sorted((source_root / "rtl" / folder).glob("*.sv")):
+            if "checker" in path.name or "bind" in path.name or "rom" in path.name or "table" in path.name:
+                continue
+            relative = path.relative_to(source_root)
+            for number, line in candidate_lines(path):
+                entry = f"{relative}:{number}:{unit}"
+                (control if CONTROL_WORDS.search(line) else datapath).append(entry)
+
+    # Draw with shuf from a fixed random source, half in control logic
+    def draw(entries, count):
+        source = ROOT / "build" / "mutants" / "random-source"
+        source.parent.mkdir(parents=True, exist_ok=True)
+        source.write_bytes((args.seed.encode() * 4096)[:1 << 16])
+        result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                                input="\n".join(entries) + "\n", capture_output=True, text=True,
+                                check=True)
+        return result.stdout.split()
+
+    table = pathlib.Path(args.table)
+    rows = table.read_text().splitlines()[1:] if table.exists() else []
+    taken = {tuple(row.split("\t")[1:3]) for row in rows}
+    next_id = len(rows) + 1
+    drawn = draw(control, args.count // 2) + draw(datapath, args.count - args.count // 2)
+
+    lines = rows[:]
+    for index, entry in enumerate(drawn):
+        file, number, unit = entry.split(":")
+        if (file, number) in taken:
+            continue
+        original = (source_root / file).read_text().splitlines()[int(number) - 1]
+        mutated = pick(original)
+        kind = "control" if index < args.count // 2 else "datapath"
+        test_name = (ROOT / "dv" / unit / "tests.txt").read_text().split()[0] \
+            if (ROOT / "dv" / unit / "tests.txt").exists() else "none"
+        lines.append("\t".join([f"M{next_id:02d}", file, number, kind, unit, test_name,
+                                original.strip(), mutated.strip()]))
+        next_id += 1
+
+    header = "id\tfile\tline\tkind\tunit\ttest\told\tnew"
+    table.write_text(header + "\n" + "\n".join(lines) + "\n")
+    print(f"{len(lines)} mutants in {table.relative_to(ROOT)}")
+
+
+if __name__ == "__main__":
+    main()
