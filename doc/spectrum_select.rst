@@ -83,7 +83,8 @@ The 128 bins of a job leave on consecutive clocks. The first bin leaves 8
 clocks after the clock in which the descriptor is accepted, when the unit is
 idle. When the next descriptor has been accepted before the current window
 ends, its bin 0 follows bin 127 of the current job on the next clock, so jobs
-run back to back with no idle clock.
+run back to back with no idle clock. A profile access that is waiting when a
+window ends delays the next job by exactly one clock (section 3).
 
 3 Profile Memory
 ================
@@ -96,14 +97,18 @@ of each access is given in the table.
 ===================  ===========================================================================
 Access               Outcome
 ===================  ===========================================================================
-write, index < 1024  ``wdata[15:0]`` is stored, ``done`` on the next clock
-read, index < 1024   coefficient in ``rdata[15:0]``, zero above, ``done`` 4 clocks after service
+write, index < 1024  low ``PROFILE_COEF_W`` bits of ``wdata`` stored, ``done`` on the next clock
+read, index < 1024   coefficient in the low ``PROFILE_COEF_W`` bits of ``rdata``, zero above,
+                     ``done`` 4 clocks after service
 index >= 1024        ``done`` with ``error`` on the next clock, no effect
 ===================  ===========================================================================
 
 Window reads have priority. An access is served in the first clock in which no
-window is being read, and it waits (``done`` low) until then, so a long run of
-back-to-back jobs delays it. A profile written while a job that uses it is
+window is being read. When an access is waiting at the end of a window, the
+next job is held for one clock and the access is served in that clock, so a
+run of back-to-back jobs loses one clock per access. A read therefore
+completes (``done`` high) at most ``PROFILE_BINS + RAM_READ_LATENCY + 2`` =
+133 clocks after ``req`` rises. A profile written while a job that uses it is
 being read gives that job a mix of old and new coefficients, so firmware
 loads profiles before it enables the channels that use them.
 

@@ -9,6 +9,10 @@ module tb_spectrum;
   localparam int WATCHDOG_CLOCKS = 400000;
   localparam int MAX_STEPS       = 64;
 
+  // A read waits out the current window, takes one free clock and returns
+  // after the RAM latency
+  localparam int ACCESS_CLOCKS_MAX = PROFILE_BINS + RAM_READ_LATENCY + 2;
+
   logic clk = 1'b0;
   logic rst_n;
 
@@ -297,6 +301,13 @@ module tb_spectrum;
 
   always @(posedge clk) clock_count++;
 
+  // Each profile access during the job stream may cost it one clock
+  int spare_clocks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && profile.done && checked > 0) spare_clocks++;
+  end
+
   always @(posedge clk) begin
     if (rst_n && window.valid && !(reset_threshold >= 0 && checked >= reset_threshold)) begin
       int position;
@@ -324,11 +335,16 @@ module tb_spectrum;
           errors++;
         end
         if (position == 0 && contiguous != 0 && last_first_clock >= 0
-            && clock_count - last_first_clock != PROFILE_BINS
             && issued[checked / PROFILE_BINS - 1].spectrum == want_tag.spectrum) begin
-          $error("job %0d started %0d clocks after the previous one", checked / PROFILE_BINS,
-                 clock_count - last_first_clock);
-          errors++;
+          int spacing;
+          spacing = clock_count - last_first_clock;
+          if (spacing == PROFILE_BINS + 1 && spare_clocks > 0) begin
+            spare_clocks--;
+          end else if (spacing != PROFILE_BINS) begin
+            $error("job %0d started %0d clocks after the previous one", checked / PROFILE_BINS,
+                   spacing);
+            errors++;
+          end
         end
         if (position == 0) last_first_clock = clock_count;
         if (position == PROFILE_BINS - 1) windows_done++;
@@ -341,7 +357,13 @@ module tb_spectrum;
   // Profile access
   // ===========================================================================
 
+  int access_clocks;
+  int access_clocks_max = 0;
+  int accesses_in_stream = 0;
+
   task automatic access(bit write, int index, int data, output int rdata, output bit error);
+    int start;
+    start = clock_count;
     profile.req   <= 1'b1;
     profile.write <= write;
     profile.index <= 12'(index);
@@ -350,6 +372,8 @@ module tb_spectrum;
     while (!profile.done) @(posedge clk);
     rdata = int'(profile.rdata);
     error = profile.error;
+    access_clocks = clock_count - start;
+    if (access_clocks > access_clocks_max) access_clocks_max = access_clocks;
     profile.req <= 1'b0;
     @(posedge clk);
   endtask
@@ -366,6 +390,47 @@ module tb_spectrum;
         end
       end
     end
+  endtask
+
+  function automatic int total_jobs();
+    int count;
+    count = 0;
+    foreach (steps[index]) begin
+      if (steps[index].kind == "C" && steps[index].aborted == 0) count++;
+    end
+    return count;
+  endfunction
+
+  // Reads while the job stream runs, each within the access bound
+  task automatic stream_access_thread();
+    int rdata;
+    bit error;
+    int jobs;
+    jobs = total_jobs();
+    while (checked == 0) @(posedge clk);
+    while (windows_done < jobs - 2) begin
+      int index;
+      repeat ($urandom_range(3)) @(posedge clk);
+      index = $urandom_range(PROFILES * PROFILE_BINS - 1);
+      access(1'b0, index, 0, rdata, error);
+      accesses_in_stream++;
+      if (error || rdata != profile_table[index / PROFILE_BINS][index % PROFILE_BINS]) begin
+        $error("read of index %0d during jobs: expected %04h, got %08h", index,
+               profile_table[index / PROFILE_BINS][index % PROFILE_BINS], rdata);
+        errors++;
+      end
+      if (access_clocks > ACCESS_CLOCKS_MAX) begin
+        $error("read of index %0d took %0d clocks, bound %0d", index, access_clocks,
+               ACCESS_CLOCKS_MAX);
+        errors++;
+      end
+    end
+    if (accesses_in_stream < jobs / 2) begin
+      $error("only %0d reads during %0d jobs", accesses_in_stream, jobs);
+      errors++;
+    end
+    $display("%0d reads during %0d jobs, longest %0d clocks", accesses_in_stream, jobs,
+             access_clocks_max);
   endtask
 
   task automatic access_thread();
@@ -412,7 +477,8 @@ module tb_spectrum;
     fork
       forward_thread();
       channel_thread();
-      if (accesses != 0) access_thread();
+      if (accesses == 1) access_thread();
+      if (accesses == 2) stream_access_thread();
       reset_thread();
     join
     for (int clock = 0; clock < 1000 && expected_re.size() != 0; clock++) @(posedge clk);

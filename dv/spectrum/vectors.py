@@ -100,6 +100,12 @@ def scenario(name, rng):
         for frame in (20, 21, 22):
             number = s.spectrum(subband=frame, frame=frame)
             s.channels(number, rng.integers(-512, 512, size=4))
+    elif name == "access_during_jobs":
+        s.options["contiguous"] = 1
+        s.options["accesses"] = 2
+        numbers = [s.spectrum(subband=100 + k, frame=40 + k) for k in range(4)]
+        for number in numbers:
+            s.channels(number, rng.integers(-512, 512, size=50))
     elif name == "reset_mid_traffic":
         number = s.spectrum(subband=5, frame=1)
         s.channels(number, [3, -7, 11], aborted=2)

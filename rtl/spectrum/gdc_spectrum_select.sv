@@ -170,11 +170,15 @@ module gdc_spectrum_select
   logic                      job_valid;
   logic [WINDOW_INDEX_W-1:0] position;
   logic                      job_final;
+  logic                      access_waiting;
   logic                      advance;
 
+  // A profile access that waits at the end of a job delays the next job by
+  // one clock and takes the free RAM cycle, so back-to-back jobs cannot hold
+  // it off
   assign job_in.ready = rst_n && !pending_valid;
   assign job_final    = job_valid && (position == WINDOW_INDEX_W'(PROFILE_BINS - 1));
-  assign advance      = pending_valid && (!job_valid || job_final);
+  assign advance      = pending_valid && (!job_valid || (job_final && !access_waiting));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -267,7 +271,8 @@ module gdc_spectrum_select
   logic [PROFILE_COEF_W-1:0]  profile_data;
 
   assign access_in_range = (32'(profile.index) < PROFILES * PROFILE_BINS);
-  assign access_start    = rst_n && (access_state == ACCESS_IDLE) && profile.req && !job_valid;
+  assign access_waiting  = (access_state == ACCESS_IDLE) && profile.req;
+  assign access_start    = rst_n && access_waiting && !job_valid;
 
   gdc_ram_sp #(
     .DEPTH (PROFILES * PROFILE_BINS),

@@ -14,5 +14,7 @@ bind gdc_spectrum_select gdc_spectrum_select_checker u_checker (
   .release_buffer  (pool.release_buffer),
   .job_valid       (job_in.valid),
   .job_ready       (job_in.ready),
-  .job_desc        (job_in.desc)
+  .job_desc        (job_in.desc),
+  .profile_req     (profile.req),
+  .profile_done    (profile.done)
 );

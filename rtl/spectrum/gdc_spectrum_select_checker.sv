@@ -18,8 +18,16 @@ module gdc_spectrum_select_checker
 
   input logic                  job_valid,
   input logic                  job_ready,
-  input job_desc_t             job_desc
+  input job_desc_t             job_desc,
+
+  input logic                  profile_req,
+  input logic                  profile_done
 );
+
+  // A read waits out the current window, takes one free clock and returns
+  // after the RAM latency
+  localparam int ACCESS_CLOCKS_MAX = PROFILE_BINS + RAM_READ_LATENCY + 2;
+  localparam int ACCESS_COUNT_W    = $clog2(ACCESS_CLOCKS_MAX + 2);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -73,6 +81,29 @@ module gdc_spectrum_select_checker
   a_desc_held : assert property (job_valid && !job_ready |=> job_valid && $stable(job_desc));
 
   // ===========================================================================
+  // Profile access
+  // ===========================================================================
+
+  logic [ACCESS_COUNT_W-1:0] access_clocks;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !profile_req || profile_done) begin
+      access_clocks <= '0;
+    end else if (access_clocks <= ACCESS_COUNT_W'(ACCESS_CLOCKS_MAX)) begin
+      access_clocks <= access_clocks + 1'b1;
+    end
+  end
+
+  a_profile_req_held : assert property (profile_req && !profile_done |=> profile_req);
+
+  a_profile_done_pulse : assert property (profile_done |=> !profile_done);
+
+  a_profile_done_on_req : assert property (profile_done |-> profile_req);
+
+  a_profile_bound : assert property (
+    profile_req |-> (access_clocks <= ACCESS_COUNT_W'(ACCESS_CLOCKS_MAX)));
+
+  // ===========================================================================
   // Corner cases
   // ===========================================================================
 
@@ -91,5 +122,8 @@ module gdc_spectrum_select_checker
     && (job_desc.bin_offset >= -BIN_OFFSET_W'(PROFILE_BINS / 2)));
 
   c_pool_overrun : cover property (overrun);
+
+  c_access_held_off : cover property (
+    profile_done && (access_clocks > ACCESS_COUNT_W'(PROFILE_BINS / 2)));
 
 endmodule
