@@ -13,15 +13,19 @@ module gdc_condition
   gdc_stream_if.source out
 );
 
-  localparam int MF_INDEX_W     = $clog2(FFT128_POINTS);
-  localparam int OUT_INDEX_W    = $clog2(MF_SAMPLES);
-  localparam int MIX_PRODUCT_W  = MF_W + SINCOS_W;
-  localparam int MIX_SUM_W      = MIX_PRODUCT_W + 1;
-  localparam int PHASE_BEAT     = 0;
-  localparam int STAGE1_BEAT    = 1;
-  localparam int STAGE2_BEAT    = STAGE1_BEAT + HISTORY_BEATS;
-  localparam int STORE_BEAT_W   = $clog2(COND_CTX_BEATS);
-  localparam int HISTORY_BEAT_W = $clog2(HISTORY_BEATS);
+  localparam int MF_INDEX_W      = $clog2(FFT128_POINTS);
+  localparam int OUT_INDEX_W     = $clog2(MF_SAMPLES);
+  localparam int MIX_PRODUCT_W   = MF_W + SINCOS_W;
+  localparam int MIX_SUM_W       = MIX_PRODUCT_W + 1;
+  localparam int LOWER_W         = MF_W / 2;
+  localparam int UPPER_W         = MF_W - LOWER_W;
+  localparam int LOWER_PRODUCT_W = LOWER_W + 1 + SINCOS_W;
+  localparam int UPPER_PRODUCT_W = UPPER_W + SINCOS_W;
+  localparam int PHASE_BEAT      = 0;
+  localparam int STAGE1_BEAT     = 1;
+  localparam int STAGE2_BEAT     = STAGE1_BEAT + HISTORY_BEATS;
+  localparam int STORE_BEAT_W    = $clog2(COND_CTX_BEATS);
+  localparam int HISTORY_BEAT_W  = $clog2(HISTORY_BEATS);
 
   // ===========================================================================
   // Input register
@@ -61,7 +65,7 @@ module gdc_condition
   logic                   keep;
   job_desc_t              job;
   logic [NCO_PHASE_W-1:0] increment;
-  logic [1:0]             stages;
+  logic [HALFBANDS_W-1:0] stages;
 
   assign job_start = in_valid && in_first;
   assign job_end   = in_valid && in_last;
@@ -83,7 +87,8 @@ module gdc_condition
     end
   end
 
-  assign stages = (job.halfbands > 2'd2) ? 2'd2 : job.halfbands;
+  assign stages = (job.halfbands > HALFBANDS_W'(HALFBAND_STAGES)) ? HALFBANDS_W'(HALFBAND_STAGES)
+                                                                 : job.halfbands;
 
   // ===========================================================================
   // Context load
@@ -170,36 +175,74 @@ module gdc_condition
   // Mix by exp(-j phase)
   // ===========================================================================
 
-  logic                            product_valid;
-  logic signed [MIX_PRODUCT_W-1:0] re_cos;
-  logic signed [MIX_PRODUCT_W-1:0] im_sin;
-  logic signed [MIX_PRODUCT_W-1:0] im_cos;
-  logic signed [MIX_PRODUCT_W-1:0] re_sin;
-  logic                            sum_valid;
-  logic signed [MIX_SUM_W-1:0]     sum_re;
-  logic signed [MIX_SUM_W-1:0]     sum_im;
-  logic                            mix_valid;
-  logic signed [COND_W-1:0]        mix_re;
-  logic signed [COND_W-1:0]        mix_im;
+  logic                              product_valid;
+  logic signed [UPPER_W-1:0]         upper_re;
+  logic signed [UPPER_W-1:0]         upper_im;
+  logic signed [LOWER_W:0]           lower_re;
+  logic signed [LOWER_W:0]           lower_im;
+  logic signed [UPPER_PRODUCT_W-1:0] upper_re_cos;
+  logic signed [UPPER_PRODUCT_W-1:0] upper_im_sin;
+  logic signed [UPPER_PRODUCT_W-1:0] upper_im_cos;
+  logic signed [UPPER_PRODUCT_W-1:0] upper_re_sin;
+  logic signed [LOWER_PRODUCT_W-1:0] lower_re_cos;
+  logic signed [LOWER_PRODUCT_W-1:0] lower_im_sin;
+  logic signed [LOWER_PRODUCT_W-1:0] lower_im_cos;
+  logic signed [LOWER_PRODUCT_W-1:0] lower_re_sin;
+  logic                              partial_valid;
+  logic signed [UPPER_PRODUCT_W:0]   upper_sum_re;
+  logic signed [UPPER_PRODUCT_W:0]   upper_sum_im;
+  logic signed [LOWER_PRODUCT_W:0]   lower_sum_re;
+  logic signed [LOWER_PRODUCT_W:0]   lower_sum_im;
+  logic                              sum_valid;
+  logic signed [MIX_SUM_W-1:0]       sum_re;
+  logic signed [MIX_SUM_W-1:0]       sum_im;
+  logic                              mix_valid;
+  logic signed [COND_W-1:0]          mix_re;
+  logic signed [COND_W-1:0]          mix_im;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       product_valid <= 1'b0;
+      partial_valid <= 1'b0;
       sum_valid     <= 1'b0;
     end else begin
       product_valid <= delay_valid[SINCOS_LATENCY-1];
-      sum_valid     <= product_valid;
+      partial_valid <= product_valid;
+      sum_valid     <= partial_valid;
     end
   end
 
-  always_ff @(posedge clk) begin
-    re_cos <= delay_re[SINCOS_LATENCY-1] * cosine;
-    im_sin <= delay_im[SINCOS_LATENCY-1] * sine;
-    im_cos <= delay_im[SINCOS_LATENCY-1] * cosine;
-    re_sin <= delay_re[SINCOS_LATENCY-1] * sine;
+  // Each sample is split into a signed upper and an unsigned lower half, so
+  // that no multiplier is wider than UPPER_W + 1 by SINCOS_W
+  assign upper_re = delay_re[SINCOS_LATENCY-1][MF_W-1:LOWER_W];
+  assign upper_im = delay_im[SINCOS_LATENCY-1][MF_W-1:LOWER_W];
+  assign lower_re = $signed({1'b0, delay_re[SINCOS_LATENCY-1][LOWER_W-1:0]});
+  assign lower_im = $signed({1'b0, delay_im[SINCOS_LATENCY-1][LOWER_W-1:0]});
 
-    sum_re <= MIX_SUM_W'(re_cos) + MIX_SUM_W'(im_sin);
-    sum_im <= MIX_SUM_W'(im_cos) - MIX_SUM_W'(re_sin);
+  // Partial products
+  always_ff @(posedge clk) begin
+    upper_re_cos <= upper_re * cosine;
+    upper_im_sin <= upper_im * sine;
+    upper_im_cos <= upper_im * cosine;
+    upper_re_sin <= upper_re * sine;
+    lower_re_cos <= lower_re * cosine;
+    lower_im_sin <= lower_im * sine;
+    lower_im_cos <= lower_im * cosine;
+    lower_re_sin <= lower_re * sine;
+  end
+
+  // Partial sums
+  always_ff @(posedge clk) begin
+    upper_sum_re <= (UPPER_PRODUCT_W + 1)'(upper_re_cos) + (UPPER_PRODUCT_W + 1)'(upper_im_sin);
+    upper_sum_im <= (UPPER_PRODUCT_W + 1)'(upper_im_cos) - (UPPER_PRODUCT_W + 1)'(upper_re_sin);
+    lower_sum_re <= (LOWER_PRODUCT_W + 1)'(lower_re_cos) + (LOWER_PRODUCT_W + 1)'(lower_im_sin);
+    lower_sum_im <= (LOWER_PRODUCT_W + 1)'(lower_im_cos) - (LOWER_PRODUCT_W + 1)'(lower_re_sin);
+  end
+
+  // Recombined sums
+  always_ff @(posedge clk) begin
+    sum_re <= (MIX_SUM_W'(upper_sum_re) <<< LOWER_W) + MIX_SUM_W'(lower_sum_re);
+    sum_im <= (MIX_SUM_W'(upper_sum_im) <<< LOWER_W) + MIX_SUM_W'(lower_sum_im);
   end
 
   gdc_requantize #(
@@ -240,7 +283,7 @@ module gdc_condition
     .load_beat  (stage1_beat),
     .load_data  (ctx.load_data),
     .history    (stage1_history),
-    .in_valid   (mix_valid && (stages != 2'd0)),
+    .in_valid   (mix_valid && (stages != '0)),
     .in_re      (mix_re),
     .in_im      (mix_im),
     .out_valid  (stage1_valid),
@@ -258,7 +301,7 @@ module gdc_condition
     .load_beat  (stage2_beat),
     .load_data  (ctx.load_data),
     .history    (stage2_history),
-    .in_valid   (stage1_valid && (stages == 2'd2)),
+    .in_valid   (stage1_valid && (stages == HALFBANDS_W'(HALFBAND_STAGES))),
     .in_re      (stage1_re),
     .in_im      (stage1_im),
     .out_valid  (stage2_valid),
@@ -278,13 +321,13 @@ module gdc_condition
 
   always_comb begin
     unique case (stages)
-      2'd0: begin
+      HALFBANDS_W'(0): begin
         result_valid = mix_valid;
         result_re    = mix_re;
         result_im    = mix_im;
         result_final = OUT_INDEX_W'(MF_SAMPLES - 1);
       end
-      2'd1: begin
+      HALFBANDS_W'(1): begin
         result_valid = stage1_valid;
         result_re    = stage1_re;
         result_im    = stage1_im;

@@ -29,7 +29,22 @@ module gdc_halfband
 
   localparam int PREADD_W  = COND_W + 1;
   localparam int PRODUCT_W = PREADD_W + HALFBAND_COEF_W;
-  localparam int ACC_W     = PRODUCT_W + 2;
+
+  // Every partial sum of the tree is bounded by the input range times the sum
+  // of the tap magnitudes
+  function automatic int tap_magnitudes();
+    int sum;
+    sum = 1 << HALFBAND_CENTRE_SHIFT;
+    for (int pair = 0; pair < HALFBAND_PAIRS; pair++) begin
+      sum += 2 * ((HALFBAND_COEF[pair] < 0) ? -int'(HALFBAND_COEF[pair]) : int'(HALFBAND_COEF[pair]));
+    end
+    return sum;
+  endfunction
+
+  localparam int ACC_W     = COND_W + $clog2(tap_magnitudes());
+  localparam int TERMS     = HALFBAND_PAIRS + 1;
+  localparam int LOW_W     = ACC_W / 2;
+  localparam int HIGH_W    = ACC_W - LOW_W;
 
   // ===========================================================================
   // Delay line
@@ -171,43 +186,78 @@ module gdc_halfband
   // Adder tree
   // ===========================================================================
 
-  logic                    tree_valid_1;
-  logic                    tree_valid_2;
-  logic                    tree_valid_3;
-  logic signed [ACC_W-1:0] level_re_1 [4];
-  logic signed [ACC_W-1:0] level_im_1 [4];
-  logic signed [ACC_W-1:0] level_re_2 [2];
-  logic signed [ACC_W-1:0] level_im_2 [2];
-  logic signed [ACC_W-1:0] level_re_3;
-  logic signed [ACC_W-1:0] level_im_3;
+  // Each add is split at LOW_W with a registered carry. The high halves run
+  // one clock behind the low halves, so the split costs one clock in all.
+  logic                     tree_valid [4];
+  logic signed [ACC_W-1:0]  term [2][TERMS];
+  logic signed [ACC_W-1:0]  total [2];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tree_valid_1 <= 1'b0;
-      tree_valid_2 <= 1'b0;
-      tree_valid_3 <= 1'b0;
+      for (int level = 0; level < 4; level++) begin
+        tree_valid[level] <= 1'b0;
+      end
     end else begin
-      tree_valid_1 <= products_valid;
-      tree_valid_2 <= tree_valid_1;
-      tree_valid_3 <= tree_valid_2;
+      tree_valid[0] <= products_valid;
+      for (int level = 1; level < 4; level++) begin
+        tree_valid[level] <= tree_valid[level-1];
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int group = 0; group < 3; group++) begin
-      level_re_1[group] <= ACC_W'(product_re[2*group]) + ACC_W'(product_re[2*group+1]);
-      level_im_1[group] <= ACC_W'(product_im[2*group]) + ACC_W'(product_im[2*group+1]);
+  always_comb begin
+    for (int index = 0; index < TERMS; index++) begin
+      term[0][index] = ACC_W'(product_re[index]);
+      term[1][index] = ACC_W'(product_im[index]);
     end
-    level_re_1[3] <= ACC_W'(product_re[HALFBAND_PAIRS]);
-    level_im_1[3] <= ACC_W'(product_im[HALFBAND_PAIRS]);
+  end
 
-    level_re_2[0] <= level_re_1[0] + level_re_1[1];
-    level_im_2[0] <= level_im_1[0] + level_im_1[1];
-    level_re_2[1] <= level_re_1[2] + level_re_1[3];
-    level_im_2[1] <= level_im_1[2] + level_im_1[3];
+  for (genvar part = 0; part < 2; part++) begin : g_part
+    logic [LOW_W:0]    low_1 [4];
+    logic [HIGH_W-1:0] high_0 [TERMS];
+    logic [LOW_W:0]    low_2 [2];
+    logic [HIGH_W-1:0] high_1 [4];
+    logic [LOW_W:0]    low_3;
+    logic [HIGH_W-1:0] high_2 [2];
+    logic [LOW_W-1:0]  low_4;
+    logic [HIGH_W-1:0] high_3;
 
-    level_re_3 <= level_re_2[0] + level_re_2[1];
-    level_im_3 <= level_im_2[0] + level_im_2[1];
+    // Low halves
+    always_ff @(posedge clk) begin
+      for (int group = 0; group < 3; group++) begin
+        low_1[group] <= {1'b0, term[part][2*group][LOW_W-1:0]}
+                      + {1'b0, term[part][2*group+1][LOW_W-1:0]};
+      end
+      low_1[3] <= {1'b0, term[part][TERMS-1][LOW_W-1:0]};
+
+      for (int group = 0; group < 2; group++) begin
+        low_2[group] <= {1'b0, low_1[2*group][LOW_W-1:0]} + {1'b0, low_1[2*group+1][LOW_W-1:0]};
+      end
+
+      low_3 <= {1'b0, low_2[0][LOW_W-1:0]} + {1'b0, low_2[1][LOW_W-1:0]};
+
+      low_4 <= low_3[LOW_W-1:0];
+    end
+
+    // High halves, one clock behind
+    always_ff @(posedge clk) begin
+      for (int index = 0; index < TERMS; index++) begin
+        high_0[index] <= term[part][index][ACC_W-1:LOW_W];
+      end
+
+      for (int group = 0; group < 3; group++) begin
+        high_1[group] <= high_0[2*group] + high_0[2*group+1] + HIGH_W'(low_1[group][LOW_W]);
+      end
+      high_1[3] <= high_0[TERMS-1];
+
+      for (int group = 0; group < 2; group++) begin
+        high_2[group] <= high_1[2*group] + high_1[2*group+1] + HIGH_W'(low_2[group][LOW_W]);
+      end
+
+      high_3 <= high_2[0] + high_2[1] + HIGH_W'(low_3[LOW_W]);
+    end
+
+    assign total[part] = {high_3, low_4};
   end
 
   // ===========================================================================
@@ -221,9 +271,9 @@ module gdc_halfband
   ) u_round (
     .clk       (clk),
     .rst_n     (rst_n),
-    .in_valid  (tree_valid_3),
-    .in_re     (level_re_3),
-    .in_im     (level_im_3),
+    .in_valid  (tree_valid[3]),
+    .in_re     (total[0]),
+    .in_im     (total[1]),
     .out_valid (out_valid),
     .out_re    (out_re),
     .out_im    (out_im)
