@@ -122,19 +122,25 @@ Field     Input                                      Output
 valid     One point per clock at most, gaps allowed  One point per clock at most
 re, im    Point ``x[n]``                             Bin value, ``W_OUT`` bits
 index     Not used                                   Bin number ``k``
-first     Must mark point 0 (checked only)           Marks the first point out
+first     Marks point 0, restarts the framing        Marks the first point out
 last      Must mark point ``POINTS - 1`` (checked)   Marks the last point out
-tag       Sampled with point 0                       Tag of the transform, on every point
+tag       Sampled with ``first``                     Tag of the transform, on every point
 ========  =========================================  =========================================
 
 4 Stream Rules
 ==============
 
-A transform is exactly ``POINTS`` valid input points, and the engine counts
-points from reset to find transform boundaries. The input may pause for any
-number of clocks inside a transform or between transforms. Transforms may
-follow each other with no gap, and a transform may start while the previous
-one is still leaving the engine.
+A transform is exactly ``POINTS`` valid input points, starting with the point
+marked ``first``. The input may pause for any number of clocks inside a
+transform or between transforms. Transforms may follow each other with no
+gap, and a transform may start while the previous one is still leaving the
+engine.
+
+Every counter of the engine restarts on ``first``, so a framing error spoils
+only the transform it falls in. A transform cut short by the next ``first``
+is dropped with its tag and never puts out its last point (the 1,024-point
+instance may already have put out part of it). Points that follow a complete
+transform without ``first`` are discarded. The checker flags both cases.
 
 No input point is taken while ``rst_n`` is low. Reset abandons every
 transform in flight and empties every FIFO, and the engine relies on no RAM

@@ -44,15 +44,20 @@ module gdc_fft #(
   end
 
   logic                    input_valid;
+  logic                    input_first;
   logic signed [W-1:0]     input_re;
   logic signed [W-1:0]     input_im;
   logic [LEVELS-1:0]       in_position;
 
   logic                    node_valid [LEVELS+1];
+  logic                    node_first [LEVELS+1];
   logic signed [W-1:0]     node_re    [LEVELS+1];
   logic signed [W-1:0]     node_im    [LEVELS+1];
 
   logic [LEVELS-1:0]       final_count;
+  logic [LEVELS-1:0]       final_place;
+  logic                    final_open;
+  logic                    abandoned;
   logic signed [W:0]       round_re;
   logic signed [W:0]       round_im;
   logic signed [W_OUT-1:0] saturated_re;
@@ -63,8 +68,11 @@ module gdc_fft #(
   logic signed [W_OUT-1:0] final_im;
 
   logic [TAG_W-1:0]        tag_queue [TAG_DEPTH];
+  logic [TAG_DEPTH-1:0]    tag_dropped;
   logic [TAG_PTR_W-1:0]    tag_write;
   logic [TAG_PTR_W-1:0]    tag_read;
+  logic [TAG_PTR_W-1:0]    tag_arrive;
+  logic                    tag_skip;
   logic [TAG_PTR_W:0]      tag_count;
   logic                    tag_push;
   logic                    tag_pop;
@@ -73,13 +81,19 @@ module gdc_fft #(
   // Input register
   // ===========================================================================
 
+  // Framing restarts on every first point, so a stray or missing point
+  // spoils only the transform it falls in
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       input_valid <= 1'b0;
+      input_first <= 1'b0;
       in_position <= '0;
     end else begin
       input_valid <= in.valid;
-      if (in.valid) begin
+      input_first <= in.valid && in.first;
+      if (in.valid && in.first) begin
+        in_position <= LEVELS'(1);
+      end else if (in.valid) begin
         in_position <= in_position + 1'b1;
       end
     end
@@ -93,6 +107,7 @@ module gdc_fft #(
   end
 
   assign node_valid[0] = input_valid;
+  assign node_first[0] = input_first;
   assign node_re[0]    = input_re;
   assign node_im[0]    = input_im;
 
@@ -104,6 +119,7 @@ module gdc_fft #(
     localparam int SPAN = POINTS >> (stage + 1);
 
     logic                butterfly_valid;
+    logic                butterfly_first;
     logic signed [W-1:0] butterfly_re;
     logic signed [W-1:0] butterfly_im;
 
@@ -118,9 +134,11 @@ module gdc_fft #(
       .clk       (clk),
       .rst_n     (rst_n),
       .in_valid  (node_valid[stage]),
+      .in_first  (node_first[stage]),
       .in_re     (node_re[stage]),
       .in_im     (node_im[stage]),
       .out_valid (butterfly_valid),
+      .out_first (butterfly_first),
       .out_re    (butterfly_re),
       .out_im    (butterfly_im)
     );
@@ -135,14 +153,17 @@ module gdc_fft #(
         .clk       (clk),
         .rst_n     (rst_n),
         .in_valid  (butterfly_valid),
+        .in_first  (butterfly_first),
         .in_re     (butterfly_re),
         .in_im     (butterfly_im),
         .out_valid (node_valid[stage+1]),
+        .out_first (node_first[stage+1]),
         .out_re    (node_re[stage+1]),
         .out_im    (node_im[stage+1])
       );
     end else begin : g_direct
       assign node_valid[stage+1] = butterfly_valid;
+      assign node_first[stage+1] = butterfly_first;
       assign node_re[stage+1]    = butterfly_re;
       assign node_im[stage+1]    = butterfly_im;
     end
@@ -178,14 +199,16 @@ module gdc_fft #(
     .result (saturated_im)
   );
 
+  assign final_place = node_first[LEVELS] ? '0 : final_count;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       final_valid <= 1'b0;
       final_count <= '0;
     end else begin
-      final_valid <= node_valid[LEVELS];
+      final_valid <= node_valid[LEVELS] && (node_first[LEVELS] || final_open);
       if (node_valid[LEVELS]) begin
-        final_count <= final_count + 1'b1;
+        final_count <= final_place + 1'b1;
       end
     end
   end
@@ -194,7 +217,20 @@ module gdc_fft #(
     if (node_valid[LEVELS]) begin
       final_re       <= saturated_re;
       final_im       <= saturated_im;
-      final_position <= final_count;
+      final_position <= final_place;
+    end
+  end
+
+  // A transform still open when the next one arrives was cut short and will
+  // never put out its last point. Points outside any transform are stale
+  // entries drained after a framing error, and they are not put out.
+  assign abandoned = node_valid[LEVELS] && node_first[LEVELS] && final_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      final_open <= 1'b0;
+    end else if (node_valid[LEVELS] && (node_first[LEVELS] || final_open)) begin
+      final_open <= (final_place != LEVELS'(POINTS - 1));
     end
   end
 
@@ -242,7 +278,7 @@ module gdc_fft #(
 
     always_ff @(posedge clk) begin
       if (node_valid[LEVELS]) begin
-        final_last <= final_count == LEVELS'(POINTS - 1);
+        final_last <= final_place == LEVELS'(POINTS - 1);
       end
     end
 
@@ -264,17 +300,29 @@ module gdc_fft #(
   // Tag queue
   // ===========================================================================
 
-  assign tag_push = in.valid && rst_n && (in_position == '0);
-  assign tag_pop  = out.valid && out.last;
+  // The tag of an abandoned transform is marked as it is found, and skipped
+  // at the head of the queue
+  assign tag_push = in.valid && rst_n && in.first;
+  assign tag_skip = (tag_count != '0) && tag_dropped[tag_read];
+  assign tag_pop  = tag_skip || (out.valid && out.last);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tag_write <= '0;
-      tag_read  <= '0;
-      tag_count <= '0;
+      tag_write   <= '0;
+      tag_read    <= '0;
+      tag_arrive  <= '0;
+      tag_count   <= '0;
+      tag_dropped <= '0;
     end else begin
       if (tag_push) begin
-        tag_write <= tag_write + 1'b1;
+        tag_write              <= tag_write + 1'b1;
+        tag_dropped[tag_write] <= 1'b0;
+      end
+      if (node_valid[LEVELS] && node_first[LEVELS]) begin
+        tag_arrive <= tag_arrive + 1'b1;
+      end
+      if (abandoned) begin
+        tag_dropped[tag_arrive - 1'b1] <= 1'b1;
       end
       if (tag_pop) begin
         tag_read <= tag_read + 1'b1;
@@ -289,6 +337,6 @@ module gdc_fft #(
     end
   end
 
-  assign out.tag = tag_queue[tag_read];
+  assign out.tag = tag_dropped[tag_read] ? tag_queue[tag_read + 1'b1] : tag_queue[tag_read];
 
 endmodule

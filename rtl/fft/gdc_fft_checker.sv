@@ -50,11 +50,13 @@ module gdc_fft_checker #(
       stamp_count <= '0;
     end else begin
       cycle <= cycle + 1'b1;
+      // Counts restart on every first point, so a framing error is flagged
+      // where it happens and not on every later transform
       if (in_valid) begin
-        in_seen <= in_seen + 1'b1;
+        in_seen <= in_first ? LEVELS'(1) : in_seen + 1'b1;
       end
       if (out_valid) begin
-        out_seen <= out_seen + 1'b1;
+        out_seen <= out_first ? LEVELS'(1) : out_seen + 1'b1;
       end
       if (in_valid && in_last) begin
         stamp[stamp_write] <= cycle;

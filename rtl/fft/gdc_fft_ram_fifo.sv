@@ -11,6 +11,8 @@ module gdc_fft_ram_fifo #(
   input  logic             rst_n,
   input  logic             push,
   input  logic [WIDTH-1:0] push_data,
+  input  logic             drop,
+  output logic             odd,
   input  logic             pop,
   output logic             head_valid,
   output logic [WIDTH-1:0] head_data
@@ -47,15 +49,27 @@ module gdc_fft_ram_fifo #(
   // Pair assembly
   // ===========================================================================
 
+  // Words hold pairs of entries. A drop discards an open pair's lower entry,
+  // which the stage counts as stale, so that a stray point cannot leave the
+  // last entry of a later transform waiting for a partner.
+  logic pair_closed;
+  logic dropped;
+
+  assign odd         = half_valid;
+  assign dropped     = drop && half_valid;
+  assign pair_closed = push && half_valid && !drop;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       half_valid    <= 1'b0;
       pending_valid <= 1'b0;
     end else begin
-      if (push) begin
+      if (dropped) begin
+        half_valid <= push;
+      end else if (push) begin
         half_valid <= !half_valid;
       end
-      if (push && half_valid) begin
+      if (pair_closed) begin
         pending_valid <= 1'b1;
       end else if (do_write) begin
         pending_valid <= 1'b0;
@@ -64,10 +78,10 @@ module gdc_fft_ram_fifo #(
   end
 
   always_ff @(posedge clk) begin
-    if (push && !half_valid) begin
+    if (push && (!half_valid || dropped)) begin
       half_data <= push_data;
     end
-    if (push && half_valid) begin
+    if (pair_closed) begin
       pending_data <= {push_data, half_data};
     end
   end

@@ -17,6 +17,13 @@ module gdc_fft_saturate #(
 
   assign shifted = value[IN_W-1:SHIFT];
 
+  // Bits below the shift, already rounded in
+  if (SHIFT > 0) begin : g_dropped
+    logic [SHIFT-1:0] unused_low_bits;
+
+    assign unused_low_bits = value[SHIFT-1:0];
+  end
+
   if (SHIFTED_W <= OUT_W) begin : g_extend
     assign result = OUT_W'(shifted);
 

@@ -13,9 +13,11 @@ module gdc_fft_stage #(
   input  logic                clk,
   input  logic                rst_n,
   input  logic                in_valid,
+  input  logic                in_first,
   input  logic signed [W-1:0] in_re,
   input  logic signed [W-1:0] in_im,
   output logic                out_valid,
+  output logic                out_first,
   output logic signed [W-1:0] out_re,
   output logic signed [W-1:0] out_im
 );
@@ -33,7 +35,12 @@ module gdc_fft_stage #(
   localparam logic signed [SUM_W-1:0] ROUND = SUM_W'(SHIFT);
 
   logic [POSITION_W-1:0]   position;
+  logic                    restart;
+  logic                    block_first;
   logic [DRAIN_W-1:0]      drain_count;
+  logic [DRAIN_W-1:0]      held;
+  logic [DRAIN_W-1:0]      drain_due;
+  logic                    fifo_odd;
   logic                    butterfly;
   logic                    rotate;
   logic                    block_end;
@@ -65,26 +72,48 @@ module gdc_fft_stage #(
   // The first SPAN points of a block wait in the FIFO, the next SPAN meet them
   // in the butterfly. Differences leave the FIFO on any clock without a sum, so
   // a stage drains by itself once its last block is in.
-  assign butterfly    = position[SPAN_BIT];
+  assign restart      = in_valid && in_first;
+  assign butterfly    = position[SPAN_BIT] && !restart;
   assign rotate       = ROTATE && position[SPAN_BIT+1];
   assign block_end    = (position & POSITION_W'(SPAN - 1)) == POSITION_W'(SPAN - 1);
   assign do_butterfly = in_valid && butterfly;
-  assign do_drain     = !do_butterfly && (drain_count != '0) && head_valid;
+  assign do_drain     = !do_butterfly && (drain_due != '0) && head_valid;
   assign pop          = do_butterfly || do_drain;
+
+  // A transform's first point restarts the block count, and every entry still
+  // in the FIFO drains ahead of it. Outside a framing error that is just the
+  // drain count, and after one the stale entries leave the same way, so a
+  // stray point spoils only its own transform.
+  assign held      = drain_count - DRAIN_W'(fifo_odd)
+                   + (position[SPAN_BIT] ? DRAIN_W'(SPAN) : DRAIN_W'(position & POSITION_W'(SPAN - 1)));
+  assign drain_due = restart ? held : drain_count;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       position    <= '0;
       drain_count <= '0;
     end else begin
-      if (in_valid) begin
+      if (restart) begin
+        position <= POSITION_W'(1);
+      end else if (in_valid) begin
         position <= position + 1'b1;
       end
       if (do_butterfly && block_end) begin
         drain_count <= DRAIN_W'(SPAN);
-      end else if (do_drain) begin
-        drain_count <= drain_count - 1'b1;
+      end else begin
+        drain_count <= drain_due - DRAIN_W'(do_drain);
       end
+    end
+  end
+
+  // The first sum of a transform's first block is its first output
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      block_first <= 1'b0;
+    end else if (restart) begin
+      block_first <= 1'b1;
+    end else if (do_butterfly) begin
+      block_first <= 1'b0;
     end
   end
 
@@ -118,11 +147,15 @@ module gdc_fft_stage #(
       .rst_n      (rst_n),
       .push       (in_valid),
       .push_data  (push_data),
+      .drop       (restart),
+      .odd        (fifo_odd),
       .pop        (pop),
       .head_valid (head_valid),
       .head_data  (head_data)
     );
   end else begin : g_flops
+    assign fifo_odd = 1'b0;
+
     gdc_fft_fifo #(
       .DEPTH (SPAN),
       .WIDTH (ENTRY_W)
@@ -174,8 +207,10 @@ module gdc_fft_stage #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
+      out_first <= 1'b0;
     end else begin
       out_valid <= pop;
+      out_first <= do_butterfly && block_first;
     end
   end
 

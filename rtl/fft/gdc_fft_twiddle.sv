@@ -11,9 +11,11 @@ module gdc_fft_twiddle #(
   input  logic                clk,
   input  logic                rst_n,
   input  logic                in_valid,
+  input  logic                in_first,
   input  logic signed [W-1:0] in_re,
   input  logic signed [W-1:0] in_im,
   output logic                out_valid,
+  output logic                out_first,
   output logic signed [W-1:0] out_re,
   output logic signed [W-1:0] out_im
 );
@@ -31,7 +33,9 @@ module gdc_fft_twiddle #(
   localparam int RESULT_W   = HIGH_W + 1;
 
   logic [POSITION_W-1:0]           position;
+  logic                            restart;
   logic [ADDRESS_W-1:0]            exponent;
+  logic [ADDRESS_W-1:0]            address;
   logic [ADDRESS_W-1:0]            step;
   logic [1:0]                      quarter;
   logic                            quarter_end;
@@ -39,18 +43,21 @@ module gdc_fft_twiddle #(
   logic signed [TWIDDLE_W-1:0]     rom_im;
 
   logic                            valid_1;
+  logic                            first_1;
   logic signed [W-1:0]             data_re_1;
   logic signed [W-1:0]             data_im_1;
   logic signed [TWIDDLE_W-1:0]     w_re_1;
   logic signed [TWIDDLE_W-1:0]     w_im_1;
 
   logic                            valid_2;
+  logic                            first_2;
   logic signed [PRODUCT_W-1:0]     product_rr;
   logic signed [PRODUCT_W-1:0]     product_ii;
   logic signed [PRODUCT_W-1:0]     product_ri;
   logic signed [PRODUCT_W-1:0]     product_ir;
 
   logic                            valid_3;
+  logic                            first_3;
   logic signed [HIGH_W-1:0]        high_re;
   logic signed [HIGH_W-1:0]        high_im;
   logic signed [LOW_W-1:0]         low_re;
@@ -67,8 +74,11 @@ module gdc_fft_twiddle #(
 
   // The exponent n * k(q) * N / 4h steps by a constant within each quarter,
   // with k = 0, 2, 1, 3, so it is accumulated instead of multiplied
-  assign quarter     = position[POSITION_W-1 -: 2];
-  assign quarter_end = (position[POSITION_W-3:0] == '1);
+  // A transform's first point restarts the count at exponent 0
+  assign restart     = in_valid && in_first;
+  assign quarter     = restart ? 2'd0 : position[POSITION_W-1 -: 2];
+  assign quarter_end = !restart && (position[POSITION_W-3:0] == '1);
+  assign address     = restart ? '0 : exponent;
 
   always_comb begin
     case (quarter)
@@ -83,6 +93,9 @@ module gdc_fft_twiddle #(
     if (!rst_n) begin
       position <= '0;
       exponent <= '0;
+    end else if (restart) begin
+      position <= POSITION_W'(1);
+      exponent <= '0;
     end else if (in_valid) begin
       position <= position + 1'b1;
       exponent <= quarter_end ? '0 : exponent + step;
@@ -93,7 +106,7 @@ module gdc_fft_twiddle #(
     .POINTS  (POINTS),
     .INVERSE (INVERSE)
   ) u_rom (
-    .address (exponent),
+    .address (address),
     .w_re    (rom_re),
     .w_im    (rom_im)
   );
@@ -108,11 +121,19 @@ module gdc_fft_twiddle #(
       valid_2   <= 1'b0;
       valid_3   <= 1'b0;
       out_valid <= 1'b0;
+      first_1   <= 1'b0;
+      first_2   <= 1'b0;
+      first_3   <= 1'b0;
+      out_first <= 1'b0;
     end else begin
       valid_1   <= in_valid;
       valid_2   <= valid_1;
       valid_3   <= valid_2;
       out_valid <= valid_3;
+      first_1   <= restart;
+      first_2   <= first_1;
+      first_3   <= first_2;
+      out_first <= first_3;
     end
   end
 
