@@ -18,6 +18,12 @@ module gdc_ram_1r1w #(
 
   import gdc_pkg::*;
 
+  localparam bit KNOWN_MACRO = (MACRO == "128x64") || (MACRO == "32x46") || (MACRO == "64x64");
+
+  if (!KNOWN_MACRO) begin : g_unknown_macro
+    $error("gdc_ram_1r1w: unknown MACRO \"%s\"", MACRO);
+  end
+
   // A read of the address written in the same cycle returns the old word
 `ifdef GDC_MACROS
   localparam bit USE_MACRO = (DEPTH * WIDTH) > RAM_FLOP_MAX_BITS;
@@ -73,6 +79,8 @@ module gdc_ram_1r1w #(
     assign padded_write = PADDED_W'(write_data);
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
+      logic row_read;
+
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
         if (MACRO == "128x64") begin : g_128x64
           fakeregfile_128x64 u_macro (
@@ -113,8 +121,12 @@ module gdc_ram_1r1w #(
         end
       end
 
+      // Loaded only after a read of this row
       always_ff @(posedge clk) begin
-        tile_stage[r] <= tile_out[r];
+        row_read <= read_enable && (read_row == ROW_W'(r));
+        if (row_read) begin
+          tile_stage[r] <= tile_out[r];
+        end
       end
     end
 

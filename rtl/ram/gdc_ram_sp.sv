@@ -19,6 +19,13 @@ module gdc_ram_sp #(
 
   localparam int ADDR_W = $clog2(DEPTH);
 
+  localparam bit KNOWN_MACRO = (MACRO == "256x256") || (MACRO == "256x32")
+                            || (MACRO == "128x64") || (MACRO == "2048x39");
+
+  if (!KNOWN_MACRO) begin : g_unknown_macro
+    $error("gdc_ram_sp: unknown MACRO \"%s\"", MACRO);
+  end
+
 `ifdef GDC_MACROS
   localparam bit USE_MACRO = (DEPTH * WIDTH) > RAM_FLOP_MAX_BITS;
 `else
@@ -83,6 +90,7 @@ module gdc_ram_sp #(
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       logic row_enable;
+      logic row_read;
 
       assign row_enable = enable && (row == ROW_W'(r));
 
@@ -126,9 +134,13 @@ module gdc_ram_sp #(
         end
       end
 
-      // Macro output goes straight into a register
+      // Macro output goes straight into a register, loaded only after a read
+      // of this row
       always_ff @(posedge clk) begin
-        tile_stage[r] <= tile_out[r];
+        row_read <= row_enable && !write;
+        if (row_read) begin
+          tile_stage[r] <= tile_out[r];
+        end
       end
     end
 
