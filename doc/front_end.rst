@@ -54,7 +54,7 @@ Port                    Direction  Function
 ``overload_clear``      in         Clears the overload flag
 ``stopped``             out        Front end idle, coefficient access possible
 ``overflow_flag``       out        Sticky input overflow flag
-``overflow_count``      out        Dropped samples, saturating at 16 bits
+``overflow_count``      out        Dropped samples, saturating at ``OVERFLOW_COUNT_W`` bits
 ``overload_flag``       out        Sticky ADC overload flag
 ``s_axis_*``            in, out    Input stream (``tdata`` Q in 31:16, I in 15:0)
 ``coef_access``         completer  ``PFB_COEF`` indirect access
@@ -62,8 +62,9 @@ Port                    Direction  Function
 ``fold_out``            source     Fold stream (``FOLD_W``, index 8 bits, ``fold_tag_t``)
 ======================  =========  =========================================
 
-``s_axis_tready`` is low during reset and goes high one clock after ``rst_n``
-rises. It is never lowered again, so the front end never stalls its source.
+``s_axis_tready`` is driven by ``rst_n`` itself. It is low in exactly the
+clocks in which reset is asserted and high from the first clock after. It is
+never lowered outside reset, so the front end never stalls its source.
 
 1.3 Delay Line Banking
 ----------------------
@@ -114,11 +115,11 @@ the clock above, lane ``l`` needs ``h[8g + 4p + l + 256t]``, which is in bank
 
 A fold issues one read of every bank in each of 768 consecutive clocks
 (``PFB_MAC_BUDGET``), which is 3,072 MACs on four lanes. A lane registers its
-operands, forms the two products ``I * h`` and ``Q * h`` (34 bits) in the next
+operands, forms the two products ``I * h`` and ``Q * h`` (``IN_W + PFB_COEF_W`` bits) in the next
 stage, and accumulates in the stage after that. The lane holds the sums of its
 phase-0 and phase-1 branches in two registers that swap every clock, so one
 adder serves both and each branch closes its loop in two clocks. The sums are
-exact in ``PFB_ACC_W`` = 38 bits.
+exact in ``PFB_ACC_W`` bits.
 
 At the end of each group the eight sums are captured, and the next eight clocks
 put them out through a two-stage rounder that forms
@@ -189,7 +190,7 @@ configuration values are taken as static while the front end runs.
 
 The overload bit of PFB frame ``m`` is 1 when any sample of frame ``m`` falls
 in the overloaded part of a window. The front end also counts overloaded
-windows (16 bits, saturating, cleared only by reset). ``overload_flag`` is set
+windows (``OVERLOAD_COUNT_W`` bits, saturating, cleared only by reset). ``overload_flag`` is set
 by the first overloaded sample and cleared by ``overload_clear``. An event of
 kind ``EVENT_ADC_OVERLOAD`` is posted when the flag rises, with the window
 count in info bits 15:0.

@@ -85,6 +85,11 @@ package gdc_pkg;
   localparam int PFB_LINE_BANKS   = 8;
   localparam int PFB_FIFO_DEPTH   = 4;
   localparam int OVERFLOW_COUNT_W = 16;
+  localparam int OVERLOAD_COUNT_W = 16;
+
+  // PFB frames whose overload bit is tracked at once
+  localparam int OVERLOAD_SLOTS   = 4;
+  localparam int OVERLOAD_SLOT_W  = $clog2(OVERLOAD_SLOTS);
 
   // FFT engines: bit s of a shift mask halves the output of butterfly stage s
   localparam int TWIDDLE_W = 15;

@@ -191,9 +191,9 @@ module gdc_pfb
   logic                        overflow_event;
   logic [OVERFLOW_COUNT_W-1:0] overflow_info;
   logic                        overload_event;
-  logic [15:0]                 overload_windows;
-  logic [1:0]  query_slot;
-  logic        query_overload;
+  logic [OVERLOAD_COUNT_W-1:0] overload_windows;
+  logic [OVERLOAD_SLOT_W-1:0]  query_slot;
+  logic                        query_overload;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -230,7 +230,7 @@ module gdc_pfb
     .sample_re      (in_data[IN_W-1:0]),
     .sample_im      (in_data[SAMPLE_W-1:IN_W]),
     .sample_user    (in_user),
-    .frame_slot     (accept_frame[1:0]),
+    .frame_slot     (accept_frame[OVERLOAD_SLOT_W-1:0]),
     .frame_first    (accept_position == '0),
     .query_slot     (query_slot),
     .query_overload (query_overload),
@@ -503,7 +503,7 @@ module gdc_pfb
   logic signed [SHIFTED_W-1:0] shifted_re;
   logic signed [SHIFTED_W-1:0] shifted_im;
 
-  assign query_slot = serial_frame[1:0];
+  assign query_slot = serial_frame[OVERLOAD_SLOT_W-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -18,7 +18,8 @@ module gdc_pfb_coef
   gdc_access_if.completer              access
 );
 
-  localparam int LANE_W = $clog2(PFB_LANES);
+  localparam int LANE_W      = $clog2(PFB_LANES);
+  localparam int READ_WAIT_W = $clog2(RAM_READ_LATENCY + 1);
 
   typedef enum logic [1:0] {
     ACCESS_IDLE,
@@ -27,7 +28,7 @@ module gdc_pfb_coef
   } access_state_e;
 
   access_state_e           state;
-  logic [1:0]              read_wait;
+  logic [READ_WAIT_W-1:0]  read_wait;
   logic [LANE_W-1:0]       access_lane;
   logic [LANE_W-1:0]       result_lane;
   logic                    access_write;
@@ -91,13 +92,13 @@ module gdc_pfb_coef
             access.rdata <= '0;
           end else if (access_read) begin
             state       <= ACCESS_READ;
-            read_wait   <= 2'(RAM_READ_LATENCY - 1);
+            read_wait   <= READ_WAIT_W'(RAM_READ_LATENCY - 1);
             result_lane <= access_lane;
           end
         end
         ACCESS_READ: begin
-          read_wait <= read_wait - 2'd1;
-          if (read_wait == 2'd0) begin
+          read_wait <= read_wait - 1'b1;
+          if (read_wait == '0) begin
             state        <= ACCESS_GAP;
             access.done  <= 1'b1;
             access.error <= 1'b0;

@@ -5,41 +5,41 @@
 module gdc_pfb_overload
   import gdc_pkg::*;
 (
-  input  logic                   clk,
-  input  logic                   rst_n,
-  input  logic                   restart,
-  input  overload_cfg_t          cfg,
-  input  logic                   clear,
-  input  logic                   sample_valid,
-  input  logic signed [IN_W-1:0] sample_re,
-  input  logic signed [IN_W-1:0] sample_im,
-  input  logic                   sample_user,
-  input  logic [1:0]             frame_slot,
-  input  logic                   frame_first,
-  input  logic [1:0]             query_slot,
-  output logic                   query_overload,
-  output logic                   flag,
-  output logic                   event_valid,
-  output logic [15:0]            windows
+  input  logic                        clk,
+  input  logic                        rst_n,
+  input  logic                        restart,
+  input  overload_cfg_t               cfg,
+  input  logic                        clear,
+  input  logic                        sample_valid,
+  input  logic signed [IN_W-1:0]      sample_re,
+  input  logic signed [IN_W-1:0]      sample_im,
+  input  logic                        sample_user,
+  input  logic [OVERLOAD_SLOT_W-1:0]  frame_slot,
+  input  logic                        frame_first,
+  input  logic [OVERLOAD_SLOT_W-1:0]  query_slot,
+  output logic                        query_overload,
+  output logic                        flag,
+  output logic                        event_valid,
+  output logic [OVERLOAD_COUNT_W-1:0] windows
 );
 
   localparam int COUNT_W = $bits(cfg.window) + 1;
 
-  logic signed [IN_W:0]   upper;
-  logic signed [IN_W:0]   re_wide;
-  logic signed [IN_W:0]   im_wide;
-  logic signed [IN_W:0]   lower;
-  logic                   hit_valid;
-  logic                   hit;
-  logic [1:0]             hit_slot;
-  logic                   hit_first;
-  logic [COUNT_W-1:0]     hits;
-  logic [COUNT_W-1:0]     hits_next;
-  logic [COUNT_W-2:0]     position;
-  logic                   window_end;
-  logic                   over;
-  logic                   window_flagged;
-  logic [3:0]             frame_overload;
+  logic signed [IN_W:0]       upper;
+  logic signed [IN_W:0]       re_wide;
+  logic signed [IN_W:0]       im_wide;
+  logic signed [IN_W:0]       lower;
+  logic                       hit_valid;
+  logic                       hit;
+  logic [OVERLOAD_SLOT_W-1:0] hit_slot;
+  logic                       hit_first;
+  logic [COUNT_W-1:0]         hits;
+  logic [COUNT_W-1:0]         hits_next;
+  logic [COUNT_W-2:0]         position;
+  logic                       window_end;
+  logic                       over;
+  logic                       window_flagged;
+  logic [OVERLOAD_SLOTS-1:0]  frame_overload;
 
   // Threshold bounds
   always_ff @(posedge clk) begin
@@ -71,7 +71,7 @@ module gdc_pfb_overload
   assign hits_next = hits + COUNT_W'(hit);
   assign over      = hits_next >= COUNT_W'(cfg.limit);
 
-  assign window_end = position == cfg.window - 16'd1;
+  assign window_end = position == cfg.window - 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n || restart) begin
