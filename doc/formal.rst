@@ -1,0 +1,224 @@
+.. ============================================================================
+.. formal.rst : formal proofs at the formal size
+.. ============================================================================
+
+=============
+Formal Proofs
+=============
+
+The scheduler, its job issue and the record FIFO are checked with SymbiYosys
+on the formal build (``+define+GDC_FORMAL``), which has 4 sub-bands and 8
+channels. Its time base is scaled down and priming is taken as done, so a
+slot lasts 30 clocks and a frame 120. The datapath is left out and replaced
+by an abstract environment. Each proof set has one harness in ``formal/`` and
+one ``.sby`` file, and ``make formal`` runs them all and writes one line per
+run to ``build/results/formal.txt``.
+
+1 Proof Sets
+============
+
+The proof sets, their units and their environments are listed below.
+
+===========  ============================  ===============================================
+Set          Units under proof             Environment
+===========  ============================  ===============================================
+record_fifo  ``gdc_record_fifo``           Free ``in_valid`` and ``out_ready``, one record
+                                           chosen by the solver and marked
+issue        ``gdc_scheduler_issue``,      Plan stand-in, pool stand-in, credits and
+             ``gdc_subband_timer``         descriptor ready from the solver
+scheduler    ``gdc_scheduler``,            Pool stand-in, credits, descriptor ready, CHAN
+             ``gdc_subband_timer``         writes, COMMIT pulses and RUN from the solver
+===========  ============================  ===============================================
+
+The record FIFO is proved with ``DEPTH`` of 8 records and an output buffer of
+4, in place of 4,096 and 16. The FIFO logic does not depend on these values
+beyond the pointer widths, and the smaller sizes let the RAM path, the lone
+half pair and a full FIFO all be reached. The record width is 1 bit, which is
+enough because the FIFO never looks at the data.
+
+2 Environment
+=============
+
+2.1 Spectrum Pool
+-----------------
+
+``gdc_formal_pool`` stands in for ``gdc_spectrum_select``. It claims the
+lowest free buffer when the first output of a forward job would be written,
+16 clocks after the job starts, and reports ``complete`` at 32 clocks. When no
+buffer is free at the claim it reports ``overrun`` and drops the job. The last
+channel job of a spectrum frees its buffer ``CHANNEL_JOB_CLOCKS`` after the
+descriptor is taken.
+
+2.2 Symbol Engine and Bin Selector
+----------------------------------
+
+A credit comes back for a channel with a job in flight, at most one per
+clock, no earlier than ``SYMBOL_JOB_CLOCKS`` and no later than 40 clocks after
+the descriptor handshake. Descriptor ready may be low for at most 4
+consecutive clocks while a descriptor waits.
+
+2.3 Register Side
+-----------------
+
+Only one APB access is in progress at a time, so a COMMIT write never
+overlaps a CHAN write. CHAN writes set ``ENABLE``, ``SUBBAND`` (0 to 7, so
+that a commit can fail its range check) and the two low bits of
+``FINE_FREQ``. Every data field of an entry takes the same path from the
+shadow table to the descriptor, so these two bits stand for all of them.
+Context ports, STATUS reads and the event output are tied off.
+
+2.4 Plans in the Issue Set
+--------------------------
+
+``gdc_formal_plans`` holds two plan buffers whose entries (enable, sub-band
+and the two ``FINE_FREQ`` bits) are chosen by the solver at reset. It derives
+the job list and the sub-band index from the entries and returns reads with
+the latency of the plan memories. The harness may reload the inactive buffer
+whenever ``plan_busy`` is low for it, and may switch forward jobs to it at a
+slot-0 start under the same condition, which is what a commit does.
+
+3 Properties
+============
+
+Every property is written as an immediate assertion in the harness, with
+helper registers for history, because ``read_slang`` takes no sequences. The
+harness keeps a queue of owed jobs per channel, filled when a spectrum
+completes for each channel that the plan of that spectrum's frame places in
+its sub-band, and emptied by the descriptor handshake. A channel is marked
+blocked while it is owed and has a job in flight, or while an older job of
+it is still owed.
+
+The properties are listed below with the sets that carry them.
+
+==========================  ===========  ================================================
+Property                    Sets         Statement
+==========================  ===========  ================================================
+``a_job_owed``              issue,       Every descriptor pays an owed job of its channel
+                            scheduler
+``a_job_frame``             issue,       The descriptor frame is that of the oldest owed
+                            scheduler    job of the channel
+``a_job_spectrum``          issue,       The descriptor names the buffer of that spectrum
+                            scheduler
+``a_owed_served``           issue,       An owed job is paid within 120 (issue) or 160
+                            scheduler    (scheduler) clocks
+``a_owed_room``             issue,       No channel is owed more than two jobs
+                            scheduler
+``a_slot_order``            issue,       No job is issued while an earlier spectrum still
+                            scheduler    owes one
+``a_list_order``            issue,       No job passes a lower channel of the same
+                            scheduler    spectrum unless that channel is blocked
+``a_list_order_retry``      issue,       A job issued after a higher channel of its
+                            scheduler    spectrum belongs to a blocked channel
+``a_one_in_flight``         issue,       No descriptor for a channel with a job in flight
+                            scheduler
+``a_job_entry``,            issue,       The descriptor carries the entry of the plan of
+``a_job_fields``            scheduler    its own frame
+``a_job_enabled``           scheduler    The channel is enabled in that plan
+``a_forward_issue``         scheduler    Once RUN has been 1 for 120 clocks, a slot
+                                         issues a forward job exactly when the plan of
+                                         its frame has channels in its sub-band
+``a_forward_needed``        scheduler    No forward job for a sub-band without channels
+``a_activation_boundary``   scheduler    A commit is applied at a slot-0 start, or with
+                                         RUN at 0 and no work in flight
+``a_no_overrun``            issue,       The pool never drops a forward job
+                            scheduler
+``a_plan_held_0``,          issue        A plan buffer is busy while a forward job, a
+``a_plan_held_1``                        spectrum or an owed job uses it
+``a_plan_released_0``,      issue        An inactive plan buffer is released within 160
+``a_plan_released_1``                    clocks
+``a_commit_progress``       scheduler    A commit is applied or rejected within 360
+                                         clocks (three frames) while RUN is 1
+``a_inside_bound``          record_fifo  No more than ``DEPTH`` records are held
+``a_drop_only_full``        record_fifo  A record is dropped exactly when ``DEPTH``
+                                         records are held
+``a_mark_in_turn``          record_fifo  The marked record leaves only when every record
+                                         taken before it has left
+``a_mark_delivered``        record_fifo  The record in turn is the marked one
+``a_mark_ahead``            record_fifo  Records ahead of the marked one are held
+``a_no_output_empty``       record_fifo  No output while the FIFO is empty
+``a_output_wait``           record_fifo  A held record is offered within 8 clocks
+``a_valid_held``,           record_fifo  A stalled output keeps its valid and its data
+``a_data_held``  
+==========================  ===========  ================================================
+
+The marked record is any one record, chosen by the solver. Together the
+record FIFO properties show that every record taken in leaves in order
+exactly once and that a record is dropped, and reported through ``in_drop``,
+only when the FIFO is full.
+
+4 Runs and Results
+==================
+
+The runs of ``make formal`` and their results are listed below, with the
+time each took when all six ran in parallel. A bounded run states its depth
+in clocks from reset. A run that times out (``FORMAL_TIMEOUT``, 900 s by
+default) fails. A reach run passes when its trace is found.
+
+=================  ==========  =====  ==============================================
+Run                Engine      Depth  Result
+=================  ==========  =====  ==============================================
+record_fifo-prove  abc pdr     none   Proved, unbounded, in 117 s
+record_fifo-cover  smtbmc      40     Both covers reached at clock 11, in 2 s
+issue-bmc          abc bmc3    52     No failure to depth 52, in 170 s
+issue-reach        abc bmc3    200    Cover trace found at clock 181, in 44 s
+scheduler-bmc      abc bmc3    50     No failure to depth 50, in 107 s
+scheduler-reach    abc bmc3    320    Cover trace found at clock 276, in 92 s
+=================  ==========  =====  ==============================================
+
+5 Covers
+========
+
+The record FIFO covers are ordinary cover statements, run in cover mode.
+The scheduler covers need close to 200 and 300 clocks, which the cover
+engine does not reach in the time allowed. They are therefore run as reach
+tasks, in which the harness asserts that the cover condition never holds and
+the run passes when the engine finds a trace that breaks it (``expect
+fail``). In a reach task all other assertions are removed and a script
+drives the unit in place of the free inputs, with every credit returned 24
+clocks after its descriptor. Assumptions on free inputs would serve as well
+but make the engine far slower at this depth.
+
+The covers and the clock at which each trace reaches them are listed below.
+
+============================  ===========  =====  ===============================================
+Cover                         Set          Clock  Trace
+============================  ===========  =====  ===============================================
+``c_mark_after_drop``         record_fifo  11     The marked record leaves after the FIFO has
+                                                  dropped a record
+``c_mark_dropped``            record_fifo  11     The marked record is dropped
+``a_reach_switch_retry``      issue        181    Channel 1 moves from sub-band 3 (slot 3) to
+                                                  sub-band 0 at the second frame boundary,
+                                                  channel 5 stays in sub-band 0, and channel 1
+                                                  is retried after channel 5 in the first new
+                                                  spectrum
+``a_reach_commit_retry``      scheduler    276    Channels 1 and 5 are committed with RUN at 0,
+                                                  RUN is set, a second commit applied at the
+                                                  second frame boundary moves channel 1 from
+                                                  sub-band 3 to sub-band 0, and channel 1 is
+                                                  retried after channel 5
+============================  ===========  =====  ===============================================
+
+6 Limits
+========
+
+The bounded runs are shallow. Once spectra complete and jobs issue, each
+further clock costs the engine far more, because the properties compare the
+harness's own counts of owed jobs and credits with the unit's queues and
+counters. The issue depth of 52 clocks reaches the first forward job, its
+spectrum, its walk and the first descriptor. The scheduler depth of 50
+reaches CHAN writes, a commit and its build, rejection or immediate
+activation, but no job, since writing and building a plan takes about 45
+clocks from reset and its first spectrum 32 more. Job
+order, retry and epoch properties are therefore shown at depth only along
+the scripted reach traces and in simulation, and ``a_commit_progress``,
+``a_forward_issue`` and the release bounds cannot fail within these depths.
+Unbounded proofs of the issue and scheduler sets need invariants that tie
+the harness counts to the unit's internal state, which means checker modules
+bound into the units.
+
+The load check of the admission is not built, so every plan whose fields are
+in range is admitted. ``a_no_overrun`` therefore covers every such plan
+under the environment bounds of section 2, and a longer credit bound can
+make the pool overrun.
+
+Restart marks, STATUS and the events are not covered by these proofs.

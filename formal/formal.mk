@@ -1,0 +1,35 @@
+# =============================================================================
+# formal.mk : SymbiYosys proofs at the formal size
+# =============================================================================
+
+RESULTS        ?= build/results
+FORMAL_BUILD   := build/formal
+FORMAL_TIMEOUT ?= 900
+
+# Proof set and task of every run
+FORMAL_RUNS ?= record_fifo:prove \
+               record_fifo:cover \
+               issue:bmc \
+               issue:reach \
+               scheduler:bmc \
+               scheduler:reach
+
+FORMAL_TARGETS := $(foreach run,$(FORMAL_RUNS),formal-$(subst :,-,$(run)))
+
+.PHONY: formal $(FORMAL_TARGETS)
+
+# A run passes when the tool reports its expected result, so a timeout fails it
+$(FORMAL_TARGETS): formal-%:
+	@mkdir -p $(FORMAL_BUILD)
+	@if timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_BUILD)/$* \
+	     formal/$(word 1,$(subst -, ,$*)).sby $(word 2,$(subst -, ,$*)) \
+	     > $(FORMAL_BUILD)/$*.log 2>&1; \
+	then echo "pass formal $*" > $(FORMAL_BUILD)/$*.result; \
+	else echo "fail formal $* (see $(FORMAL_BUILD)/$*.log)" > $(FORMAL_BUILD)/$*.result; fi
+
+formal: $(FORMAL_TARGETS)
+	@mkdir -p $(RESULTS)
+	@cat $(foreach target,$(FORMAL_TARGETS),$(FORMAL_BUILD)/$(patsubst formal-%,%,$(target)).result) \
+	  > $(RESULTS)/formal.txt
+	@cat $(RESULTS)/formal.txt
+	@! grep -q '^fail' $(RESULTS)/formal.txt

@@ -1,0 +1,614 @@
+// =============================================================================
+// gdc_formal_scheduler.sv : scheduler proof harness, abstract environment
+// =============================================================================
+
+module gdc_formal_scheduler
+  import gdc_pkg::*;
+#(
+  parameter int CREDIT_LIMIT = 40,
+  parameter int RUN_SETTLE   = 120,
+  parameter int OWED_LIMIT   = 160,
+  parameter int COMMIT_LIMIT = 3 * SLOTS * SLOT_CLOCKS
+) (
+  input logic                      clk,
+  input logic                      rst_n,
+  input logic                      run_free,
+  input logic                      commit_free,
+  input logic                      chan_start_free,
+  input logic [CHANNEL_W-1:0]      chan_channel_free,
+  input logic                      chan_word_free,
+  input logic                      chan_enable_free,
+  input logic [2:0]                chan_subband_free,
+  input logic [1:0]                chan_signature_free,
+  input logic                      ready_free,
+  input logic                      credit_valid_free,
+  input logic [CHANNEL_W-1:0]      credit_channel_free
+);
+
+  localparam int FRAME_CLOCKS = SLOTS * SLOT_CLOCKS;
+  localparam int SEQ_W        = 4;
+  localparam int AGE_W        = 9;
+  localparam int WORD_W       = $clog2(CHAN_WORD_STRIDE);
+
+  // Entry fields travel on one path, so two bits of FINE_FREQ stand for all
+  localparam int SIGNATURE_W  = 2;
+
+  // Control fields and a signature of the data fields
+  typedef struct packed {
+    logic                       enable;
+    logic [SUBBAND_FIELD_W-1:0] subband;
+    logic [SIGNATURE_W-1:0]     signature;
+  } plan_entry_t;
+
+  typedef struct packed {
+    logic [FRAME_NUMBER_W-1:0] frame;
+    logic [SPEC_BUF_W-1:0]     spectrum;
+    logic [SEQ_W-1:0]          seq;
+    logic                      blocked;
+  } owed_t;
+
+  // ===========================================================================
+  // Environment choices, free or scripted
+  // ===========================================================================
+
+  logic                 run;
+  logic                 commit_request;
+  logic                 chan_start;
+  logic [CHANNEL_W-1:0] chan_channel;
+  logic                 chan_word;
+  logic                 chan_enable;
+  logic [2:0]           chan_subband;
+  logic [1:0]           chan_signature;
+  logic                 job_ready_free;
+  logic                 credit_valid;
+  logic [CHANNEL_W-1:0] credit_channel;
+
+  // ===========================================================================
+  // Interfaces and units
+  // ===========================================================================
+
+  gdc_slot_if                               slot (.clk(clk));
+  gdc_spectrum_if                           spectrum (.clk(clk));
+  gdc_job_if                                job (.clk(clk));
+  gdc_credit_if                             credit (.clk(clk));
+  gdc_ctx_if                                cond_ctx (.clk(clk));
+  gdc_ctx_if                                sym_ctx (.clk(clk));
+  gdc_ctx_if                                status_ctx (.clk(clk));
+  gdc_access_if #(.INDEX_W(CHAN_INDEX_W))   chan_access (.clk(clk));
+  gdc_access_if #(.INDEX_W(STATUS_INDEX_W)) status_access (.clk(clk));
+  gdc_event_if                              events (.clk(clk));
+
+  logic                       commit_pending;
+  logic                       commit_applied;
+  logic                       commit_rejected;
+  reject_reason_e             reject_reason;
+  logic [CHANNEL_FIELD_W-1:0] reject_index;
+  logic                       forward_busy;
+  logic [SUBBAND_W-1:0]       issue_subband;
+  logic [FRAME_NUMBER_W-1:0]  issue_frame;
+
+  gdc_subband_timer u_timer (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .run             (run),
+    .frame_end       (1'b0),
+    .frame_tag       ('0),
+    .frame_run_start (1'b0),
+    .start           (slot.start),
+    .slot            (slot.slot),
+    .subband         (slot.subband),
+    .frame           (slot.frame),
+    .primed          (slot.primed)
+  );
+
+  assign slot.done = 1'b0;
+
+  gdc_formal_pool u_pool (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .forward_issue   (slot.issue),
+    .forward_subband (issue_subband),
+    .forward_frame   (issue_frame),
+    .pool            (spectrum),
+    .job_valid       (job.valid),
+    .job_ready_free  (job_ready_free),
+    .job_ready       (job.ready),
+    .job_desc        (job.desc),
+    .forward_busy    (forward_busy)
+  );
+
+  gdc_scheduler u_scheduler (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .run             (run),
+    .slot            (slot),
+    .spectrum        (spectrum),
+    .job             (job),
+    .credit          (credit),
+    .cond_ctx        (cond_ctx),
+    .sym_ctx         (sym_ctx),
+    .status_ctx      (status_ctx),
+    .chan_access     (chan_access),
+    .status_access   (status_access),
+    .commit_request  (commit_request),
+    .commit_pending  (commit_pending),
+    .commit_applied  (commit_applied),
+    .commit_rejected (commit_rejected),
+    .reject_reason   (reject_reason),
+    .reject_index    (reject_index),
+    .events          (events)
+  );
+
+  // Context traffic belongs to the datapath and is left out
+  assign cond_ctx.load_req       = 1'b0;
+  assign cond_ctx.load_channel   = '0;
+  assign cond_ctx.store_valid    = 1'b0;
+  assign cond_ctx.store_channel  = '0;
+  assign cond_ctx.store_index    = '0;
+  assign cond_ctx.store_data     = '0;
+  assign sym_ctx.load_req        = 1'b0;
+  assign sym_ctx.load_channel    = '0;
+  assign sym_ctx.store_valid     = 1'b0;
+  assign sym_ctx.store_channel   = '0;
+  assign sym_ctx.store_index     = '0;
+  assign sym_ctx.store_data      = '0;
+  assign status_ctx.load_req     = 1'b0;
+  assign status_ctx.load_channel = '0;
+  assign status_ctx.store_valid  = 1'b0;
+  assign status_ctx.store_channel = '0;
+  assign status_ctx.store_index  = '0;
+  assign status_ctx.store_data   = '0;
+  assign status_access.req       = 1'b0;
+  assign status_access.write     = 1'b0;
+  assign status_access.index     = '0;
+  assign status_access.wdata     = '0;
+
+  assign credit.valid   = credit_valid;
+  assign credit.channel = credit_channel;
+
+  // ===========================================================================
+  // Slot history
+  // ===========================================================================
+
+  logic                      started;
+  logic                      start_seen;
+  logic [SUBBAND_W-1:0]      slot_seen;
+  logic                      run_seen;
+  logic [AGE_W-1:0]          run_age;
+  logic [AGE_W-1:0]          run_age_seen;
+  logic [1:0]                boundaries;
+
+  initial started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_seen    <= 1'b0;
+      slot_seen     <= '0;
+      issue_subband <= '0;
+      issue_frame   <= '0;
+      run_seen      <= 1'b0;
+      run_age       <= '0;
+      run_age_seen  <= '0;
+      boundaries    <= '0;
+    end else begin
+      start_seen    <= slot.start;
+      slot_seen     <= slot.slot;
+      issue_subband <= slot.subband;
+      issue_frame   <= slot.frame;
+      run_seen      <= run;
+      run_age       <= !run ? '0 : (run_age == AGE_W'(RUN_SETTLE)) ? run_age : run_age + 1'b1;
+      run_age_seen  <= run_age;
+      if (slot.start && (slot.slot == '0) && (boundaries != '1)) begin
+        boundaries <= boundaries + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Register accesses
+  // ===========================================================================
+
+  // One APB access at a time, so COMMIT never overlaps a CHAN write. Only
+  // ENABLE, SUBBAND and the low bits of FINE_FREQ are written, with sub-bands
+  // up to 7 so that a commit can fail its range check.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chan_access.req   <= 1'b0;
+      chan_access.write <= 1'b0;
+      chan_access.index <= '0;
+      chan_access.wdata <= '0;
+    end else if (!chan_access.req) begin
+      if (chan_start) begin
+        chan_access.req   <= 1'b1;
+        chan_access.write <= 1'b1;
+        chan_access.index <= {chan_channel, 1'b0, chan_word};
+        chan_access.wdata <= chan_word ? 32'(chan_signature)
+                                       : {16'h0000, 5'b00000, chan_subband, 7'b0000000, chan_enable};
+      end
+    end else if (chan_access.done) begin
+      chan_access.req <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (!started) begin
+      assume (!rst_n);
+    end else begin
+      assume (rst_n);
+    end
+    if (chan_access.req || chan_start) begin
+      assume (!commit_request);
+    end
+  end
+
+
+  // ===========================================================================
+  // Reference shadow table and plans
+  // ===========================================================================
+
+  function automatic plan_entry_t write_word(plan_entry_t entry, logic [WORD_W-1:0] word,
+                                             logic [31:0] data);
+    plan_entry_t result;
+    result = entry;
+    if (word == 2'd0) begin
+      result.enable  = data[0];
+      result.subband = data[15:8];
+    end else if (word == 2'd1) begin
+      result.signature = data[SIGNATURE_W-1:0];
+    end
+    return result;
+  endfunction
+
+  plan_entry_t               shadow    [CHANNELS];
+  plan_entry_t               committed [CHANNELS];
+  plan_entry_t               active    [CHANNELS];
+  plan_entry_t               previous  [CHANNELS];
+  logic                      active_valid;
+  logic                      previous_valid;
+  logic [FRAME_NUMBER_W-1:0] active_frame;
+  logic                      pending_seen;
+  logic                      applied_now;
+  logic                      activation_boundary;
+  logic [CHANNEL_W-1:0]      access_channel;
+  logic [WORD_W-1:0]         access_word;
+  logic [1:0]                applied_count;
+
+  assign access_channel      = chan_access.index[WORD_W +: CHANNEL_W];
+  assign access_word         = chan_access.index[WORD_W-1:0];
+  assign applied_now         = pending_seen && !commit_pending && commit_applied;
+  assign activation_boundary = start_seen && (slot_seen == '0);
+
+  function automatic logic from_previous(logic [FRAME_NUMBER_W-1:0] frame);
+    return previous_valid && ($signed(frame - active_frame) < 0);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_seen   <= 1'b0;
+      active_valid   <= 1'b0;
+      previous_valid <= 1'b0;
+      active_frame   <= '0;
+      applied_count  <= '0;
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        shadow[channel]    <= '0;
+        committed[channel] <= '0;
+        active[channel]    <= '0;
+        previous[channel]  <= '0;
+      end
+    end else begin
+      pending_seen <= commit_pending;
+
+      if (chan_access.req && chan_access.done && !chan_access.error) begin
+        shadow[access_channel] <= write_word(shadow[access_channel], access_word,
+                                             chan_access.wdata);
+      end
+
+      if (commit_request && !commit_pending) begin
+        for (int channel = 0; channel < CHANNELS; channel++) begin
+          committed[channel] <= shadow[channel];
+        end
+      end
+
+      if (applied_now) begin
+        active_valid   <= 1'b1;
+        previous_valid <= active_valid && activation_boundary;
+        active_frame   <= issue_frame;
+        if (applied_count != '1) begin
+          applied_count <= applied_count + 1'b1;
+        end
+        for (int channel = 0; channel < CHANNELS; channel++) begin
+          active[channel]   <= committed[channel];
+          previous[channel] <= active[channel];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Jobs owed by complete spectra
+  // ===========================================================================
+
+  logic [SEQ_W-1:0]     spectrum_seq;
+  logic [1:0]           owed_count [CHANNELS];
+  owed_t                owed       [CHANNELS][2];
+  logic [AGE_W-1:0]     owed_age   [CHANNELS];
+  logic [CHANNELS-1:0]  flight;
+  logic [AGE_W-1:0]     flight_age [CHANNELS];
+  logic [SEQ_W-1:0]     walk_seq;
+  logic [CHANNELS-1:0]  walk_paid;
+  logic                 handshake;
+  logic [CHANNEL_W-1:0] job_channel;
+  owed_t                job_owed;
+  plan_entry_t          job_entry;
+  logic                 retried;
+
+  assign handshake   = job.valid && job.ready;
+  assign job_channel = job.desc.channel;
+  assign job_owed    = owed[job_channel][0];
+  assign job_entry   = from_previous(job.desc.frame) ? previous[job_channel] : active[job_channel];
+
+  always_comb begin
+    retried = 1'b0;
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      if ((CHANNEL_W'(channel) > job_channel) && walk_paid[channel]
+          && (walk_seq == job_owed.seq)) begin
+        retried = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spectrum_seq <= '0;
+      flight       <= '0;
+      walk_seq     <= '0;
+      walk_paid    <= '0;
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        owed_count[channel] <= '0;
+        owed[channel][0]    <= '0;
+        owed[channel][1]    <= '0;
+        owed_age[channel]   <= '0;
+        flight_age[channel] <= '0;
+      end
+    end else begin
+      if (spectrum.complete) begin
+        spectrum_seq <= spectrum_seq + 1'b1;
+      end
+
+      if (handshake) begin
+        walk_seq  <= job_owed.seq;
+        walk_paid <= ((walk_seq == job_owed.seq) ? walk_paid : '0)
+                   | (CHANNELS'(1) << job_channel);
+      end
+
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        logic        paid;
+        logic        owes;
+        plan_entry_t entry;
+        logic [1:0]  count;
+        owed_t       head;
+        owed_t       tail;
+
+        paid  = handshake && (job_channel == CHANNEL_W'(channel));
+        entry = from_previous(spectrum.frame) ? previous[channel] : active[channel];
+        owes  = spectrum.complete && entry.enable
+             && (entry.subband == SUBBAND_FIELD_W'(spectrum.subband));
+        count = owed_count[channel];
+        head  = owed[channel][0];
+        tail  = owed[channel][1];
+
+        // A deferral is allowed once the channel has been busy while owed
+        if (count != '0 && flight[channel]) begin
+          head.blocked = 1'b1;
+        end
+        if (count == 2'd2) begin
+          tail.blocked = 1'b1;
+        end
+
+        if (paid && count != '0) begin
+          head  = tail;
+          count = count - 1'b1;
+        end
+        if (owes && count != 2'd2) begin
+          if (count == '0) begin
+            head = '{frame: spectrum.frame, spectrum: spectrum.buffer, seq: spectrum_seq,
+                     blocked: flight[channel] && !paid};
+          end else begin
+            tail = '{frame: spectrum.frame, spectrum: spectrum.buffer, seq: spectrum_seq,
+                     blocked: 1'b1};
+          end
+          count = count + 1'b1;
+        end
+
+        owed_age[channel]   <= (count == '0 || paid) ? '0 : owed_age[channel] + 1'b1;
+        owed_count[channel] <= count;
+        owed[channel][0]    <= head;
+        owed[channel][1]    <= tail;
+
+        if (credit_valid && (credit_channel == CHANNEL_W'(channel))) begin
+          flight[channel] <= 1'b0;
+        end
+        if (paid) begin
+          flight[channel] <= 1'b1;
+        end
+        flight_age[channel] <= flight[channel] ? flight_age[channel] + 1'b1 : '0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Symbol-engine credits
+  // ===========================================================================
+
+  // A credit comes back for a job in flight, after the engine's own time and
+  // within CREDIT_LIMIT clocks of issue
+  always_comb begin
+    if (credit_valid) begin
+      assume (flight[credit_channel]);
+      assume (flight_age[credit_channel] >= AGE_W'(SYMBOL_JOB_CLOCKS - 1));
+    end
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      assume (!(flight[channel] && (flight_age[channel] >= AGE_W'(CREDIT_LIMIT))));
+    end
+  end
+
+`ifdef GDC_FORMAL_SCENARIO
+  // Cover run: channels 1 and 5 are committed with RUN at 0, then channel 1
+  // moves from the last slot's sub-band to that of slot 0. The script drives
+  // the unit directly, since assumptions on free inputs slow the engine down
+  // at this depth.
+  localparam int SCRIPT_CREDIT = 24;
+
+  logic [AGE_W-1:0] clock_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clock_count <= '0;
+    end else if (clock_count != '1) begin
+      clock_count <= clock_count + 1'b1;
+    end
+  end
+
+  assign job_ready_free = 1'b1;
+  assign run            = (clock_count >= AGE_W'(95));
+  assign commit_request = (clock_count == AGE_W'(46)) || (clock_count == AGE_W'(100));
+  assign chan_start     = (clock_count == AGE_W'(1)) || (clock_count == AGE_W'(16))
+                       || (clock_count == AGE_W'(31)) || (clock_count == AGE_W'(86));
+  assign chan_channel   = (clock_count == AGE_W'(16)) ? CHANNEL_W'(5) : CHANNEL_W'(1);
+  assign chan_word      = (clock_count == AGE_W'(31));
+  assign chan_enable    = 1'b1;
+  assign chan_subband   = (clock_count == AGE_W'(1)) ? 3'(SLOTS - 1) : 3'd0;
+  assign chan_signature = 2'd1;
+
+  always_comb begin
+    credit_valid   = 1'b0;
+    credit_channel = '0;
+    for (int channel = CHANNELS - 1; channel >= 0; channel--) begin
+      if (flight[channel] && (flight_age[channel] == AGE_W'(SCRIPT_CREDIT))) begin
+        credit_valid   = 1'b1;
+        credit_channel = CHANNEL_W'(channel);
+      end
+    end
+  end
+`else
+  assign run            = run_free;
+  assign commit_request = commit_free;
+  assign chan_start     = chan_start_free;
+  assign chan_channel   = chan_channel_free;
+  assign chan_word      = chan_word_free;
+  assign chan_enable    = chan_enable_free;
+  assign chan_subband   = chan_subband_free;
+  assign chan_signature = chan_signature_free;
+  assign job_ready_free = ready_free;
+  assign credit_valid   = credit_valid_free;
+  assign credit_channel = credit_channel_free;
+`endif
+
+  // ===========================================================================
+  // Commit progress
+  // ===========================================================================
+
+  logic [AGE_W:0] commit_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_wait <= '0;
+    end else begin
+      commit_wait <= (commit_pending && run) ? commit_wait + 1'b1 : '0;
+    end
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  logic issue_expected;
+  logic no_work;
+
+  always_comb begin
+    plan_entry_t entry;
+    issue_expected = 1'b0;
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      entry = applied_now ? committed[channel] : active[channel];
+      if ((applied_now || active_valid) && entry.enable
+          && (entry.subband == SUBBAND_FIELD_W'(issue_subband))) begin
+        issue_expected = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    no_work = !job.valid && (flight == '0) && !forward_busy;
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      if (owed_count[channel] != '0) begin
+        no_work = 1'b0;
+      end
+    end
+  end
+
+  logic no_work_seen;
+
+  always_ff @(posedge clk) begin
+    no_work_seen <= no_work;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && started) begin
+      // One job per active channel and spectrum, in slot and list order
+      if (handshake) begin
+        a_job_owed : assert (owed_count[job_channel] != '0);
+        a_job_frame : assert (job.desc.frame == job_owed.frame);
+        a_job_spectrum : assert (job.desc.spectrum == job_owed.spectrum);
+        a_one_in_flight : assert (!flight[job_channel]);
+        a_list_order_retry : assert (!retried || job_owed.blocked);
+      end
+      // Descriptor from the plan of its own frame, checked on its signature
+      if (handshake) begin
+        a_job_enabled : assert (job_entry.enable);
+        a_job_fields : assert (job.desc.fine_freq[SIGNATURE_W-1:0] == job_entry.signature);
+      end
+
+      // Forward jobs follow the plan of their frame
+      if (start_seen && (run_age_seen == AGE_W'(RUN_SETTLE))) begin
+        a_forward_issue : assert (slot.issue == issue_expected);
+      end
+      if (slot.issue) begin
+        a_forward_needed : assert (issue_expected);
+      end
+
+      // Activation at one frame boundary
+      if (applied_now) begin
+        a_activation_boundary : assert (activation_boundary || (!run_seen && no_work_seen));
+      end
+
+      // Pool and progress
+      a_no_overrun : assert (!spectrum.overrun);
+      a_commit_progress : assert (commit_wait < (AGE_W + 1)'(COMMIT_LIMIT));
+
+`ifdef GDC_FORMAL_REACH
+      a_reach_commit_retry : assert (!((applied_count != '0) && (boundaries == 2'd2) && handshake
+                                       && retried));
+`endif
+    end
+  end
+
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
+    always_ff @(posedge clk) begin
+      if (rst_n && started) begin
+        if (handshake && owed_count[channel] != '0) begin
+          a_slot_order : assert ($signed(SEQ_W'(owed[channel][0].seq - job_owed.seq)) >= 0);
+          a_list_order : assert (!((CHANNEL_W'(channel) < job_channel)
+                                   && (owed[channel][0].seq == job_owed.seq))
+                                 || owed[channel][0].blocked);
+        end
+        a_owed_room : assert (!(spectrum.complete && (owed_count[channel] == 2'd2)));
+        a_owed_served : assert (owed_age[channel] < AGE_W'(OWED_LIMIT));
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,37 @@
+# =============================================================================
+# issue.sby : job issue bounded proof and cover trace
+# =============================================================================
+
+[tasks]
+bmc
+reach
+
+[options]
+bmc: mode bmc
+bmc: depth 52
+reach: mode bmc
+reach: depth 200
+reach: expect fail
+
+[engines]
+abc bmc3
+
+[script]
+bmc: read_slang -D GDC_FORMAL --top gdc_formal_issue gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_subband_timer.sv gdc_scheduler_issue.sv gdc_formal_pool.sv gdc_formal_plans.sv gdc_formal_issue.sv
+reach: read_slang -D GDC_FORMAL -D GDC_FORMAL_SCENARIO -D GDC_FORMAL_REACH --top gdc_formal_issue gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_subband_timer.sv gdc_scheduler_issue.sv gdc_formal_pool.sv gdc_formal_plans.sv gdc_formal_issue.sv
+prep -top gdc_formal_issue
+memory_map
+opt -fast
+reach: chformal -assert -remove gdc_formal_issue/* gdc_formal_issue/a_reach_* %d
+
+[files]
+rtl/gdc_pkg.sv
+rtl/if/gdc_slot_if.sv
+rtl/if/gdc_spectrum_if.sv
+rtl/if/gdc_job_if.sv
+rtl/if/gdc_credit_if.sv
+rtl/subband/gdc_subband_timer.sv
+rtl/scheduler/gdc_scheduler_issue.sv
+formal/gdc_formal_pool.sv
+formal/gdc_formal_plans.sv
+formal/gdc_formal_issue.sv

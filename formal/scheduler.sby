@@ -1,0 +1,45 @@
+# =============================================================================
+# scheduler.sby : scheduler bounded proof and cover trace
+# =============================================================================
+
+[tasks]
+bmc
+reach
+
+[options]
+bmc: mode bmc
+bmc: depth 50
+reach: mode bmc
+reach: depth 320
+reach: expect fail
+
+[engines]
+abc bmc3
+
+[script]
+bmc: read_slang -D GDC_FORMAL --top gdc_formal_scheduler gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_ctx_if.sv gdc_access_if.sv gdc_event_if.sv gdc_ram_sp.sv gdc_subband_timer.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_plans.sv gdc_scheduler_issue.sv gdc_scheduler_context.sv gdc_scheduler.sv gdc_formal_pool.sv gdc_formal_scheduler.sv
+reach: read_slang -D GDC_FORMAL -D GDC_FORMAL_SCENARIO -D GDC_FORMAL_REACH --top gdc_formal_scheduler gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_ctx_if.sv gdc_access_if.sv gdc_event_if.sv gdc_ram_sp.sv gdc_subband_timer.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_plans.sv gdc_scheduler_issue.sv gdc_scheduler_context.sv gdc_scheduler.sv gdc_formal_pool.sv gdc_formal_scheduler.sv
+prep -top gdc_formal_scheduler
+memory_map
+opt -fast
+reach: chformal -assert -remove gdc_formal_scheduler/* gdc_formal_scheduler/a_reach_* %d
+
+[files]
+rtl/gdc_pkg.sv
+rtl/if/gdc_slot_if.sv
+rtl/if/gdc_spectrum_if.sv
+rtl/if/gdc_job_if.sv
+rtl/if/gdc_credit_if.sv
+rtl/if/gdc_ctx_if.sv
+rtl/if/gdc_access_if.sv
+rtl/if/gdc_event_if.sv
+rtl/ram/gdc_ram_sp.sv
+rtl/subband/gdc_subband_timer.sv
+rtl/scheduler/gdc_scheduler_shadow.sv
+rtl/scheduler/gdc_scheduler_builder.sv
+rtl/scheduler/gdc_scheduler_plans.sv
+rtl/scheduler/gdc_scheduler_issue.sv
+rtl/scheduler/gdc_scheduler_context.sv
+rtl/scheduler/gdc_scheduler.sv
+formal/gdc_formal_pool.sv
+formal/gdc_formal_scheduler.sv
