@@ -8,4 +8,5 @@ rtl/condition/gdc_sine_table.sv
 rtl/condition/gdc_sincos.sv
 -f rtl/symbol.f
 rtl/symbol/gdc_symbol_checker.sv
+rtl/symbol/gdc_symbol_bind.sv
 dv/symbol/tb_symbol.sv

@@ -1,5 +1,5 @@
 // =============================================================================
-// gdc_scheduler_bind.sv : checker binding for the scheduler testbench
+// gdc_scheduler_bind.sv : binds the scheduler checker
 // =============================================================================
 
 bind gdc_scheduler gdc_scheduler_checker u_checker (

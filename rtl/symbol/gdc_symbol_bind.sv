@@ -1,0 +1,41 @@
+// =============================================================================
+// gdc_symbol_bind.sv : binds the symbol-engine checker
+// =============================================================================
+
+bind gdc_symbol_engine gdc_symbol_checker u_checker (
+  .clk                 (clk),
+  .rst_n               (rst_n),
+  .sample_valid        (samples.valid),
+  .sample_first        (samples.first),
+  .sample_last         (samples.last),
+  .sample_index        (samples.index),
+  .load_req            (symbol_context.load_req),
+  .load_valid          (symbol_context.load_valid),
+  .load_index          (symbol_context.load_index),
+  .context_store_valid (symbol_context.store_valid),
+  .context_store_ready (symbol_context.store_ready),
+  .context_store_index (symbol_context.store_index),
+  .status_store_valid  (status.store_valid),
+  .status_store_ready  (status.store_ready),
+  .credit_valid        (credit.valid),
+  .record_valid        (records.valid),
+  .record_reserved     (records.record.reserved),
+  .record_flags_reserved (records.record.flags.reserved),
+  .record_timing_lock  (records.record.flags.timing_lock),
+  .record_carrier_lock (records.record.flags.carrier_lock),
+  .record_restart      (records.record.flags.restart),
+  .timing_threshold    (loop_cfg.timing_lock_threshold),
+  .carrier_threshold   (loop_cfg.carrier_lock_threshold),
+  .symbol_valid        (symbol_valid),
+  .symbol_slot         (symbol_slot),
+  .soft_valid          (soft_valid),
+  .soft_slot           (soft_slot),
+  .is_free             (is_free),
+  .is_wait             (is_wait),
+  .is_store            (is_store),
+  .fill_first          (fill_first),
+  .state_load          (state_load),
+  .state_slot          (state_slot),
+  .store_slot          (store_slot),
+  .store_active        (store_active)
+);
