@@ -1,0 +1,689 @@
+// =============================================================================
+// tb_top.sv : top-level testbench of the receiver
+// =============================================================================
+
+module tb_top;
+
+  import gdc_pkg::*;
+
+  // ===========================================================================
+  // Register header through DPI-C
+  // ===========================================================================
+
+  import "DPI-C" function int unsigned tb_reg(input string name);
+  import "DPI-C" function int unsigned tb_chan_word(
+    input int word,
+    input int enable,
+    input int modulation,
+    input int subband,
+    input int bin_offset,
+    input int fine_freq,
+    input int profile,
+    input int halfbands,
+    input int rate_step
+  );
+  import "DPI-C" function int unsigned tb_profile_index(input int profile, input int bin);
+  import "DPI-C" function int unsigned tb_record_channel(input longint unsigned record);
+  import "DPI-C" function int unsigned tb_record_sequence(input longint unsigned record);
+
+  function automatic int unsigned reg_of(string name);
+    int unsigned value = tb_reg(name);
+    if (value == 32'hFFFF_FFFF) $fatal(1, "register header lacks %s", name);
+    return value;
+  endfunction
+
+  // ===========================================================================
+  // Clock, reset and the design
+  // ===========================================================================
+
+  localparam realtime PERIOD = 2.604;
+
+  logic        clk = 1'b0;
+  logic        rst_n;
+
+  logic        s_axis_tvalid;
+  logic        s_axis_tready;
+  logic [31:0] s_axis_tdata;
+  logic [0:0]  s_axis_tuser;
+  logic        m_axis_tvalid;
+  logic        m_axis_tready;
+  logic [63:0] m_axis_tdata;
+  logic        psel;
+  logic        penable;
+  logic        pwrite;
+  logic [15:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0]  pstrb;
+  logic [2:0]  pprot;
+  logic [31:0] prdata;
+  logic        pready;
+  logic        pslverr;
+  logic        irq;
+
+  always #(PERIOD / 2) clk = ~clk;
+
+  gdc_top u_dut (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready),
+    .s_axis_tdata (s_axis_tdata),
+    .s_axis_tuser (s_axis_tuser),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tdata (m_axis_tdata),
+    .psel         (psel),
+    .penable      (penable),
+    .pwrite       (pwrite),
+    .paddr        (paddr),
+    .pwdata       (pwdata),
+    .pstrb        (pstrb),
+    .pprot        (pprot),
+    .prdata       (prdata),
+    .pready       (pready),
+    .pslverr      (pslverr),
+    .irq          (irq)
+  );
+
+  // ===========================================================================
+  // Test configuration
+  // ===========================================================================
+
+  bit          irq_allowed;
+
+  string       test_name;
+  int          seed;
+  int          config_value[string];
+  int unsigned input_words[$];
+  int          coefficients[$];
+  int          profile_bins[$];
+
+  typedef struct {
+    int channel;
+    int enable;
+    int modulation;
+    int subband;
+    int bin_offset;
+    int fine_freq;
+    int profile;
+    int halfbands;
+    int rate_step;
+  } entry_t;
+
+  entry_t entries[$];
+
+  function automatic int cfg(string key);
+    if (!config_value.exists(key)) $fatal(1, "config.txt lacks %s", key);
+    return config_value[key];
+  endfunction
+
+  task automatic read_vectors();
+    int          fd;
+    string       key;
+    int          value;
+    int unsigned word;
+    entry_t      entry;
+
+    fd = tb_top_pkg::open_vector("config.txt");
+    while ($fscanf(fd, "%s %d", key, value) == 2) config_value[key] = value;
+    $fclose(fd);
+
+    fd = tb_top_pkg::open_vector("samples.txt");
+    while ($fscanf(fd, "%h", word) == 1) input_words.push_back(word);
+    $fclose(fd);
+
+    fd = tb_top_pkg::open_vector("coef.txt");
+    while ($fscanf(fd, "%d", value) == 1) coefficients.push_back(value);
+    $fclose(fd);
+
+    fd = tb_top_pkg::open_vector("profiles.txt");
+    while ($fscanf(fd, "%d", value) == 1) profile_bins.push_back(value);
+    $fclose(fd);
+
+    fd = tb_top_pkg::open_vector("channels.txt");
+    while ($fscanf(fd, "%d %d %d %d %d %d %d %d %d", entry.channel, entry.enable,
+                   entry.modulation, entry.subband, entry.bin_offset, entry.fine_freq,
+                   entry.profile, entry.halfbands, entry.rate_step) == 9) begin
+      entries.push_back(entry);
+    end
+    $fclose(fd);
+
+    if (cfg("subbands") != SUBBANDS)
+      $fatal(1, "vectors are for %0d sub-bands, the design has %0d", cfg("subbands"), SUBBANDS);
+    if (coefficients.size() != PFB_TAPS) $fatal(1, "coef.txt holds %0d taps", coefficients.size());
+    if (profile_bins.size() != PROFILES * PROFILE_BINS)
+      $fatal(1, "profiles.txt holds %0d bins", profile_bins.size());
+  endtask
+
+  // ===========================================================================
+  // ADC model
+  // ===========================================================================
+
+  // Inputs are driven on the falling edge, so the design samples them cleanly
+  typedef enum {
+    ADC_IDLE,
+    ADC_NOISE,
+    ADC_PLAY
+  } adc_mode_e;
+
+  adc_mode_e adc_mode;
+  int        adc_next;
+  int        adc_limit;
+  int        adc_gap;
+  int        adc_excess;
+  int        adc_accepted;
+
+  always @(negedge clk) begin
+    s_axis_tvalid <= 1'b0;
+    if (adc_mode != ADC_IDLE) begin
+      if (adc_gap > 1) begin
+        adc_gap <= adc_gap - 1;
+      end else begin
+        // Gaps of 7 and 8 clocks, kept within 2 clocks of 7.5 on average
+        if (adc_excess >= 3) begin
+          adc_gap    <= 7;
+          adc_excess <= adc_excess - 1;
+        end else if (adc_excess <= -3 || $urandom_range(1) != 0) begin
+          adc_gap    <= 8;
+          adc_excess <= adc_excess + 1;
+        end else begin
+          adc_gap    <= 7;
+          adc_excess <= adc_excess - 1;
+        end
+
+        if (adc_mode == ADC_NOISE) begin
+          s_axis_tvalid <= 1'b1;
+          s_axis_tdata  <= $urandom & 32'h03FF_03FF;
+          s_axis_tuser  <= 1'b0;
+        end else if (adc_next < adc_limit) begin
+          s_axis_tvalid <= 1'b1;
+          s_axis_tdata  <= input_words[adc_next];
+          s_axis_tuser  <= 1'b0;
+          adc_next      <= adc_next + 1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && s_axis_tvalid && s_axis_tready && adc_mode == ADC_PLAY) adc_accepted++;
+  end
+
+  task automatic adc_start(adc_mode_e mode, int limit);
+    adc_next     = 0;
+    adc_accepted = 0;
+    adc_limit    = limit;
+    adc_gap      = 8;
+    adc_excess   = 0;
+    adc_mode     = mode;
+  endtask
+
+  // ===========================================================================
+  // APB4 driver
+  // ===========================================================================
+
+  localparam int APB_TIMEOUT = 4096 + 16;
+
+  // Every sequence step runs just after a falling edge, once the free-running
+  // drivers of that edge have updated, so the two never race
+  task automatic tick();
+    @(negedge clk);
+    #(PERIOD / 8);
+  endtask
+
+  task automatic apb(input bit write, input int unsigned address, input int unsigned data,
+                     output int unsigned rdata, output bit error);
+    int waited = 0;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = 16'(address);
+    pwdata  = data;
+    pstrb   = 4'hF;
+    pprot   = 3'b000;
+    tick();
+    penable = 1'b1;
+    while (!pready) begin
+      tick();
+      waited++;
+      if (waited > APB_TIMEOUT) $fatal(1, "APB transfer to 0x%04h not completed", address);
+    end
+    rdata = prdata;
+    error = pslverr;
+    tick();
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic write_reg(string name, int unsigned data);
+    int unsigned rdata;
+    bit          error;
+    apb(1'b1, reg_of(name), data, rdata, error);
+    if (error) $error("write of 0x%08h to %s completed with PSLVERR", data, name);
+  endtask
+
+  task automatic read_reg(string name, output int unsigned data);
+    bit error;
+    apb(1'b0, reg_of(name), 0, data, error);
+    if (error) $error("read of %s completed with PSLVERR", name);
+  endtask
+
+  task automatic expect_reg(string name, int unsigned expected, int unsigned mask = '1);
+    int unsigned data;
+    read_reg(name, data);
+    if ((data & mask) != (expected & mask))
+      $error("%s read 0x%08h, expected 0x%08h (mask 0x%08h)", name, data, expected, mask);
+  endtask
+
+  // ===========================================================================
+  // Record consumer and scoreboard
+  // ===========================================================================
+
+  longint unsigned expected[int][$];
+  int              records_expected;
+  int              records_received;
+  int              record_errors;
+  int              ready_percent;
+  bit              consumer_on;
+
+  task automatic load_records(int phase);
+    int              fd;
+    int              channel;
+    int              sequence_number;
+    longint unsigned word;
+    expected.delete();
+    records_expected = 0;
+    records_received = 0;
+    fd = tb_top_pkg::open_vector($sformatf("records_%0d.txt", phase));
+    while ($fscanf(fd, "%d %d %h", channel, sequence_number, word) == 3) begin
+      expected[channel].push_back(word);
+      records_expected++;
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic void record_error(string message);
+    int shown = 20;
+    void'($value$plusargs("shown_errors=%d", shown));
+    if (record_errors < shown) $error("record: %s", message);
+    record_errors++;
+  endfunction
+
+  function automatic void check_record(longint unsigned word);
+    int channel = int'(tb_record_channel(word));
+    records_received++;
+    if (!expected.exists(channel) || expected[channel].size() == 0) begin
+      record_error($sformatf("unexpected record 0x%016h of channel %0d sequence %0d", word,
+                             channel, tb_record_sequence(word)));
+    end else begin
+      if (word != expected[channel][0])
+        record_error($sformatf("channel %0d sequence %0d expected 0x%016h observed 0x%016h",
+                               channel, tb_record_sequence(expected[channel][0]),
+                               expected[channel][0], word));
+      void'(expected[channel].pop_front());
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    m_axis_tready <= consumer_on && ($urandom_range(99) < ready_percent);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && tb_top_pkg::checks_on && m_axis_tvalid && m_axis_tready) check_record(m_axis_tdata);
+  end
+
+  function automatic int records_missing();
+    int missing = 0;
+    foreach (expected[channel]) missing += expected[channel].size();
+    return missing;
+  endfunction
+
+  // ===========================================================================
+  // Firmware
+  // ===========================================================================
+
+  task automatic load_tables();
+    int probe;
+
+    expect_reg("ID", reg_of("ID_VALUE"));
+
+    // The model runs the loops at the reset values of these registers
+    expect_reg("AGC_CONFIG", cfg("agc_config"));
+    expect_reg("TIMING_GAIN", cfg("timing_gain"));
+    expect_reg("CARRIER_GAIN", cfg("carrier_gain"));
+    expect_reg("LOCK_THRESHOLD", cfg("lock_threshold"));
+    write_reg("AGC_CONFIG", cfg("agc_config"));
+    write_reg("TIMING_GAIN", cfg("timing_gain"));
+    write_reg("CARRIER_GAIN", cfg("carrier_gain"));
+    write_reg("LOCK_THRESHOLD", cfg("lock_threshold"));
+
+    write_reg("PFB_COEF_INDEX", 0);
+    foreach (coefficients[tap]) write_reg("PFB_COEF_DATA", coefficients[tap] & reg_of("PFB_COEF_DATA_MASK"));
+    probe = 1537;
+    write_reg("PFB_COEF_INDEX", probe);
+    expect_reg("PFB_COEF_DATA", coefficients[probe] & reg_of("PFB_COEF_DATA_MASK"));
+
+    write_reg("PROFILE_INDEX", 0);
+    foreach (profile_bins[bin]) write_reg("PROFILE_DATA", profile_bins[bin] & reg_of("PROFILE_DATA_MASK"));
+    write_reg("PROFILE_INDEX", tb_profile_index(3, 64));
+    expect_reg("PROFILE_DATA", profile_bins[3*PROFILE_BINS+64] & reg_of("PROFILE_DATA_MASK"));
+  endtask
+
+  task automatic write_channels();
+    foreach (entries[i]) begin
+      write_reg("CHAN_INDEX", entries[i].channel);
+      for (int word = 0; word < 3; word++) begin
+        write_reg($sformatf("CHAN_DATA%0d", word), chan_word(entries[i], word));
+      end
+    end
+
+    foreach (entries[i]) begin
+      write_reg("CHAN_INDEX", entries[i].channel);
+      for (int word = 0; word < 3; word++) begin
+        expect_reg($sformatf("CHAN_DATA%0d", word), chan_word(entries[i], word));
+      end
+    end
+  endtask
+
+  function automatic int unsigned chan_word(entry_t entry, int word);
+    return tb_chan_word(word, entry.enable, entry.modulation, entry.subband, entry.bin_offset,
+                        entry.fine_freq, entry.profile, entry.halfbands, entry.rate_step);
+  endfunction
+
+  // Commit, then wait for the interrupt of the applied plan
+  task automatic commit(int expected_frame);
+    int unsigned data;
+    int          waited = 0;
+
+    irq_allowed = 1'b1;
+    write_reg("IRQ_ENABLE", reg_of("IRQ_COMMIT_APPLIED"));
+    write_reg("COMMIT", reg_of("COMMIT_START_MASK"));
+    while (!irq) begin
+      tick();
+      waited++;
+      if (waited > 3 * FRAME_PFB_FRAMES * PFB_FRAME_CLOCKS) begin
+        int unsigned commit_word;
+        int unsigned irq_status;
+        int unsigned commit_status;
+        int unsigned event_data;
+        read_reg("COMMIT", commit_word);
+        read_reg("COMMIT_STATUS", commit_status);
+        read_reg("IRQ_STATUS", irq_status);
+        read_reg("EVENT_DATA", event_data);
+        $fatal(1, "no commit-applied irq within three frames (COMMIT 0x%08h COMMIT_STATUS 0x%08h IRQ_STATUS 0x%08h event 0x%08h)",
+               commit_word, commit_status, irq_status, event_data);
+      end
+    end
+
+    read_reg("COMMIT", data);
+    if ((data & reg_of("COMMIT_APPLIED_MASK")) == 0 || (data & reg_of("COMMIT_PENDING_MASK")) != 0)
+      $error("COMMIT read 0x%08h after the applied interrupt", data);
+
+    expect_reg("COMMIT_STATUS", 0);
+
+    // A commit with RUN at 0 is applied at once and reports frame 0
+    read_reg("EVENT_DATA", data);
+    if ((data >> reg_of("EVENT_KIND_SHIFT")) != reg_of("EVENT_COMMIT_APPLIED"))
+      $error("first event 0x%08h is not commit applied", data);
+    else if (expected_frame < 0 && (data & reg_of("EVENT_INFO_MASK")) != reg_of("EVENT_APPLIED_AT_ONCE_MASK"))
+      $error("commit with RUN at 0 reported 0x%08h", data);
+    else if (expected_frame >= 0 && (data & reg_of("EVENT_INFO_MASK")) != expected_frame)
+      $error("plan active from frame %0d, expected %0d",
+             data & reg_of("EVENT_APPLIED_FRAME_MASK"), expected_frame);
+
+    write_reg("IRQ_STATUS", reg_of("IRQ_COMMIT_APPLIED"));
+    tick();
+    if (irq) $error("irq still high after its status bit was cleared");
+    write_reg("IRQ_ENABLE", 0);
+    irq_allowed = 1'b0;
+  endtask
+
+  task automatic set_run();
+    adc_mode = ADC_IDLE;
+    write_reg("CTRL", reg_of("CTRL_RUN_MASK"));
+    repeat (8) tick();
+  endtask
+
+  // ===========================================================================
+  // Phases
+  // ===========================================================================
+
+  localparam int DRAIN_CLOCKS = 200_000;
+  localparam int QUIET_CLOCKS = 20_000;
+
+  // Programme, run the input and, unless cut by reset, drain and check
+  task automatic run_phase(int phase);
+    int commit_sample = cfg($sformatf("commit_sample_%0d", phase));
+    int samples = cfg($sformatf("samples_%0d", phase));
+    int waited;
+
+    tb_top_pkg::phase = phase;
+    load_records(phase);
+    adc_start(ADC_NOISE, 0);
+
+    load_tables();
+    write_channels();
+    if (commit_sample < 0) commit(-1);
+    set_run();
+    adc_start(ADC_PLAY, samples);
+
+    if (commit_sample >= 0) begin
+      wait (adc_next >= commit_sample);
+      tick();
+      if (records_received != 0) $error("records before the first commit after reset");
+      commit(1);
+    end
+
+    wait (adc_next >= samples);
+    tick();
+    if (cfg("phases") > 1 && phase == 0) return;
+
+    waited = 0;
+    while (records_missing() != 0 && waited < DRAIN_CLOCKS) begin
+      tick();
+      waited++;
+    end
+    repeat (QUIET_CLOCKS) tick();
+    adc_mode = ADC_IDLE;
+    final_checks(phase);
+  endtask
+
+  task automatic final_checks(int phase);
+    int fd;
+    int channel;
+    int unsigned word0;
+    int unsigned word1;
+
+    if (records_missing() != 0) begin
+      foreach (expected[ch]) begin
+        if (expected[ch].size() != 0)
+          record_error($sformatf("channel %0d lacks %0d records from sequence %0d", ch,
+                                 expected[ch].size(), tb_record_sequence(expected[ch][0])));
+      end
+    end
+    for (int point = 0; point < 2; point++) begin
+      if (tb_top_pkg::jobs_checked[point][phase] != cfg($sformatf("jobs_%0d", phase)))
+        $error("stream monitor %0d saw %0d jobs, the model has %0d", point,
+               tb_top_pkg::jobs_checked[point][phase], cfg($sformatf("jobs_%0d", phase)));
+    end
+    if (adc_accepted != cfg($sformatf("samples_%0d", phase)))
+      $error("ADC delivered %0d samples of %0d", adc_accepted, cfg($sformatf("samples_%0d", phase)));
+
+    expect_reg("INPUT_OVERFLOW_COUNT", 0);
+    expect_reg("RECORD_DROP_COUNT", 0);
+    expect_reg("SUBBAND_OVERRUN_COUNT", 0);
+    expect_reg("EVENT_STATUS", 0, reg_of("EVENT_STATUS_COUNT_MASK"));
+
+    fd = tb_top_pkg::open_vector($sformatf("status_%0d.txt", phase));
+    while ($fscanf(fd, "%d %h %h", channel, word0, word1) == 3) begin
+      write_reg("STATUS_INDEX", channel);
+      expect_reg("STATUS_DATA0", word0);
+      expect_reg("STATUS_DATA1", word1);
+    end
+    $fclose(fd);
+  endtask
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  localparam int RESET_CLOCKS = 16;
+
+  task automatic reset_design();
+    rst_n = 1'b0;
+    repeat (RESET_CLOCKS) tick();
+  endtask
+
+  // Release reset with an APB read and an input sample in the first clock after it
+  task automatic release_with_traffic();
+    int unsigned data;
+    bit          error;
+    rst_n         = 1'b1;
+    s_axis_tvalid = 1'b1;
+    s_axis_tdata  = 32'h1234_5678;
+    apb(1'b0, reg_of("CTRL"), 0, data, error);
+    if (error || data != 0) $error("CTRL read 0x%08h error %0d in the first clock after reset", data,
+                                   error);
+  endtask
+
+  task automatic check_after_reset();
+    expect_reg("INPUT_OVERFLOW_COUNT", 0);
+    expect_reg("COMMIT", 0);
+    expect_reg("EVENT_STATUS", 0);
+    foreach (entries[i]) begin
+      write_reg("CHAN_INDEX", entries[i].channel);
+      for (int word = 0; word < 3; word++) expect_reg($sformatf("CHAN_DATA%0d", word), 0);
+      write_reg("STATUS_INDEX", entries[i].channel);
+      expect_reg("STATUS_DATA0", 0);
+      expect_reg("STATUS_DATA1", 0);
+    end
+  endtask
+
+  // Random inputs while the design is held in reset from its power-up state
+  task automatic random_inputs(int clocks);
+    repeat (clocks) begin
+      psel          = 1'($urandom_range(1));
+      penable       = 1'($urandom_range(1));
+      pwrite        = 1'($urandom_range(1));
+      paddr         = 16'($urandom);
+      pwdata        = $urandom;
+      pstrb         = 4'($urandom);
+      s_axis_tvalid = 1'($urandom_range(1));
+      s_axis_tdata  = $urandom;
+      s_axis_tuser  = 1'($urandom);
+      tick();
+    end
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Watchdog
+  // ===========================================================================
+
+  longint unsigned cycles;
+  longint unsigned cycle_limit = 64'd50_000_000;
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > cycle_limit) $fatal(1, "watchdog: %0d clocks without the end of %s", cycles,
+                                     test_name);
+  end
+
+  // ===========================================================================
+  // Protocol assertions
+  // ===========================================================================
+
+  property stable_record;
+    @(posedge clk) disable iff (!rst_n || !tb_top_pkg::checks_on)
+    m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(m_axis_tdata);
+  endproperty
+
+  property input_ready;
+    @(posedge clk) disable iff (!tb_top_pkg::checks_on)
+    rst_n |-> s_axis_tready;
+  endproperty
+
+  // Holds from the first clock, whatever the power-up state
+  property idle_in_reset;
+    @(posedge clk) !rst_n |-> !s_axis_tready && !m_axis_tvalid && !pready;
+  endproperty
+
+  property first_clock_quiet;
+    @(posedge clk) disable iff (!tb_top_pkg::checks_on)
+    $rose(rst_n) |-> !m_axis_tvalid;
+  endproperty
+
+  property no_interrupt_unless_enabled;
+    @(posedge clk) disable iff (!rst_n || !tb_top_pkg::checks_on)
+    !irq_allowed |-> !irq;
+  endproperty
+
+  assert property (stable_record) else $error("record changed or withdrawn before its transfer");
+  assert property (input_ready) else $error("s_axis_tready low out of reset");
+  assert property (idle_in_reset) else $error("a port accepts or offers a transfer in reset");
+  assert property (first_clock_quiet) else $error("m_axis_tvalid high in the first clock after reset");
+  assert property (no_interrupt_unless_enabled) else $error("irq high with every enable clear");
+
+  // ===========================================================================
+  // Test sequence
+  // ===========================================================================
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "firmware_example";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    rst_n         = 1'b0;
+    psel          = 1'b0;
+    penable       = 1'b0;
+    pwrite        = 1'b0;
+    paddr         = '0;
+    pwdata        = '0;
+    pstrb         = '0;
+    pprot         = '0;
+    s_axis_tvalid = 1'b0;
+    s_axis_tdata  = '0;
+    s_axis_tuser  = '0;
+    adc_mode      = ADC_IDLE;
+    consumer_on   = 1'b0;
+    irq_allowed   = 1'b0;
+
+    read_vectors();
+    ready_percent = cfg("ready_percent");
+    cycle_limit   = 64'(cfg("samples_0")) * 8 + (cfg("phases") > 1 ? 64'(cfg("samples_1")) * 8 : 64'd0)
+                  + 64'd2_000_000;
+
+    if (cfg("random_state") != 0) begin
+      if (!$test$plusargs("verilator+rand+reset+2"))
+        $fatal(1, "%s needs +verilator+rand+reset+2 for a random initial state", test_name);
+      tick();
+      random_inputs(200);
+    end
+
+    tick();
+    tb_top_pkg::checks_on = 1'b1;
+    reset_design();
+    rst_n = 1'b1;
+    tick();
+    consumer_on = 1'b1;
+
+    run_phase(0);
+
+    if (cfg("phases") > 1) begin
+      reset_design();
+      tb_top_pkg::phase = 1;
+      adc_mode = ADC_IDLE;
+      release_with_traffic();
+      check_after_reset();
+      run_phase(1);
+    end
+
+    if (record_errors == 0 && tb_top_pkg::stream_errors[0] == 0 && tb_top_pkg::stream_errors[1] == 0)
+      $display("TEST PASSED %s", test_name);
+    else $fatal(1, "TEST FAILED %s: %0d record errors, %0d matched-filter and %0d conditioned-sample errors",
+                test_name, record_errors, tb_top_pkg::stream_errors[0], tb_top_pkg::stream_errors[1]);
+    $finish;
+  end
+
+endmodule
