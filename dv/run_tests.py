@@ -14,6 +14,7 @@ from concurrent.futures import ThreadPoolExecutor
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 PASS_PATTERN = "TEST PASSED {name}"
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 
 def load_known(path):
@@ -32,7 +33,7 @@ def read_tests(unit_dir):
     for line in (unit_dir / "tests.txt").read_text().splitlines():
         words = line.split()
         if words and not words[0].startswith("#"):
-            tests.append((words[0], words[1] if len(words) > 1 else "1"))
+            tests.append((words[0], words[1] if len(words) > 1 else "1", words[2:]))
     return tests
 
 
@@ -47,27 +48,42 @@ def run(command, log, timeout, env=None):
             return 124
 
 
+def unit_build(unit, args):
+    build = ROOT / "build" / unit
+    return build / "cov" if args.coverage else build
+
+
 def build_unit(unit, args):
     unit_dir = ROOT / "dv" / unit
-    build = ROOT / "build" / unit
+    build = unit_build(unit, args)
     build.mkdir(parents=True, exist_ok=True)
+    where = build.relative_to(ROOT)
     top = f"tb_{unit}"
     command = shlex.split(args.compile) + [
         "-f", str(unit_dir / "tb.f"), "--top-module", top, "--Mdir", str(build / "obj")]
+    if args.coverage:
+        command += COVERAGE_FLAGS
+        for database in (build / "tests").glob("*.dat"):
+            database.unlink()
     if run(command, build / "compile.log", args.build_timeout) != 0:
-        return f"compile failed, see build/{unit}/compile.log"
+        return f"compile failed, see {where}/compile.log"
     vectors = unit_dir / "vectors.py"
     if vectors.exists():
         env = dict(os.environ, PYTHONPATH=str(ROOT / "dv" / "model"))
         command = [sys.executable, str(vectors), "--out", str(build / "vectors")]
         if run(command, build / "vectors.log", args.build_timeout, env) != 0:
-            return f"vector generation failed, see build/{unit}/vectors.log"
+            return f"vector generation failed, see {where}/vectors.log"
     return None
 
 
-def run_test(unit, name, seed, args):
-    build = ROOT / "build" / unit
-    plusargs = [f"+test={name}", f"+seed={seed}", f"+vectors={build / 'vectors'}"]
+def run_test(unit, name, seed, extra, args):
+    build = unit_build(unit, args)
+    plusargs = [f"+test={name}", f"+seed={seed}", f"+vectors={build / 'vectors'}"] + extra
+    database = build / "tests" / f"{name}.dat"
+    if args.coverage:
+        database.parent.mkdir(exist_ok=True)
+        database.unlink(missing_ok=True)
+        plusargs.append(f"+verilator+coverage+file+{database}")
     if args.simulator:
         log = build / f"{name}.{args.tag}.log"
         command = shlex.split(args.simulator) + [
@@ -78,6 +94,10 @@ def run_test(unit, name, seed, args):
     code = run(command, log, args.test_timeout)
     text = log.read_text(errors="replace")
     passed = code == 0 and PASS_PATTERN.format(name=name) in text
+
+    # Only passing tests count towards coverage
+    if args.coverage and not passed:
+        database.unlink(missing_ok=True)
     return passed, str(log.relative_to(ROOT))
 
 
@@ -88,14 +108,20 @@ def main():
     parser.add_argument("--simulator", default="",
                         help="run the tests in this simulator, which compiles and runs in one call")
     parser.add_argument("--tag", default="test", help="kind written in the result lines")
+    parser.add_argument("--exclude", nargs="*", default=[], help="testbenches to leave out")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line, branch and cover-point coverage into build/<unit>/cov")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--build-timeout", type=int, default=1200)
     parser.add_argument("--test-timeout", type=int, default=900)
     parser.add_argument("--known", default=str(ROOT / "dv" / "known_issues.txt"))
     parser.add_argument("--results", default=str(ROOT / "build" / "results" / "test.txt"))
     args = parser.parse_args()
+    if args.coverage and args.simulator:
+        parser.error("--coverage runs in Verilator only")
 
     units = args.units or sorted(p.parent.name for p in (ROOT / "dv").glob("*/tb.f"))
+    units = [unit for unit in units if unit not in args.exclude]
     known = load_known(pathlib.Path(args.known))
     lines = []
 
@@ -109,21 +135,22 @@ def main():
 
     work = []
     for unit in units:
-        for name, seed in read_tests(ROOT / "dv" / unit):
-            work.append((unit, name, seed))
+        for name, seed, extra in read_tests(ROOT / "dv" / unit):
+            work.append((unit, name, seed, extra))
 
     def job(item):
-        unit, name, seed = item
+        unit, name, seed, extra = item
         if built[unit]:
             return item, False, built[unit]
-        passed, log = run_test(unit, name, seed, args)
+        passed, log = run_test(unit, name, seed, extra, args)
         return item, passed, log
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = list(pool.map(job, work))
 
-    for (unit, name, _), passed, note in outcomes:
-        key = f"{unit}/{name}" if args.tag == "test" else f"{args.tag}:{unit}/{name}"
+    for (unit, name, _, _), passed, note in outcomes:
+        plain = args.tag == "test" or args.coverage
+        key = f"{unit}/{name}" if plain else f"{args.tag}:{unit}/{name}"
         if passed:
             state = "pass"
         elif key in known:
