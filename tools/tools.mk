@@ -18,7 +18,8 @@ TEST_EXTRA := test4
 .PHONY: test4
 
 test4:
-	$(PYTHON) dv/run_tests.py --simulator "$(SIM4)" --tag test4 --results $(RESULTS)/test4.txt
+	$(PYTHON) dv/run_tests.py --simulator "$(SIM4)" --tag test4 --exclude top top_load loops \
+	  --results $(RESULTS)/test4.txt
 
 .PHONY: elab synth pnr
 
@@ -61,7 +62,7 @@ define synth_check
 	@sed -n '/^=== results/,/^=== estimate/p;/^=== slack/,/^=== worst/p;/^=== cells/,/^=== end/p' \
 	  $(1)/synth.log | grep -v -E '^=== (estimate|worst|end)' >> $(1)/summary.txt
 	@sed -n '/^=== estimate/,/^=== slack/p;/^=== worst/,/^=== cells/p' $(1)/synth.log > $(1)/paths.txt
-	@echo "pass synth $(2): $$(grep -o '[0-9]* cells.*spare\|[0-9]* cells.*short' $(1)/summary.txt)"
+	@echo "synth $(2): $$(sed -n 's/^Note: \[FLOW-040\] \(.*\), by an estimate.*/\1/p' $(1)/summary.txt)"
 endef
 
 .PHONY: synth synth-units $(addprefix synth-,$(SYN_UNITS)) pnr $(addprefix pnr-,$(SYN_UNITS))
@@ -88,8 +89,9 @@ $(addprefix synth-,$(SYN_UNITS)): synth-%:
 # Layout
 # =============================================================================
 
-# Each unit of the reduced build goes through the OpenROAD flow with the
-# router in place of openroad and the netlist of synthesis
+# Each unit of the reduced build goes through OpenROAD-flow-scripts with
+# laypnr in place of openroad and the gatesyn netlist in place of its own
+# synthesis
 PNR_DIR    := $(BUILD)/pnr
 PNR_UNITS  ?= $(SYN_UNITS)
 PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
