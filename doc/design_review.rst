@@ -14,58 +14,121 @@ They worked concrete cases through it and reported only faults that they could
 show. Every finding was accepted and the plan was fixed. The table gives each
 finding with the test or run that covers it today.
 
-=====  ==========================================  ========  ==========================================  ==========================================
-Row    Failing case                                Severity  Fix                                         Covered by
-=====  ==========================================  ========  ==========================================  ==========================================
-R1     All 2,048 channels at 8 per sub-band. With  High      Forward jobs start at their slot and never  No covering test yet. The full-load
-       the pool buffer claimed at job start and               wait. The 1,024-point output is written     throughput test is planned at the top
-       the spectrum reordered first, every second             bit-reversed straight into the pool, which  level.
-       forward job slipped until a sub-band                   is claimed at the first write. Pool of 4
-       missed its deadline.                                   buffers.
-R2     A contiguous 12.5 kHz raster needs 16       High      Slots in bit-reversed sub-band order.       No covering test yet. The load check is
-       channels per sub-band, and a fixed cap of              Admission runs the inverse-transform queue  not built.
-       14 rejected it.                                        against the pool instead of a cap.
-R3     A commit moves the last channel of the      High      A channel still in flight is passed over    Scheduler testbench, see section 2.
-       last slot's sub-band to the first place of             and retried after the rest of its list.
-       slot 0's sub-band. Strict list order held              Admission keeps a margin for one retry.
-       13 jobs behind its in-flight old job and
-       the next spectra overran.
-R4     Reset in mid-traffic left the old plan in   High      After reset there is no active plan and     Scheduler testbench, see section 2.
-       RAM, so jobs ran from it after RUN while               both plan buffers are free. The first
-       CHAN read all disabled, and a recommit                 commit compares against an all-disabled
-       restarted nothing.                                     plan.
-R5     The restart bit was the plan's changed      High      A restart-pending bit per channel, set at   Scheduler testbench, see section 2.
-       mark, so a changed channel restarted in                activation and cleared when the channel's
-       every frame and never locked.                          next job issues.
-R6     The old plan buffer was released only when  High      Release on the slot timeline, with slots    Scheduler testbench, see section 2.
-       the last job of its epoch issued. Jobs                 without a forward job counting as ended.
-       suppressed by priming or RUN at 0 never
-       issue, so every later commit failed.
-R7     The formal build kept full-size time, so    Medium    The formal build scales its time base       No proof runs yet. The scaled time base is
-       no proof reached a job, a frame boundary               down through parameters and takes priming   in the package.
-       or a commit.                                           as done.
-=====  ==========================================  ========  ==========================================  ==========================================
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - All 2,048 channels at 8 per sub-band. With the pool buffer claimed at
+       job start and the spectrum reordered first, every second forward job
+       slipped until a sub-band missed its deadline.
+     - High
+     - Forward jobs start at their slot and never wait. The 1,024-point output
+       is written bit-reversed straight into the pool, which is claimed at the
+       first write. Pool of 4 buffers.
+     - Top-level ``throughput`` tests of ``dv/top`` and ``dv/top_load``. The
+       directed test at the admission limit is not built, because the load
+       check is not built.
+   * - R2
+     - A contiguous 12.5 kHz raster needs 16 channels per sub-band, and a fixed
+       cap of 14 rejected it.
+     - High
+     - Slots in bit-reversed sub-band order. Admission runs the
+       inverse-transform queue against the pool instead of a cap.
+     - Not covered. The slot order is built, and the load check is not.
+   * - R3
+     - A commit moves the last channel of the last slot's sub-band to the first
+       place of slot 0's sub-band. Strict list order held 13 jobs behind its
+       in-flight old job and the next spectra overran.
+     - High
+     - A channel still in flight is passed over and retried after the rest of
+       its list. Admission keeps a margin for one retry.
+     - Scheduler test ``move_in_flight``. The formal run ``issue-bmc`` finds no
+       second job in flight and no pool overrun to depth 52.
+   * - R4
+     - Reset in mid-traffic left the old plan in RAM, so jobs ran from it after
+       RUN while CHAN read all disabled, and a recommit restarted nothing.
+     - High
+     - After reset there is no active plan and both plan buffers are free. The
+       first commit compares against an all-disabled plan.
+     - Scheduler test ``reset_mid_traffic`` and top-level ``reset_mid``.
+   * - R5
+     - The restart bit was the plan's changed mark, so a changed channel
+       restarted in every frame and never locked.
+     - High
+     - A restart-pending bit per channel, set at activation and cleared when
+       the channel's next job issues.
+     - Scheduler test ``fine_freq_change``. The formal property of exactly one
+       restart job per change is not run, because the formal harness ties the
+       restart marks off.
+   * - R6
+     - The old plan buffer was released only when the last job of its epoch
+       issued. Jobs suppressed by priming or RUN at 0 never issue, so every
+       later commit failed.
+     - High
+     - Release on the slot timeline, with slots without a forward job
+       counting as ended.
+     - Scheduler test ``run_toggle_commits``. The formal progress bound of
+       three frames lies beyond the depth of the bounded run.
+   * - R7
+     - The formal build kept full-size time, so no proof reached a job, a frame
+       boundary or a commit.
+     - Medium
+     - The formal build scales its time base down through parameters and takes
+       priming as done.
+     - ``make formal``. The reach runs show a commit, two frame boundaries and
+       a retried channel.
 
 2 Second Review
 ===============
 
-A second review of the plan found the cases below. Each held for the plan and
-was settled in the specification.
+A second review of the plan found the cases below. Each held for the plan.
+Cases S1, S3 and S4 are fixed in the design and S2 is settled in the
+specification.
 
-=====  ==========================================  ========  ==========================================  ==========================================
-Case   Failing case                                Severity  Fix                                         Covered by
-=====  ==========================================  ========  ==========================================  ==========================================
-S1     A late old-plan job of the last slot        High      The restart bit is copied and cleared only  Scheduler testbench, see below.
-       issues after activation and consumes the               by a job whose frame number is at or after
-       restart bit, so the new configuration                  the activation frame.
-       never restarts.
-S2     Two plans that each pass admission overrun  High      The load check runs the queue across the    Not built. The load check is pending and
-       the pool at the switch and drop an                     switch from the active plan's backlog and   the case is in the test plan.
-       unchanged channel's frame.                             rejects such a commit.
-S3     RUN off and on resumes channels from stale  High      RUN from 0 to 1 sets restart-pending for    Scheduler testbench, see below.
-       contexts with no restart flag and a                    every enabled channel of the active plan.
-       rotated carrier.
-S4     STATUS shows the old configuration's lock   Medium    STATUS reads zero for a changed channel     Scheduler testbench, see below.
-       after a retune, or forever after a channel             until its first new job stores status, and
-       is disabled.                                           while the channel is disabled.
-=====  ==========================================  ========  ==========================================  ==========================================
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A late old-plan job of the last slot issues after activation and
+       consumes the restart bit, so the new configuration never restarts.
+     - High
+     - The restart bit is copied and cleared only by a job whose frame number
+       is at or after the activation frame.
+     - Scheduler test ``late_restart``.
+   * - S2
+     - Two plans that each pass admission overrun the pool at the switch and
+       drop an unchanged channel's frame.
+     - High
+     - The load check runs the queue across the switch from the active plan's
+       backlog and rejects such a commit.
+     - Not built. The rule is in the specification and the case in the test
+       plan.
+   * - S3
+     - RUN off and on resumes channels from stale contexts with no restart flag
+       and a rotated carrier.
+     - High
+     - RUN from 0 to 1 sets restart-pending for every enabled channel of the
+       active plan.
+     - Scheduler test ``run_restart``.
+   * - S4
+     - STATUS shows the old configuration's lock after a retune, or forever
+       after a channel is disabled.
+     - Medium
+     - STATUS reads zero for a changed channel until its first new job stores
+       status, and while the channel is disabled.
+     - Scheduler test ``status_blank``.
+
+The scheduler tests run in the formal build with a scaled time base, against a
+reference in the testbench written from the specification.

@@ -76,19 +76,19 @@ downstream.
 The table gives each unit, its module and the budget that it meets at full
 load (256 active sub-bands and 2,048 channels at the nominal input rate).
 
-==================================  =====================  ===================================
-Unit                                Module                 Budget
-==================================  =====================  ===================================
-Polyphase front end                 ``gdc_pfb``            3,072 MACs in 768 of 960 clocks
-FFT engine (three instances)        ``gdc_fft``            One point per clock
-Sub-band frame buffer               ``gdc_subband_buffer`` One read per clock during a job
-Spectrum pool and bin selector      ``gdc_spectrum_select`` One bin per clock
-Scheduler and context manager       ``gdc_scheduler``      One channel job per 128 clocks
-Channel conditioning                ``gdc_condition``      One job per 128 clocks
-Symbol engine                       ``gdc_symbol_engine``  16 interleaved slots
-Output formatter and event queue    ``gdc_output``         One record per clock in and out
+==================================  ========================  ===================================
+Unit                                Module                    Budget
+==================================  ========================  ===================================
+Polyphase front end                 ``gdc_pfb``               3,072 MACs in 768 of 960 clocks
+FFT engine (three instances)        ``gdc_fft``               One point per clock
+Sub-band frame buffer               ``gdc_subband_buffer``    One read per clock during a job
+Spectrum pool and bin selector      ``gdc_spectrum_select``   One bin per clock
+Scheduler and context manager       ``gdc_scheduler``         One channel job per 128 clocks
+Channel conditioning                ``gdc_condition``         One job per 128 clocks
+Symbol engine                       ``gdc_symbol_engine``     16 interleaved slots
+Output formatter and event queue    ``gdc_output``            One record per clock in and out
 APB4 register file                  ``gdc_regs``
-==================================  =====================  ===================================
+==================================  ========================  ===================================
 
 The 1,024-point and 128-point engines each run 204.8 M points/s at full load,
 which is 53% of one point per clock. The back end runs 102.4 M samples/s on
