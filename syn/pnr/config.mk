@@ -1,0 +1,63 @@
+# =============================================================================
+# config.mk : layout of one receiver unit on ASAP7
+# =============================================================================
+
+export PLATFORM = asap7
+
+# =============================================================================
+# Unit selection
+# =============================================================================
+
+PNR_HOME := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+include $(PNR_HOME)/../units.mk
+
+# The reduced receiver is past 40,000 cells, so each unit is laid out alone
+# behind its flat-port wrapper, with the one receiver SDC.
+PNR_UNIT ?= fft256
+
+export DESIGN_NAME     = $(SYN_TOP_$(PNR_UNIT))
+export DESIGN_NICKNAME = gdc_$(PNR_UNIT)
+
+export SDC_FILE = $(abspath $(PNR_HOME)/../gdc_top.sdc)
+
+# =============================================================================
+# Macros and corners
+# =============================================================================
+
+MACROS = fakeram7_128x64 \
+         fakeram7_256x32 \
+         fakeram7_256x256 \
+         fakeram7_2048x39 \
+         fakeregfile_128x64 \
+         fakeregfile_64x64 \
+         fakeregfile_32x46
+
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export GDS_ALLOW_EMPTY = fake.*
+
+# =============================================================================
+# Floorplan and placement
+# =============================================================================
+
+export CORE_UTILIZATION  = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
+export MACRO_PLACE_HALO  = 2 2
+
+# Hold is over-fixed by 20 ps, because detailed routing later takes a few
+# picoseconds off the register to macro paths at the fast corner.
+export HOLD_SLACK_MARGIN = 20
+
+# Resets are left unbuffered by synthesis, so the floorplan repair times data
+# pins only and the reset input is timed again from placement on.
+export PRE_FLOORPLAN_TCL  = $(PNR_HOME)/reset_untimed.tcl
+export POST_FLOORPLAN_TCL = $(PNR_HOME)/reset_timed.tcl
