@@ -591,6 +591,54 @@ module tb_top;
   end
 
   // ===========================================================================
+  // Reset from an unknown state
+  // ===========================================================================
+
+  localparam int X_RUN_CLOCKS = 3000;
+
+  int x_errors;
+
+  // Data inputs stay unknown in reset, because nothing may be taken from them there
+  task automatic reset_from_x();
+    int unsigned data;
+    bit          error;
+
+    cycle_limit   = 64'(RESET_CLOCKS + X_RUN_CLOCKS) + 64'd10_000;
+    s_axis_tdata  = 'x;
+    s_axis_tuser  = 'x;
+    paddr         = 'x;
+    pwdata        = 'x;
+    pstrb         = 'x;
+    pprot         = 'x;
+    tb_top_pkg::checks_on = 1'b1;
+    reset_design();
+
+    // APB read and input sample in the first clock after reset
+    rst_n         = 1'b1;
+    s_axis_tvalid = 1'b1;
+    s_axis_tdata  = 32'h0155_02AA;
+    s_axis_tuser  = 1'b0;
+    apb(1'b0, reg_of("ID"), 0, data, error);
+    if (error || data != reg_of("ID_VALUE"))
+      $error("ID read 0x%08h error %0d in the first clock after reset", data, error);
+
+    consumer_on = 1'b1;
+    expect_reg("CTRL", 0);
+    expect_reg("COMMIT", 0);
+    expect_reg("IRQ_STATUS", 0);
+    expect_reg("EVENT_STATUS", 0);
+    expect_reg("INPUT_OVERFLOW_COUNT", 0);
+    write_reg("IRQ_ENABLE", 0);
+
+    adc_start(ADC_NOISE, 0);
+    repeat (X_RUN_CLOCKS) tick();
+    adc_mode = ADC_IDLE;
+    expect_reg("ID", reg_of("ID_VALUE"));
+
+    if (x_errors != 0) $fatal(1, "TEST FAILED %s: %0d unknown outputs", test_name, x_errors);
+  endtask
+
+  // ===========================================================================
   // Protocol assertions
   // ===========================================================================
 
@@ -619,11 +667,34 @@ module tb_top;
     !irq_allowed |-> !irq;
   endproperty
 
+  // No X or Z on a control output once out of reset
+  property known_controls;
+    @(posedge clk) disable iff (!tb_top_pkg::checks_on)
+    rst_n |-> !$isunknown({s_axis_tready, m_axis_tvalid, pready, pslverr, irq});
+  endproperty
+
+  property known_read_data;
+    @(posedge clk) disable iff (!tb_top_pkg::checks_on)
+    rst_n && psel && penable && pready && !pwrite |-> !$isunknown(prdata);
+  endproperty
+
   assert property (stable_record) else $error("record changed or withdrawn before its transfer");
   assert property (input_ready) else $error("s_axis_tready low out of reset");
   assert property (idle_in_reset) else $error("a port accepts or offers a transfer in reset");
   assert property (first_clock_quiet) else $error("m_axis_tvalid high in the first clock after reset");
   assert property (no_interrupt_unless_enabled) else $error("irq high with every enable clear");
+
+  assert property (known_controls)
+  else begin
+    x_errors++;
+    $error("unknown control output at clock %0d: s_axis_tready %b m_axis_tvalid %b pready %b pslverr %b irq %b",
+           cycles, s_axis_tready, m_axis_tvalid, pready, pslverr, irq);
+  end
+  assert property (known_read_data)
+  else begin
+    x_errors++;
+    $error("unknown prdata 0x%08h at clock %0d, address 0x%04h", prdata, cycles, paddr);
+  end
 
   // ===========================================================================
   // Test sequence
@@ -649,40 +720,46 @@ module tb_top;
     consumer_on   = 1'b0;
     irq_allowed   = 1'b0;
 
-    read_vectors();
-    ready_percent = cfg("ready_percent");
-    cycle_limit   = 64'(cfg("samples_0")) * 8 + (cfg("phases") > 1 ? 64'(cfg("samples_1")) * 8 : 64'd0)
-                  + 64'd2_000_000;
-
-    if (cfg("random_state") != 0) begin
-      if (!$test$plusargs("verilator+rand+reset+2"))
-        $fatal(1, "%s needs +verilator+rand+reset+2 for a random initial state", test_name);
-      tick();
-      random_inputs(200);
-    end
-
-    tick();
-    tb_top_pkg::checks_on = 1'b1;
-    reset_design();
-    rst_n = 1'b1;
-    tick();
-    consumer_on = 1'b1;
-
-    run_phase(0);
-
-    if (cfg("phases") > 1) begin
-      reset_design();
-      tb_top_pkg::phase = 1;
-      adc_mode = ADC_IDLE;
-      release_with_traffic();
-      check_after_reset();
-      run_phase(1);
-    end
-
-    if (record_errors == 0 && tb_top_pkg::stream_errors[0] == 0 && tb_top_pkg::stream_errors[1] == 0)
+    if (test_name == "reset_x") begin
+      ready_percent = 50;
+      reset_from_x();
       $display("TEST PASSED %s", test_name);
-    else $fatal(1, "TEST FAILED %s: %0d record errors, %0d matched-filter and %0d conditioned-sample errors",
-                test_name, record_errors, tb_top_pkg::stream_errors[0], tb_top_pkg::stream_errors[1]);
+    end else begin
+      read_vectors();
+      ready_percent = cfg("ready_percent");
+      cycle_limit   = 64'(cfg("samples_0")) * 8 + (cfg("phases") > 1 ? 64'(cfg("samples_1")) * 8 : 64'd0)
+                    + 64'd2_000_000;
+
+      if (cfg("random_state") != 0) begin
+        if (!$test$plusargs("verilator+rand+reset+2"))
+          $fatal(1, "%s needs +verilator+rand+reset+2 for a random initial state", test_name);
+        tick();
+        random_inputs(200);
+      end
+
+      tick();
+      tb_top_pkg::checks_on = 1'b1;
+      reset_design();
+      rst_n = 1'b1;
+      tick();
+      consumer_on = 1'b1;
+
+      run_phase(0);
+
+      if (cfg("phases") > 1) begin
+        reset_design();
+        tb_top_pkg::phase = 1;
+        adc_mode = ADC_IDLE;
+        release_with_traffic();
+        check_after_reset();
+        run_phase(1);
+      end
+
+      if (record_errors == 0 && tb_top_pkg::stream_errors[0] == 0 && tb_top_pkg::stream_errors[1] == 0)
+        $display("TEST PASSED %s", test_name);
+      else $fatal(1, "TEST FAILED %s: %0d record errors, %0d matched-filter and %0d conditioned-sample errors",
+                  test_name, record_errors, tb_top_pkg::stream_errors[0], tb_top_pkg::stream_errors[1]);
+    end
     $finish;
   end
 
