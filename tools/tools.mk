@@ -13,13 +13,32 @@ ELAB        := gatesyn lint --rules chip --no-latches -D GDC_MACROS $(ELAB_MACRO
 
 # Four-state simulator, which compiles and runs each test in one call
 SIM4       := poppy sim
-TEST_EXTRA := test4
+TEST_EXTRA := test4 test4-top
 
-.PHONY: test4
+.PHONY: test4 test4-top
 
 test4:
 	$(PYTHON) dv/run_tests.py --simulator "$(SIM4)" --tag test4 --exclude top top_load loops \
 	  --results $(RESULTS)/test4.txt
+
+# Top-level reset from X, then from random states of the design. The DPI-C
+# source reaches the command line through tb.f, and naming it again links it twice.
+TOP4_RESET  := $(SIM4) -f dv/top/tb.f --top tb_top --seed 8 +test=reset_x
+TOP4_STATES := x random:1 random:2 random:3
+TOP4_LIMIT  := 150
+
+test4-top:
+	@mkdir -p $(RESULTS) $(BUILD)/top
+	@: > $(RESULTS)/test4-top.txt
+	@for state in $(TOP4_STATES); do \
+	  options=""; [ $$state != x ] && options="--two-state=$$state --two-state-module gdc_top"; \
+	  log=$(BUILD)/top/reset_x.test4-$${state/:/}.log; \
+	  if timeout $(TOP4_LIMIT) $(TOP4_RESET) $$options > $$log 2>&1 && grep -q '^TEST PASSED reset_x' $$log; \
+	  then echo "pass test4 top/reset_x $$state" >> $(RESULTS)/test4-top.txt; \
+	  else echo "fail test4 top/reset_x $$state (see $$log)" >> $(RESULTS)/test4-top.txt; fi; \
+	done
+	@cat $(RESULTS)/test4-top.txt
+	@! grep -q '^fail' $(RESULTS)/test4-top.txt
 
 .PHONY: elab synth pnr
 
