@@ -1,0 +1,228 @@
+.. ============================================================================
+.. coverage.rst : line, branch and cover-point coverage of the RTL
+.. ============================================================================
+
+========
+Coverage
+========
+
+Line and branch coverage of the RTL and the hits of the cover properties are
+measured in Verilator with ``make coverage``. The goal is 90% of the lines and
+90% of the branches of every RTL file, a written reason for every exclusion,
+and a hit on every cover point of the test plan.
+
+1 Measurement
+=============
+
+Every testbench in ``dv/`` is built a second time with ``--coverage-line
+--coverage-user`` in ``build/<unit>/cov``, apart from the test build, and each
+of its tests writes its own database there. The database of a failing test is
+deleted, so only passing tests count. The databases are merged with
+``verilator_coverage``, first per testbench and then over all testbenches.
+
+The figures cover the RTL only, which is every file under ``rtl/`` except the
+checkers (``*_checker.sv``) and bind files (``*_bind.sv``). A line is covered
+when a block that holds it has run in any instance in any testbench. A branch
+is one arm of an ``if`` (the implicit ``else`` included), one arm of a
+conditional operator or one item of a ``case``, and it is covered when it has
+been taken in any instance. Each figure of a file, a unit or the total
+passes at 90% or more. Cover points are read from the database, since
+``get_coverage()`` returns 0 in Verilator, and they are counted in every file,
+testbenches included.
+
+Verilator places no coverage points in a generate branch or an ``ifdef``
+section that it has not elaborated. Such code is neither counted nor missed,
+and it is listed in section 5.
+
+The target writes the files below.
+
+======================================  ======================================
+File                                    Contents
+======================================  ======================================
+``build/results/coverage.txt``          One pass or fail line per file, unit,
+                                        total, cover point and waiver
+``build/results/coverage-tests.txt``    Results of the tests in the coverage
+                                        builds
+``build/coverage/coverage.dat``         Merged database, for
+                                        ``verilator_coverage --annotate``
+``build/coverage/coverage.info``        The same in lcov format
+``build/coverage/uncovered.txt``        Uncovered line ranges, largest first,
+                                        then untaken branch arms on covered
+                                        lines
+======================================  ======================================
+
+2 Results
+=========
+
+The figures below were measured with ``make coverage`` over every testbench
+in ``dv/``, with the waivers of section 5 applied. Every unit and the total
+reach the goal for lines and branches.
+
+==========  ==================  ==================
+Unit        Lines               Branches
+==========  ==================  ==================
+condition   99.6% (788/791)     99.8% (562/563)
+fft         99.7% (983/986)     99.8% (833/835)
+output      100.0% (130/130)    100.0% (54/54)
+pfb         99.1% (315/318)     98.1% (106/108)
+ram         100.0% (14/14)      100.0% (8/8)
+regs        100.0% (225/225)    99.0% (95/96)
+scheduler   98.9% (624/631)     99.5% (206/207)
+spectrum    100.0% (162/162)    98.4% (62/63)
+subband     100.0% (134/134)    100.0% (56/56)
+symbol      96.4% (854/886)     95.4% (227/238)
+Total       98.9% (4229/4277)   99.1% (2209/2228)
+==========  ==================  ==================
+
+Three files miss the goal on their own, and they are listed below.
+
+======================================  ================  ================
+File                                    Lines             Branches
+======================================  ================  ================
+``rtl/condition/gdc_requantize.sv``     78.6% (11/14)     75.0% (3/4)
+``rtl/symbol/gdc_carrier.sv``           89.6% (112/125)   82.8% (24/29)
+``rtl/symbol/gdc_farrow.sv``            93.9% (46/49)     50.0% (1/2)
+======================================  ================  ================
+
+The case items of the sine table and the twiddle tables are branches, so the
+branch totals of the condition and FFT units are dominated by table entries.
+The scheduler testbench uses the formal build, so the full-size scheduler is
+measured through the top-level tests alone.
+
+3 Uncovered Code
+================
+
+The uncovered code is listed below, the larger blocks first, with the
+stimulus that would reach it. Most of it is the saturating arm of a rounding
+function.
+
+==========================================  ===============================================
+Code                                        Stimulus that reaches it
+==========================================  ===============================================
+``gdc_scheduler.sv:514-518``                A write to the status window, or a read past
+                                            its last channel, both answered with an error
+``gdc_agc.sv:300-303``                      A gain update that would pass either gain limit
+``gdc_agc.sv:53-56``, ``66-67``             AGC output saturation, and a preshift amount
+                                            of 1 or more
+``gdc_carrier.sv:72-75``, ``86-89``,        Saturation of the rounded cross product, the
+``97-100``, ``108-111``                     soft value, the carrier and the loop error
+``gdc_carrier.sv:122-123``                  A frequency-loop gain shift of 0
+``gdc_requantize.sv:26-29``                 An input past the output range, in any of the
+                                            three instances (mixer, half-band and window
+                                            scaler). The ``saturation`` test of the
+                                            spectrum testbench does not reach it.
+``gdc_fft_ram_fifo.sv:67-68``               A new transform that starts while a RAM FIFO
+                                            holds half a pair, which a truncated
+                                            1,024-point transform gives
+``gdc_fft.sv:324-325``, ``340``             The same truncated transform after its output
+                                            has begun, so that its tag is skipped
+``gdc_pfb.sv:548-551``                      Saturation of a folded output
+``gdc_pfb.sv:213`` (else)                   An overflow burst long enough for the overflow
+                                            count to reach all ones
+``gdc_scheduler_builder.sv:142-143``        A channel entry whose sub-band is at or past
+                                            ``SUBBANDS``
+``gdc_farrow.sv:38-41``                     Saturation of the interpolator output
+``gdc_lock.sv:328-329``, ``337-338``        Clearing the enable of either lock detector
+                                            while the channel runs
+``gdc_timing.sv:60-63``, ``73-74``          Saturation of the timing error, and a timing
+                                            gain shift of 0
+``gdc_timing.sv:293`` (then)                A rounded ``mu`` above ``MU_MAX``
+``gdc_regs.sv:432`` (else)                  The respond state entered with ``psel`` and
+                                            ``penable`` not both high
+``gdc_spectrum_select.sv:438`` (then)       Negation of the most negative window value
+``gdc_symbol_engine.sv:556`` (else)         A slot waiting in flush while the flush grant
+                                            goes to another slot
+==========================================  ===============================================
+
+The full list is written to ``build/coverage/uncovered.txt`` on every run.
+
+4 Cover Points
+==============
+
+The cover points of the test plan are counted under the property names
+below, which ``dv/cover_points.txt`` holds. A name that is not in the
+database has no cover property in any checker or testbench yet. Five of the
+fourteen are hit, and nine are not written.
+
+===================================  ===========================  ============
+Plan cover point                     Property                     Hits
+===================================  ===========================  ============
+Odd sub-band in an odd PFB frame     ``c_odd_subband_odd_frame``  not written
+Odd bin shift in an odd frame        ``c_odd_shift_odd_frame``    2122
+Window wrapping past bin 0           ``c_wrap_past_bin_0``        2143
+Window wrapping past bin 1,023       ``c_wrap_past_bin_1023``     2179
+Farrow skip at the offset limit      ``c_farrow_skip_limit``      not written
+Farrow stuff at the offset limit     ``c_farrow_stuff_limit``     not written
+Commit while the channel's previous  ``c_commit_in_flight``       not written
+job is in flight
+Retried channel                      ``c_retried_channel``        not written
+Restart job after a change           ``c_restart_after_change``   not written
+Pool buffer overrun                  ``c_pool_overrun``           2
+ADC overload burst                   ``c_adc_overload_burst``     not written
+AGC recovery after a burst           ``c_agc_recovery``           not written
+Record FIFO full                     ``c_drop``                   3605
+Event queue full                     ``c_event_queue_full``       not written
+===================================  ===========================  ============
+
+The spectrum select checker also holds ``c_access_held_off``, which is not in
+the plan and was hit 211 times. Every cover property found in the database
+is reported, and one with no hit fails.
+
+5 Exclusions
+============
+
+Each waiver names a file, the first line of the waived point, text that this
+line must still hold and a reason. The waivers are kept in
+``dv/coverage_waivers.txt`` and are listed below. A waiver whose line no
+longer holds its text, or that matches no point, fails the run.
+
+==================================  ===============================================
+Code                                Reason
+==================================  ===============================================
+``gdc_regs.sv:438``                 The default arm of the APB state machine. The
+                                    state register is only loaded with its three
+                                    named states, so the arm is reached only from
+                                    the unused encoding.
+``gdc_halfband.sv:35``, ``38``      The constant function that sizes ``ACC_W``,
+                                    which runs during elaboration only
+==================================  ===============================================
+
+Code that no testbench elaborates carries no coverage points and is left out
+without a waiver. It is listed below.
+
+==========================================  =======================================
+Code                                        Why it is not measured
+==========================================  =======================================
+``g_macro`` in ``gdc_ram_sp.sv`` and        Macro tiling, built with ``GDC_MACROS``
+``gdc_ram_1r1w.sv``                         for synthesis only
+Twiddle tables ``g_128_forward``,           No FFT instance uses these sizes and
+``g_256_forward``, ``g_1024_inverse``       directions
+``gdc_top.sv``                              Instances and continuous assignments,
+                                            which take no line or branch points.
+                                            The top-level tests cover its wiring.
+Functions of ``gdc_symbol_pkg.sv`` and      Verilator placed no points in them,
+``gdc_halfband_pkg.sv``                     so each is reported as not measured
+==========================================  =======================================
+
+Note that ``carrier_mode`` in ``gdc_symbol_pkg.sv`` holds a ``case`` on the
+modulation that runs in simulation, so its figures are missing rather than
+waived.
+
+6 Not Run
+=========
+
+Every testbench was built and run, and every test passed except the two
+below. Their databases are deleted, so their stimulus does not count.
+
+=====================================  =========================================
+Test                                   Outcome
+=====================================  =========================================
+``loops/lock_time``                    Fails, a known issue of the loops (8PSK
+                                       at 10 dB does not lock in 300 symbols)
+``top/reset_x``                        Fails at once, because the vectors of
+                                       the coverage build hold no
+                                       ``reset_x/config.txt``
+=====================================  =========================================
+
+The four-state runs of the simulator count no coverage and are not part of
+these figures. No testbench uses the ``GDC_MACROS`` build.
