@@ -18,12 +18,20 @@ VERILATOR_LINT := verilator --lint-only -Wall rtl/lint.vlt
 SLANG          := slang --quiet
 
 -include tools/tools.mk
+include formal/formal.mk
 
-.PHONY: all ci lint test elab model-test model-measure model-study synth pnr clean
+.PHONY: all ci lint test coverage mutants elab model-test model-measure model-study model-loops synth pnr clean
 
 all: lint test elab
 
-ci: lint test elab
+# Every unit runs at the top level, so CI adds coverage, proofs and mutants
+ci:
+	@status=0; \
+	for step in lint test elab coverage mutants; do \
+	  $(MAKE) --no-print-directory $$step || status=1; \
+	done; \
+	$(MAKE) --no-print-directory -j6 formal || status=1; \
+	exit $$status
 
 # =============================================================================
 # Lint
@@ -57,6 +65,18 @@ test: model-test
 	for extra in $(TEST_EXTRA); do $(MAKE) --no-print-directory $$extra || status=1; done; \
 	exit $$status
 
+# Coverage builds sit in build/<unit>/cov and leave the test builds alone
+coverage:
+	@status=0; \
+	$(PYTHON) dv/run_tests.py --coverage --tag coverage-test --build-timeout 2400 \
+	  --results $(RESULTS)/coverage-tests.txt || status=1; \
+	$(PYTHON) dv/coverage_report.py --results $(RESULTS)/coverage.txt || status=1; \
+	exit $$status
+
+# Planted faults of the units whose own tests passed in this run
+mutants:
+	$(PYTHON) dv/mutants/run.py --results $(RESULTS)/test.txt --out $(RESULTS)/mutants.txt
+
 model-test:
 	@mkdir -p $(RESULTS)
 	@if $(PYTHON) -m pytest -q dv/model/tests > $(BUILD)/model-test.log 2>&1; \
@@ -70,6 +90,9 @@ model-measure:
 
 model-study:
 	$(PYTHON) dv/model/wordlength_study.py
+
+model-loops:
+	$(PYTHON) dv/model/loops.py
 
 # =============================================================================
 # Synthesis and layout

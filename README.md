@@ -37,10 +37,11 @@ AXI4-Stream output. It runs on one 384 MHz clock and is configured over APB4.
 ## Running
 
 The CI entry point is `.ci/run`, which installs the Python packages and runs
-the test command below. It needs Verilator 5.052 and slang on the path.
+the test command below. It needs Verilator 5.052, slang, SymbiYosys and the
+team tools of `tools/` on the path.
 
 ```
-make lint test elab
+make ci
 ```
 
 | Target               | What it runs                                                   |
