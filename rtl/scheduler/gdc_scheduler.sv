@@ -280,7 +280,10 @@ module gdc_scheduler
 
   assign build_start          = build_requested && clear_done && !old_valid && !build_busy;
   assign activate_at_boundary = slot.start && (slot.slot == '0);
-  assign activate             = built_valid && (activate_at_boundary || (!run && issue_idle));
+  // An immediate activation waits out a forward decision still in flight, so
+  // it never coincides with a forward job of the old plan when RUN falls
+  // just after a slot start
+  assign activate             = built_valid && (activate_at_boundary || (!run && issue_idle && !start_seen));
   assign release_old          = old_valid && !plan_busy[!active_buffer];
 
   always_ff @(posedge clk) begin
