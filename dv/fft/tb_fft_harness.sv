@@ -244,7 +244,9 @@ module tb_fft_harness #(
       report("extra output point", 0, 0, 0, 0);
     end else if (int'(stream_out.index) != want_index[received] ||
                  got_re != want_re[received] || got_im != want_im[received] ||
-                 int'(stream_out.tag) != want_tag[received]) begin
+                 int'(stream_out.tag) != want_tag[received] ||
+                 stream_out.first != (received % POINTS == 0) ||
+                 stream_out.last != (received % POINTS == POINTS - 1)) begin
       report("mismatch", want_index[received], want_re[received], want_im[received],
              want_tag[received]);
     end
@@ -261,9 +263,10 @@ module tb_fft_harness #(
   function automatic void report(string what, int index, int re, int im, int tag);
     mismatches++;
     if (mismatches <= MAX_REPORTS) begin
-      $display("%s point %0d transform %0d: expected index %0d (%0d, %0d) tag %0d, got index %0d (%0d, %0d) tag %0d",
+      $display("%s point %0d transform %0d: expected index %0d (%0d, %0d) tag %0d, got index %0d (%0d, %0d) tag %0d first %b last %b",
                what, received % POINTS, received / POINTS, index, re, im, tag,
-               stream_out.index, int'(stream_out.re), int'(stream_out.im), stream_out.tag);
+               stream_out.index, int'(stream_out.re), int'(stream_out.im), stream_out.tag,
+               stream_out.first, stream_out.last);
     end
   endfunction
 
