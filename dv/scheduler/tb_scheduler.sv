@@ -1398,6 +1398,34 @@ module tb_scheduler;
     drain();
   endtask
 
+  // RUN falls in the clock after a primed start, with a built plan waiting for
+  // the boundary, so the immediate activation meets a forward job of the old plan
+  task automatic test_run_fall_activation();
+    int earlier;
+    chan_write(0, make_entry(1, rev_bits(1), 5, 16'h0100, 1, 1, 300000, 1));
+    earlier = applied_count;
+    commit();
+    wait_commit(earlier);
+    set_run(1'b1);
+    frames(3);
+    do @(posedge clk); while (!(slot.start && slot.slot == '0));
+    earlier = applied_count;
+    commit();
+    do @(posedge clk); while (!(slot.start && int'(slot.slot) == 1));
+    if (applied_count != earlier) fail("commit applied before the run fell");
+    run <= 1'b0;
+    wait_commit(earlier);
+
+    // A second commit must wait for the old plan's last forward job
+    chan_write(0, make_entry(1, rev_bits(1), 6, 16'h0200, 1, 1, 300000, 1));
+    earlier = applied_count;
+    commit();
+    wait_commit(earlier);
+    clocks(4 * TB_SLOT_CLOCKS);
+    if (jobs_seen[0] < 4) fail($sformatf("channel 0 had %0d jobs", jobs_seen[0]));
+    drain();
+  endtask
+
   // A slow job sink holds every pool buffer, so forward jobs are dropped
   task automatic test_overrun();
     int earlier;
@@ -1478,6 +1506,7 @@ module tb_scheduler;
       "status_blank":      test_status_blank();
       "overrun":           test_overrun();
       "run_quick_toggle":  test_run_quick_toggle();
+      "run_fall_activation": test_run_fall_activation();
       default:             fail($sformatf("unknown test %s", test_name));
     endcase
 
