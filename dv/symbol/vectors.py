@@ -159,6 +159,13 @@ def tests():
         Channel(321, "12k5_hb0", ppm=-100, carrier_hz=-50, esn0_db=13.0, jobs=20,
                 modulation="8psk"),
     ], config=settings))
+
+    # FLL at its largest gain, with frequency terms beyond half their range
+    settings = dataclasses.replace(RESET_CONFIG, fll_shift=1)
+    out.append(Test("fll_fast", [
+        Channel(330, "25k_hb0", carrier_hz=300, jobs=8),
+        Channel(331, "12k5_hb0", carrier_hz=-150, jobs=8, modulation="bpsk"),
+    ], config=settings))
     return out
 
 
