@@ -81,6 +81,7 @@ def pick(line):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--add", type=int, default=0, help="rows a later draw may add")
     parser.add_argument("--seed", default="geelong-ddc mutants")
     parser.add_argument("--table", default=str(ROOT / "dv" / "mutants" / "mutants.tsv"))
     parser.add_argument("--source", default=str(ROOT),
@@ -111,17 +112,21 @@ def main():
     table = pathlib.Path(args.table)
     rows = table.read_text().splitlines()[1:] if table.exists() else []
     taken = {tuple(row.split("\t")[1:3]) for row in rows}
-    next_id = len(rows) + 1
-    drawn = draw(control, args.count // 2) + draw(datapath, args.count - args.count // 2)
+    next_id = max([int(row.split("\t")[0][1:]) for row in rows], default=0) + 1
+    drawn = [(entry, "control") for entry in draw(control, args.count // 2)]
+    drawn += [(entry, "datapath") for entry in draw(datapath, args.count - args.count // 2)]
 
+    # A later draw adds at most --add rows, half from each class
+    limit = {"control": args.add // 2, "datapath": args.add - args.add // 2} if args.add else None
     lines = rows[:]
-    for index, entry in enumerate(drawn):
+    for entry, kind in drawn:
         file, number, unit = entry.split(":")
-        if (file, number) in taken:
+        if (file, number) in taken or (limit is not None and limit[kind] == 0):
             continue
+        if limit is not None:
+            limit[kind] -= 1
         original = (source_root / file).read_text().splitlines()[int(number) - 1]
         mutated = pick(original)
-        kind = "control" if index < args.count // 2 else "datapath"
         test_name = (ROOT / "dv" / unit / "tests.txt").read_text().split()[0] \
             if (ROOT / "dv" / unit / "tests.txt").exists() else "none"
         lines.append("\t".join([f"M{next_id:02d}", file, number, kind, unit, test_name,

@@ -29,17 +29,18 @@ def run_mutant(row, args):
     work = ROOT / "build" / "mutants" / ident
     shutil.rmtree(work, ignore_errors=True)
     for folder in ("rtl", "dv", "include"):
-        if (ROOT / folder).exists():
-            shutil.copytree(ROOT / folder, work / folder, ignore=shutil.ignore_patterns("__pycache__"))
+        if (args.source / folder).exists():
+            shutil.copytree(args.source / folder, work / folder,
+                            ignore=shutil.ignore_patterns("__pycache__"))
     target = work / file
     lines = target.read_text().splitlines(keepends=True)
     index = int(number) - 1
     if index >= len(lines) or lines[index].strip() != old:
-        # The line may have moved: take it if its text is found exactly once
+        # The line may have moved: take the copy of its text nearest the drawn line
         matches = [number for number, line in enumerate(lines) if line.strip() == old]
-        if len(matches) != 1:
+        if not matches:
             return ident, "gone", "line no longer in the file"
-        index = matches[0]
+        index = min(matches, key=lambda found: abs(found - index))
     lines[index] = lines[index].replace(old, new, 1)
     target.write_text("".join(lines))
 
@@ -78,7 +79,10 @@ def main():
     parser.add_argument("--out", default=str(ROOT / "build" / "results" / "mutants.txt"))
     parser.add_argument("--waived", default=str(ROOT / "dv" / "mutants" / "waived.txt"))
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--source", type=pathlib.Path, default=ROOT,
+                        help="tree the mutants are applied to a copy of")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--only", nargs="*", default=[], help="mutant ids to run")
     args = parser.parse_args()
 
     rows = [line.split("\t") for line in pathlib.Path(args.table).read_text().splitlines()[1:] if line]
@@ -87,7 +91,7 @@ def main():
     if pathlib.Path(args.waived).exists():
         waived = {line.split()[0] for line in pathlib.Path(args.waived).read_text().splitlines()
                   if line.strip() and not line.startswith("#")}
-    selected = [row for row in rows if row[4] in units]
+    selected = [row for row in rows if row[4] in units and (not args.only or row[0] in args.only)]
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = list(pool.map(lambda row: run_mutant(row, args), selected))
 
