@@ -65,7 +65,7 @@ def run_mutant(row, args):
             code = subprocess.run(command, cwd=work, stdout=log, stderr=subprocess.STDOUT,
                                   timeout=args.timeout).returncode
         except subprocess.TimeoutExpired:
-            return ident, "survived", "wall-clock limit reached, which is no kill"
+            return ident, "timeout", "wall-clock limit reached, which is no kill"
     text = (build / "test.log").read_text(errors="replace")
     if code != 0 or f"TEST PASSED {test}" not in text:
         return ident, "killed", test
@@ -91,6 +91,13 @@ def main():
     if pathlib.Path(args.waived).exists():
         waived = {line.split()[0] for line in pathlib.Path(args.waived).read_text().splitlines()
                   if line.strip() and not line.startswith("#")}
+    proved = {}
+    proof_list = ROOT / "dv" / "mutants" / "equivalent.txt"
+    if proof_list.exists():
+        for line in proof_list.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                ident, _, how = line.partition(" ")
+                proved[ident] = how.strip()
     selected = [row for row in rows if row[4] in units and (not args.only or row[0] in args.only)]
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = list(pool.map(lambda row: run_mutant(row, args), selected))
@@ -99,6 +106,8 @@ def main():
     for ident, state, note in outcomes:
         if state == "killed":
             lines.append(f"pass mutant {ident} killed by {note}")
+        elif state == "survived" and ident in proved:
+            lines.append(f"pass mutant {ident} equivalent, {proved[ident]}")
         elif ident in waived:
             lines.append(f"known mutant {ident} {state}, waived")
         else:
