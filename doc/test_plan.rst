@@ -47,7 +47,8 @@ Testbench         Cases
                   job start within one PFB frame of its slot, no overwrite
 ``dv/spectrum``   Windows wrapping past bin 0 and past bin 1,023, odd and even
                   bin shifts in odd and even frames, every profile, 1 to 16
-                  jobs on one spectrum, back-to-back jobs, pool overrun
+                  jobs on one spectrum, back-to-back jobs, pool overrun,
+                  profile reads within their bound during 200 back-to-back jobs
 ``dv/condition``  NCO mix with positive and negative fine frequency, 0, 1 and 2
                   half-bands, restart, context continuity across jobs
 ``dv/scheduler``  Job order and descriptors, the design-review cases R3 to R6,
@@ -124,6 +125,7 @@ job is in flight
 Retried channel                      scheduler checker
 Restart job after a change           scheduler checker
 Pool buffer overrun                  spectrum select checker
+Profile access held off by a window  spectrum select checker
 ADC overload burst, AGC recovery     front end checker, symbol engine testbench
 Record FIFO full                     output checker
 Event queue full                     output checker
@@ -146,3 +148,25 @@ Case   Check                                                    Where
 4      STATUS reads zero after a change until the first new     ``dv/scheduler``
        job stores status, and while a channel is disabled
 =====  =======================================================  ====================
+
+7 Mutants
+=========
+
+Thirty one-line faults are planted on purpose in copies of the RTL, drawn
+across the units and listed with their tests in the mutant table of the
+testbench folder. The table gives the outcome of the last run of ``make
+mutants``.
+
+=====================================  =======================================
+Outcome                                Mutants
+=====================================  =======================================
+Killed by their test                   M01, M03, M04, M08, M09, M11, M12, M14,
+                                       M17, M18, M19, M21, M24, M25, M26, M29,
+                                       M30, M31, M32
+Proved equivalent by eqy               M16, M22, M23, M27
+Argued equivalent, not proved          M02, M06, M07, M13, M20
+Waived with a reason                   M10, M15
+=====================================  =======================================
+
+The five argued survivors stand in the known issues until a proof or a test
+settles them.
