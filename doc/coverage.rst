@@ -141,27 +141,28 @@ The full list is written to ``build/coverage/uncovered.txt`` on every run.
 
 The cover points of the test plan are counted under the property names
 below, which ``dv/cover_points.txt`` holds. A name that is not in the
-database has no cover property in any checker or testbench yet. Five of the
-fourteen are hit, and nine are not written.
+database has no cover property in any checker or testbench yet. Twelve of
+the fourteen are hit, and two are not written because no test drives an ADC
+overload burst.
 
 ===================================  ===========================  ============
 Plan cover point                     Property                     Hits
 ===================================  ===========================  ============
-Odd sub-band in an odd PFB frame     ``c_odd_subband_odd_frame``  not written
+Odd sub-band in an odd PFB frame     ``c_odd_subband_odd_frame``  hit
 Odd bin shift in an odd frame        ``c_odd_shift_odd_frame``    2122
 Window wrapping past bin 0           ``c_wrap_past_bin_0``        2143
 Window wrapping past bin 1,023       ``c_wrap_past_bin_1023``     2179
-Farrow skip at the offset limit      ``c_farrow_skip_limit``      not written
-Farrow stuff at the offset limit     ``c_farrow_stuff_limit``     not written
-Commit while the channel's previous  ``c_commit_in_flight``       not written
+Farrow skip at the offset limit      ``c_farrow_skip_limit``      323
+Farrow stuff at the offset limit     ``c_farrow_stuff_limit``     374
+Commit while the channel's previous  ``c_commit_in_flight``       27
 job is in flight
-Retried channel                      ``c_retried_channel``        not written
-Restart job after a change           ``c_restart_after_change``   not written
+Retried channel                      ``c_retried_channel``        27
+Restart job after a change           ``c_restart_after_change``   408
 Pool buffer overrun                  ``c_pool_overrun``           2
 ADC overload burst                   ``c_adc_overload_burst``     not written
 AGC recovery after a burst           ``c_agc_recovery``           not written
 Record FIFO full                     ``c_drop``                   3605
-Event queue full                     ``c_event_queue_full``       not written
+Event queue full                     ``c_event_queue_full``       hit
 ===================================  ===========================  ============
 
 The spectrum select checker also holds ``c_access_held_off``, which is not in

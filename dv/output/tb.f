@@ -7,5 +7,6 @@ rtl/output/gdc_record_fifo.sv
 rtl/output/gdc_event_queue.sv
 rtl/output/gdc_output.sv
 rtl/output/gdc_output_checker.sv
+rtl/output/gdc_event_queue_checker.sv
 rtl/output/gdc_output_bind.sv
 dv/output/tb_output.sv

@@ -19,6 +19,7 @@ rtl/condition/gdc_condition_bind.sv
 rtl/symbol/gdc_symbol_checker.sv
 rtl/symbol/gdc_symbol_bind.sv
 rtl/output/gdc_output_checker.sv
+rtl/output/gdc_event_queue_checker.sv
 rtl/output/gdc_output_bind.sv
 rtl/regs/gdc_regs_checker.sv
 rtl/regs/gdc_regs_bind.sv

@@ -1,5 +1,5 @@
 // =============================================================================
-// gdc_output_bind.sv : binds the output checker to the record FIFO
+// gdc_output_bind.sv : binds the output checkers
 // =============================================================================
 
 bind gdc_record_fifo gdc_output_checker #(
@@ -28,4 +28,18 @@ bind gdc_record_fifo gdc_output_checker #(
   .to_ram     (to_ram),
   .ram_read   (ram_read),
   .buf_pop    (buf_pop)
+);
+
+bind gdc_event_queue gdc_event_queue_checker #(
+  .SOURCES (SOURCES),
+  .DEPTH   (DEPTH)
+) u_checker (
+  .clk        (clk),
+  .rst_n      (rst_n),
+  .post_valid (post_valid),
+  .accept     (accept),
+  .head       (head),
+  .count      (count),
+  .lost       (lost),
+  .lost_pulse (lost_pulse)
 );

@@ -49,6 +49,7 @@ bind gdc_scheduler gdc_scheduler_checker u_checker (
   .walk_list_read       (walk_list_read),
   .walk_list_buffer     (walk_list_buffer),
   .job_plan             (u_issue.job_plan),
+  .retry_issue          (u_issue.retry_go),
   .forward_count        (u_issue.forward_count),
   .forward_subband      (u_issue.forward_oldest.subband),
   .forward_frame        (u_issue.forward_oldest.frame),

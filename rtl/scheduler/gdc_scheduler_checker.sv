@@ -59,6 +59,7 @@ module gdc_scheduler_checker
   input logic                      walk_list_read,
   input logic                      walk_list_buffer,
   input logic                      job_plan,
+  input logic                      retry_issue,
   input logic [FWD_QUEUE_DEPTH:0]  forward_count,
   input logic [SUBBAND_W-1:0]      forward_subband,
   input logic [FRAME_NUMBER_W-1:0] forward_frame,
@@ -75,6 +76,7 @@ module gdc_scheduler_checker
   logic [FRAME_NUMBER_W-1:0] last_frame [CHANNELS];
   logic [CHANNELS-1:0]       restart_due;
   logic [CHANNELS-1:0]       restart_due_new;
+  logic [CHANNELS-1:0]       change_restart;
   logic                      job_active;
   logic                      restart_expected;
   logic [SPEC_POOL-1:0]      spectrum_ready;
@@ -92,6 +94,7 @@ module gdc_scheduler_checker
       frame_seen      <= '0;
       restart_due     <= '0;
       restart_due_new <= '0;
+      change_restart  <= '0;
       spectrum_ready  <= '0;
       outstanding     <= 0;
       for (int channel = 0; channel < CHANNELS; channel++) begin
@@ -134,6 +137,12 @@ module gdc_scheduler_checker
         end
         restart_due[channel]     <= due_next;
         restart_due_new[channel] <= due_new_next;
+
+        if (activate && changed[channel]) begin
+          change_restart[channel] <= 1'b1;
+        end else if (this_job && job_desc.restart) begin
+          change_restart[channel] <= 1'b0;
+        end
       end
 
       if (handshake) begin
@@ -190,6 +199,12 @@ module gdc_scheduler_checker
   a_restart_taken: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     handshake && restart_expected |-> job_desc.restart);
 
+  c_commit_in_flight: cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+    activate && ((changed & issued) != '0));
+
+  c_restart_after_change: cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+    handshake && job_desc.restart && change_restart[job_desc.channel]);
+
   a_build_after_release: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     build_start || entry_write |-> !plan_busy[build_buffer] && !(old_valid && !activate));
 
@@ -216,6 +231,10 @@ module gdc_scheduler_checker
 
   a_walk_queue: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     32'(walk_count) <= SPEC_POOL);
+
+  // A retry is decided only for a channel that an earlier pass left behind
+  c_retried_channel: cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+    retry_issue);
 
   // ===========================================================================
   // Contexts and access

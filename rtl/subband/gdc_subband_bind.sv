@@ -13,6 +13,7 @@ bind gdc_subband_buffer gdc_subband_checker #(
   .in_index           (subband_in.index),
   .in_first           (subband_in.first),
   .in_last            (subband_in.last),
+  .in_odd_frame       (in_tag.pfb_frame[0]),
   .start              (slot.start),
   .primed             (slot.primed),
   .issue              (slot.issue),

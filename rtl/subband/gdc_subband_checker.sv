@@ -15,6 +15,7 @@ module gdc_subband_checker
   input logic [7:0]                in_index,
   input logic                      in_first,
   input logic                      in_last,
+  input logic                      in_odd_frame,
   input logic                      start,
   input logic                      primed,
   input logic                      issue,
@@ -60,6 +61,11 @@ module gdc_subband_checker
 
   a_input_last : assert property (
     @(posedge clk) disable iff (!$sampled(rst_n)) in_valid |-> in_last == (in_index == 8'd255)
+  );
+
+  c_odd_subband_odd_frame : cover property (
+    @(posedge clk) disable iff (!$sampled(rst_n))
+      in_valid && in_index[0] && in_odd_frame && (int'(in_index) < SUBBANDS)
   );
 
   // ===========================================================================

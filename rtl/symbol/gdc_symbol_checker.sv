@@ -38,6 +38,12 @@ module gdc_symbol_checker
   input logic                        soft_valid,
   input slot_t                       soft_slot,
 
+  // Timing NCO decision
+  input logic                        nco_step,
+  input logic                        nco_interpolate,
+  input logic                        nco_stuff,
+  input logic signed [ETA_W:0]       nco_step_size,
+
   // Slot bookkeeping
   input logic [ENGINE_SLOTS-1:0]     is_free,
   input logic [ENGINE_SLOTS-1:0]     is_wait,
@@ -202,5 +208,33 @@ module gdc_symbol_checker
 
   a_soft_slot: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     soft_valid |-> (soft_slot == symbol_line_slot[SOFT_DELAY-1]));
+
+  // ===========================================================================
+  // Skips and stuffs at the rate-offset limit
+  // ===========================================================================
+
+  // Near two samples per symbol a skip or a stuff comes only from a rate
+  // offset, and the limit is 200 ppm of the unit step. The step size holds
+  // the timing-loop output as well as rate_step, so an offset carried by the
+  // samples counts as much as one in rate_step.
+  localparam int                    NCO_ONE      = 1 << 24;
+  localparam int                    OFFSET_LIMIT = NCO_ONE / 5000;
+  localparam logic signed [ETA_W:0] SKIP_HIGH    = (ETA_W + 1)'(NCO_ONE - OFFSET_LIMIT);
+  localparam logic signed [ETA_W:0] SKIP_LOW     = (ETA_W + 1)'(NCO_ONE / 4 * 3);
+  localparam logic signed [ETA_W:0] STUFF_LOW    = (ETA_W + 1)'(NCO_ONE + OFFSET_LIMIT);
+
+  // The decision comes one clock after its step size
+  logic signed [ETA_W:0] decision_step_size;
+
+  always_ff @(posedge clk) begin
+    decision_step_size <= nco_step_size;
+  end
+
+  c_farrow_skip_limit: cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+    nco_step && !nco_interpolate
+    && (decision_step_size <= SKIP_HIGH) && (decision_step_size > SKIP_LOW));
+
+  c_farrow_stuff_limit: cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+    nco_step && nco_stuff && (decision_step_size >= STUFF_LOW));
 
 endmodule
