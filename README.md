@@ -99,6 +99,8 @@ Each line gives an issue and its reason or its measurement.
 - Three RTL files stay below 90% coverage on their own, two package files get
   no coverage points, and two test-plan cover points (ADC overload burst and
   AGC recovery) have no test that drives an overload burst.
+- Five mutants (M02, M06, M07, M13, M20) survive their tests. They are argued
+  equivalent in the mutant notes but not proved by eqy.
 - The two STATUS words of a channel are read separately, so a job that ends
   between the reads gives words from two jobs.
 - The scheduler unit tests use a reference written in the testbench by the
