@@ -165,7 +165,10 @@ twice the log gain.
 ``L = 1024 k + (floor(P * 2^10 / 2^k) - 1024)``
 
 which is Mitchell's approximation of ``log2 P`` in units of 2^-10 (16 bits
-unsigned).
+unsigned). The leading-one logarithm and the antilogarithm below follow the
+logarithmic representation and the antilogarithm of the Hybrid Bit-Adaptive
+Approximate Multiplier paper, sections 3.4.1 and 3.4.3, without its
+truncation.
 
 **Scaling.** With the gain ``G`` of the step, ``i = G >> 16`` and
 ``f = G - 65536 i`` (Mitchell's antilogarithm ``2^G ~ 2^i (1 + f)``), the
