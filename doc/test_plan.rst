@@ -161,8 +161,8 @@ mutants``.
 Outcome                                Mutants
 =====================================  =======================================
 Killed by their test                   M01, M03, M04, M08, M09, M11, M12, M14,
-                                       M17, M18, M19, M21, M24, M25, M26, M29,
-                                       M30, M31, M32
+                                       M18, M19, M21, M24, M25, M26, M29, M30,
+                                       M31, M32, M33
 Proved equivalent by eqy               M16, M22, M23, M27
 Argued equivalent, not proved          M02, M06, M07, M13, M20
 Waived with a reason                   M10, M15

@@ -58,7 +58,7 @@ def main():
     failed = sum(line.startswith("fail") for line in lines)
     known = sum(line.startswith("known") for line in lines)
     print(f"known issues that do not fail CI: {known}")
-    print(f"{passed} passed, {failed} failed")
+    print(f"results: {passed} passed, {failed} failed")
     return 1 if failed or not lines else 0
 
 
