@@ -4,7 +4,8 @@
 
 SHELL   := /bin/bash
 PYTHON  ?= python3
-BUILD   := build
+BUILD   ?= $(or $(GDC_BUILD),build)
+export GDC_BUILD := $(abspath $(BUILD))
 RESULTS := $(BUILD)/results
 
 export PYTHONPATH := $(CURDIR)/dv/model

@@ -5,6 +5,7 @@
 
 import argparse
 import fnmatch
+import os
 import pathlib
 import re
 import subprocess
@@ -12,6 +13,7 @@ import sys
 from collections import defaultdict
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+BUILD_ROOT = pathlib.Path(os.environ.get("GDC_BUILD", ROOT / "build")).resolve()
 MERGE = "verilator_coverage"
 SHIPPED_LIST = ROOT / "rtl" / "gdc_full.f"
 NOT_RTL = ("*_checker.sv", "*_bind.sv")
@@ -81,8 +83,8 @@ def main():
     parser.add_argument("--goal", type=float, default=90.0)
     parser.add_argument("--waivers", default=str(ROOT / "dv" / "coverage_waivers.txt"))
     parser.add_argument("--plan", default=str(ROOT / "dv" / "cover_points.txt"))
-    parser.add_argument("--out", default=str(ROOT / "build" / "coverage"))
-    parser.add_argument("--results", default=str(ROOT / "build" / "results" / "coverage.txt"))
+    parser.add_argument("--out", default=str(BUILD_ROOT / "coverage"))
+    parser.add_argument("--results", default=str(BUILD_ROOT / "results" / "coverage.txt"))
     args = parser.parse_args()
 
     out = pathlib.Path(args.out)
@@ -93,11 +95,11 @@ def main():
     # Merge per testbench, then over all testbenches
     merged = []
     for unit in units:
-        tests = sorted((ROOT / "build" / unit / "cov" / "tests").glob("*.dat"))
+        tests = sorted((BUILD_ROOT / unit / "cov" / "tests").glob("*.dat"))
         if not tests:
             lines.append(f"fail coverage run {unit} (no passing test wrote a database)")
             continue
-        database = ROOT / "build" / unit / "cov" / "coverage.dat"
+        database = BUILD_ROOT / unit / "cov" / "coverage.dat"
         subprocess.run([MERGE, "--write", str(database)] + [str(t) for t in tests], cwd=ROOT,
                        check=True, stdout=subprocess.DEVNULL)
         merged.append(database)

@@ -3,10 +3,12 @@
 # results.py : merge check results and apply the known issues
 # =============================================================================
 
+import os
 import pathlib
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+BUILD_ROOT = pathlib.Path(os.environ.get("GDC_BUILD", ROOT / "build")).resolve()
 
 
 def known_keys():
@@ -36,7 +38,7 @@ EXPECTED = ("lint", "model", "test", "test4", "test4-top", "elab", "coverage", "
 
 
 def main():
-    results = ROOT / "build" / "results"
+    results = BUILD_ROOT / "results"
     keys = known_keys()
     lines = [f"fail missing {name}.txt, the step did not run"
              for name in EXPECTED if not (results / f"{name}.txt").exists()]

@@ -13,6 +13,7 @@ import sys
 from concurrent.futures import ThreadPoolExecutor
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+BUILD_ROOT = pathlib.Path(os.environ.get("GDC_BUILD", ROOT / "build")).resolve()
 PASS_PATTERN = "TEST PASSED {name}"
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
@@ -49,7 +50,7 @@ def run(command, log, timeout, env=None):
 
 
 def unit_build(unit, args):
-    build = ROOT / "build" / unit
+    build = BUILD_ROOT / unit
     return build / "cov" if args.coverage else build
 
 
@@ -57,7 +58,7 @@ def build_unit(unit, args):
     unit_dir = ROOT / "dv" / unit
     build = unit_build(unit, args)
     build.mkdir(parents=True, exist_ok=True)
-    where = build.relative_to(ROOT)
+    where = os.path.relpath(build, ROOT)
     top = f"tb_{unit}"
     command = shlex.split(args.compile) + [
         "-f", str(unit_dir / "tb.f"), "--top-module", top, "--Mdir", str(build / "obj")]
@@ -98,7 +99,7 @@ def run_test(unit, name, seed, extra, args):
     # Only passing tests count towards coverage
     if args.coverage and not passed:
         database.unlink(missing_ok=True)
-    return passed, str(log.relative_to(ROOT))
+    return passed, os.path.relpath(log, ROOT)
 
 
 def main():
@@ -115,7 +116,7 @@ def main():
     parser.add_argument("--build-timeout", type=int, default=1200)
     parser.add_argument("--test-timeout", type=int, default=900)
     parser.add_argument("--known", default=str(ROOT / "dv" / "known_issues.txt"))
-    parser.add_argument("--results", default=str(ROOT / "build" / "results" / "test.txt"))
+    parser.add_argument("--results", default=str(BUILD_ROOT / "results" / "test.txt"))
     args = parser.parse_args()
     if args.coverage and args.simulator:
         parser.error("--coverage runs in Verilator only")
@@ -126,7 +127,7 @@ def main():
     lines = []
 
     if args.simulator:
-        built = {unit: None if (ROOT / "build" / unit / "vectors").exists() or
+        built = {unit: None if (BUILD_ROOT / unit / "vectors").exists() or
                  not (ROOT / "dv" / unit / "vectors.py").exists()
                  else "vectors missing, run the two-state tests first" for unit in units}
     else:

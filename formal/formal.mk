@@ -2,8 +2,8 @@
 # formal.mk : SymbiYosys proofs at the formal size
 # =============================================================================
 
-RESULTS        ?= build/results
-FORMAL_BUILD   := build/formal
+RESULTS        ?= $(BUILD)/results
+FORMAL_BUILD   := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 900
 
 # Proof set and task of every run

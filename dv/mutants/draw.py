@@ -4,11 +4,13 @@
 # =============================================================================
 
 import argparse
+import os
 import pathlib
 import re
 import subprocess
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+BUILD_ROOT = pathlib.Path(os.environ.get("GDC_BUILD", ROOT / "build")).resolve()
 
 # Unit folders of the RTL and the testbench that owns each
 UNITS = {
@@ -101,7 +103,7 @@ def main():
 
     # Draw with shuf from a fixed random source, half in control logic
     def draw(entries, count):
-        source = ROOT / "build" / "mutants" / "random-source"
+        source = BUILD_ROOT / "mutants" / "random-source"
         source.parent.mkdir(parents=True, exist_ok=True)
         source.write_bytes((args.seed.encode() * 4096)[:1 << 16])
         result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],

@@ -12,6 +12,7 @@ import sys
 from concurrent.futures import ThreadPoolExecutor
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+BUILD_ROOT = pathlib.Path(os.environ.get("GDC_BUILD", ROOT / "build")).resolve()
 
 
 def passing_units(results):
@@ -26,7 +27,7 @@ def passing_units(results):
 
 def run_mutant(row, args):
     ident, file, number, _, unit, test, old, new = row
-    work = ROOT / "build" / "mutants" / ident
+    work = BUILD_ROOT / "mutants" / ident
     shutil.rmtree(work, ignore_errors=True)
     for folder in ("rtl", "dv", "include"):
         if (args.source / folder).exists():
@@ -57,7 +58,7 @@ def run_mutant(row, args):
     with open(build / "compile.log", "w") as log:
         if subprocess.run(compile_command, cwd=work, stdout=log, stderr=subprocess.STDOUT).returncode:
             return ident, "no-build", "compile failed"
-    vectors = ROOT / "build" / unit / "vectors"
+    vectors = BUILD_ROOT / unit / "vectors"
     command = [str(build / "obj" / f"Vtb_{unit}"), f"+test={test}", f"+seed={seed}",
                f"+vectors={vectors}"]
     with open(build / "test.log", "w") as log:
@@ -75,8 +76,8 @@ def run_mutant(row, args):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default=str(ROOT / "dv" / "mutants" / "mutants.tsv"))
-    parser.add_argument("--results", default=str(ROOT / "build" / "results" / "test.txt"))
-    parser.add_argument("--out", default=str(ROOT / "build" / "results" / "mutants.txt"))
+    parser.add_argument("--results", default=str(BUILD_ROOT / "results" / "test.txt"))
+    parser.add_argument("--out", default=str(BUILD_ROOT / "results" / "mutants.txt"))
     parser.add_argument("--waived", default=str(ROOT / "dv" / "mutants" / "waived.txt"))
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--source", type=pathlib.Path, default=ROOT,
