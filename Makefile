@@ -25,13 +25,17 @@ include formal/formal.mk
 
 all: lint test elab
 
-# Every unit runs at the top level, so CI adds coverage, proofs and mutants
+# Every unit runs at the top level, so CI adds coverage, proofs and mutants.
+# The two-state tests collect coverage as they run, so the coverage step only
+# merges their databases, and the steps that need no new build run side by side.
+CI_PARALLEL ?= 3
+
 ci:
 	@status=0; \
-	for step in lint test elab coverage mutants; do \
-	  $(MAKE) --no-print-directory $$step || status=1; \
-	done; \
-	$(MAKE) --no-print-directory -j6 formal || status=1; \
+	$(MAKE) --no-print-directory lint || status=1; \
+	$(MAKE) --no-print-directory TEST_COVERAGE=1 TEST_EXTRA= test || status=1; \
+	$(MAKE) --no-print-directory -k -j$(CI_PARALLEL) --output-sync=target TEST_COVERAGE=1 \
+	  $(TEST_EXTRA) elab coverage mutants formal || status=1; \
 	exit $$status
 
 # =============================================================================
@@ -59,18 +63,26 @@ lint:
 # Tests
 # =============================================================================
 
-# Two-state tests first, since the four-state runs reuse their vectors
+# Two-state tests first, since the four-state runs reuse their vectors. With
+# TEST_COVERAGE=1 they are built with coverage and leave their databases for
+# the coverage step.
+TEST_COVERAGE ?= 0
+COVERAGE_RUN  := $(if $(filter 1,$(TEST_COVERAGE)),--coverage --build-timeout 2400)
+
 test: model-test
 	@status=0; \
-	$(PYTHON) dv/run_tests.py --results $(RESULTS)/test.txt || status=1; \
+	$(PYTHON) dv/run_tests.py $(COVERAGE_RUN) --results $(RESULTS)/test.txt || status=1; \
 	for extra in $(TEST_EXTRA); do $(MAKE) --no-print-directory $$extra || status=1; done; \
 	exit $$status
 
-# Coverage builds sit in build/<unit>/cov and leave the test builds alone
+# Coverage builds sit in build/<unit>/cov and leave the test builds alone. After
+# a test run with TEST_COVERAGE=1 only the report is made.
 coverage:
 	@status=0; \
-	$(PYTHON) dv/run_tests.py --coverage --tag coverage-test --build-timeout 2400 \
-	  --results $(RESULTS)/coverage-tests.txt || status=1; \
+	if [ "$(TEST_COVERAGE)" != 1 ]; then \
+	  $(PYTHON) dv/run_tests.py --coverage --tag coverage-test --build-timeout 2400 \
+	    --results $(RESULTS)/coverage-tests.txt || status=1; \
+	fi; \
 	$(PYTHON) dv/coverage_report.py --results $(RESULTS)/coverage.txt || status=1; \
 	exit $$status
 

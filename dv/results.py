@@ -33,8 +33,8 @@ def result_key(words):
 
 
 # Every CI step writes one of these, so a missing file is a step that did not run
-EXPECTED = ("lint", "model", "test", "test4", "test4-top", "elab", "coverage", "coverage-tests",
-            "mutants", "formal")
+EXPECTED = ("lint", "model", "test", "test4", "test4-top", "elab", "coverage", "mutants",
+            "formal")
 
 
 def main():

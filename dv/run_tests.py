@@ -71,7 +71,7 @@ def build_unit(unit, args):
     vectors = unit_dir / "vectors.py"
     if vectors.exists():
         env = dict(os.environ, PYTHONPATH=str(ROOT / "dv" / "model"))
-        command = [sys.executable, str(vectors), "--out", str(build / "vectors")]
+        command = [sys.executable, str(vectors), "--out", str(BUILD_ROOT / unit / "vectors")]
         if run(command, build / "vectors.log", args.build_timeout, env) != 0:
             return f"vector generation failed, see {where}/vectors.log"
     return None
@@ -79,7 +79,7 @@ def build_unit(unit, args):
 
 def run_test(unit, name, seed, extra, args):
     build = unit_build(unit, args)
-    plusargs = [f"+test={name}", f"+seed={seed}", f"+vectors={build / 'vectors'}"] + extra
+    plusargs = [f"+test={name}", f"+seed={seed}", f"+vectors={BUILD_ROOT / unit / 'vectors'}"] + extra
     database = build / "tests" / f"{name}.dat"
     if args.coverage:
         database.parent.mkdir(exist_ok=True)
