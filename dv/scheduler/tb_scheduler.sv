@@ -85,7 +85,6 @@ module tb_scheduler;
   int          deferrals;
   int          pool_overruns;
   int          overrun_subband_seen;
-  bit          late_issue [64];
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -135,6 +134,7 @@ module tb_scheduler;
   chan_entry_t committed    [CHANNELS];
   chan_entry_t plan_entry   [PLANS_MAX][CHANNELS];
   longint      plan_from    [PLANS_MAX];
+  int          plan_frame   [PLANS_MAX];
   int          plan_count;
   int          active_plan;
   longint      commit_cycle;
@@ -216,7 +216,8 @@ module tb_scheduler;
       if (from < 0) fail($sformatf("applied at frame %0d without a frame boundary", frame));
     end
     if (plan >= PLANS_MAX) $fatal(1, "too many plans");
-    plan_from[plan] = from;
+    plan_from[plan]  = from;
+    plan_frame[plan] = frame;
     for (int channel = 0; channel < CHANNELS; channel++) begin
       plan_entry[plan][channel] = committed[channel];
       if (restart_new[channel]) restart_any[channel] = 1'b1;
@@ -444,6 +445,19 @@ module tb_scheduler;
   bit     job_restarts  [CHANNELS][$];
   int     job_fine      [CHANNELS][$];
 
+  // Every accepted job with its plan and clock
+  typedef struct {
+    int     channel;
+    int     frame;
+    int     plan;
+    longint cycle;
+    bit     restart;
+    bit     last;
+    int     fine;
+  } logged_job_t;
+
+  logged_job_t job_log [$];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       job.ready <= 1'b0;
@@ -548,6 +562,8 @@ module tb_scheduler;
     job_frames[channel].push_back(int'(desc.frame));
     job_restarts[channel].push_back(desc.restart);
     job_fine[channel].push_back(int'(desc.fine_freq));
+    job_log.push_back('{channel, int'(desc.frame), plan, cycle, desc.restart, desc.last_of_spectrum,
+                        int'(desc.fine_freq)});
   endtask
 
   // ===========================================================================
@@ -1013,6 +1029,7 @@ module tb_scheduler;
       job_restarts[channel].delete();
       job_fine[channel].delete();
     end
+    job_log.delete();
   endfunction
 
   // ===========================================================================
@@ -1228,10 +1245,22 @@ module tb_scheduler;
     drain();
   endtask
 
-  // The last slot's job of the old frame issues after the boundary
+  task automatic wait_slot(int slot_number);
+    do @(posedge clk); while (!(slot.start && int'(slot.slot) == slot_number));
+  endtask
+
+  // The last slot's job of the old frame issues after the boundary. The job
+  // sink is held from the boundary until the second commit has been requested,
+  // so that the old plan's late walk is outstanding at that request in every
+  // simulator.
   task automatic test_late_restart();
-    int earlier;
-    int late_jobs;
+    int     earlier;
+    int     change_frame;
+    int     change_plan;
+    longint second_request;
+    int     late_jobs;
+    int     held_jobs;
+
     program_basic();
     chan_write(3, make_entry(1, rev_bits(SLOTS - 1), -1, 16'h0300, 0, 1, 350000, 3));
     chan_write(5, make_entry(1, rev_bits(SLOTS - 1), -300, 16'h0500, 5, 1, 380000, 1));
@@ -1240,35 +1269,68 @@ module tb_scheduler;
     wait_commit(earlier);
     set_run(1'b1);
     frames(3);
+    ready_percent = 100;
     clear_counts();
+
+    // Change early in a frame, so that the build ends before the next boundary
+    wait_slot(1);
     chan_write(3, make_entry(1, rev_bits(SLOTS - 1), -1, 16'h0333, 0, 1, 350000, 3));
     earlier = applied_count;
     commit();
+    wait_slot(0);
+    change_frame  = int'(slot.frame);
+    ready_percent = 0;
     wait_commit(earlier);
+    change_plan = active_plan;
+    if (plan_frame[change_plan] != change_frame) begin
+      fail($sformatf("change applied at frame %0d, expected %0d", plan_frame[change_plan],
+                     change_frame));
+    end
 
-    // A second commit at once must wait for the old plan's late walks
+    // Second commit while the late walk of the old plan is outstanding
     chan_write(5, make_entry(1, rev_bits(SLOTS - 1), -300, 16'h0555, 5, 1, 380000, 1));
     earlier = applied_count;
     commit();
+    second_request = cycle;
+    clocks(2 * CHANNELS + SUBBANDS + 64);
+    ready_percent = 100;
     wait_commit(earlier);
+    if (plan_frame[active_plan] != int'(FRAME_NUMBER_W'(change_frame + 1))) begin
+      fail($sformatf("second commit applied at frame %0d, expected %0d", plan_frame[active_plan],
+                     FRAME_NUMBER_W'(change_frame + 1)));
+    end
     frames(3);
+
     expect_counts(3, 1, "late restart");
     expect_counts(5, 1, "late restart");
     late_jobs = 0;
-    foreach (job_frames[3][index]) begin
-      if ($signed(FRAME_NUMBER_W'(job_frames[3][index] - restart_frame[3])) < 0
-          && job_fine[3][index] == 16'h0300 && late_issue[index]) late_jobs++;
+    held_jobs = 0;
+    foreach (job_log[index]) begin
+      logged_job_t entry;
+      entry = job_log[index];
+      if (entry.plan == change_plan - 1 && entry.cycle > plan_from[change_plan]) begin
+        if (entry.channel == 3) begin
+          late_jobs++;
+          if (entry.restart || entry.fine != 16'h0300) begin
+            fail($sformatf("late old-plan job of channel 3 restart %0d fine %h", entry.restart,
+                           entry.fine));
+          end
+        end
+        if (entry.last && entry.cycle > second_request) held_jobs++;
+      end
+      if (entry.restart) begin
+        if (entry.channel == 3 && (entry.plan != change_plan || entry.fine != 16'h0333)) begin
+          fail($sformatf("channel 3 restarted by a job of plan %0d", entry.plan));
+        end
+        if (entry.channel == 5 && (entry.plan != change_plan + 1 || entry.fine != 16'h0555)) begin
+          fail($sformatf("channel 5 restarted by a job of plan %0d", entry.plan));
+        end
+      end
     end
-    if (late_jobs == 0) fail("no old-plan job of the last slot issued after the boundary");
+    if (late_jobs != 1) fail($sformatf("%0d old-plan jobs of channel 3 after the boundary", late_jobs));
+    if (held_jobs == 0) fail("the old plan's late walk ended before the second commit request");
     drain();
   endtask
-
-  always @(posedge clk) begin
-    if (rst_n && job.valid && job.ready && job.desc.channel == CHANNEL_W'(3)) begin
-      if (job_frames[3].size() < 64) late_issue[job_frames[3].size()] = (plan_count > 1)
-        && (cycle > plan_from[plan_count - 1]) && buffer_plan[job.desc.spectrum] != plan_count - 1;
-    end
-  end
 
   task automatic test_run_restart();
     int earlier;
