@@ -1488,6 +1488,128 @@ module tb_scheduler;
     drain();
   endtask
 
+  // ===========================================================================
+  // Admission scripts from the model
+  // ===========================================================================
+
+  int script_commits;
+  int script_mismatches;
+  int script_accepted;
+  int script_rejected;
+
+  // Commit and compare the outcome with the model's
+  task automatic script_commit(int line, int expect_applied, int expect_reason, int expect_index,
+                               output bit matched);
+    int     applied_before;
+    int     rejected_before;
+    longint limit;
+    string  observed;
+    string  expected;
+
+    applied_before  = applied_count;
+    rejected_before = rejected_count;
+    commit();
+    limit = cycle + COMMIT_BOUND;
+    while (applied_count == applied_before && rejected_count == rejected_before && cycle < limit) begin
+      @(posedge clk);
+    end
+    clocks(2);
+
+    if (applied_count != applied_before) observed = "applied";
+    else if (rejected_count != rejected_before)
+      observed = $sformatf("rejected reason %0d channel %0d", last_reject_reason, last_reject_index);
+    else observed = "no result";
+    expected = expect_applied ? "applied"
+             : $sformatf("rejected reason %0d channel %0d", expect_reason, expect_index);
+
+    matched = observed == expected;
+    if (matched && !expect_applied) begin
+      matched = commit_rejected && !commit_applied && int'(reject_reason) == expect_reason
+             && int'(reject_index) == expect_index;
+      if (!matched) begin
+        observed = $sformatf("event %s, ports applied %0d rejected %0d reason %0d channel %0d",
+                             observed, commit_applied, commit_rejected, reject_reason, reject_index);
+      end
+    end else if (matched) begin
+      matched = commit_applied && !commit_rejected;
+      if (!matched) observed = $sformatf("event applied, ports applied %0d rejected %0d",
+                                         commit_applied, commit_rejected);
+    end
+    if (!matched) begin
+      script_mismatches++;
+      fail($sformatf("script line %0d commit %0d: expected %s, observed %s", line, script_commits,
+                     expected, observed));
+    end
+    if (expect_applied) script_accepted++;
+    else script_rejected++;
+    script_commits++;
+  endtask
+
+  // A mismatch makes the model's active plan unreliable, so the rest of that
+  // sequence is skipped up to the next reset
+  task automatic test_script(string name);
+    string directory;
+    string command;
+    int    fd;
+    int    line;
+    int    value [9];
+    bit    matched;
+    bit    skipping;
+
+    if (!$value$plusargs("vectors=%s", directory)) directory = "build/scheduler/vectors";
+    fd = $fopen({directory, "/", name, ".txt"}, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s/%s.txt", directory, name));
+      return;
+    end
+    line     = 0;
+    skipping = 1'b0;
+    while ($fscanf(fd, "%s", command) == 1) begin
+      line++;
+      case (command)
+        "reset": begin
+          if (run) drain();
+          do_reset();
+          clear_counts();
+          skipping = 1'b0;
+        end
+        "write": begin
+          if ($fscanf(fd, "%d %d %d %d %d %d %d %d %d", value[0], value[1], value[2], value[3],
+                      value[4], value[5], value[6], value[7], value[8]) != 9) begin
+            $fatal(1, "%s line %0d: bad write", name, line);
+          end
+          if (!skipping) begin
+            chan_write(value[0], make_entry(value[1], value[3], value[4], value[5], value[6],
+                                            value[7], value[8], value[2]));
+          end
+        end
+        "commit": begin
+          if ($fscanf(fd, "%d %d %d", value[0], value[1], value[2]) != 3) begin
+            $fatal(1, "%s line %0d: bad commit", name, line);
+          end
+          if (!skipping) begin
+            script_commit(line, value[0], value[1], value[2], matched);
+            skipping = !matched;
+          end
+        end
+        "run": begin
+          if ($fscanf(fd, "%d", value[0]) != 1) $fatal(1, "%s line %0d: bad run", name, line);
+          if (!skipping) set_run(value[0] != 0);
+        end
+        "frames": begin
+          if ($fscanf(fd, "%d", value[0]) != 1) $fatal(1, "%s line %0d: bad frames", name, line);
+          if (!skipping) frames(value[0]);
+        end
+        default: $fatal(1, "%s line %0d: unknown command %s", name, line, command);
+      endcase
+    end
+    $fclose(fd);
+    if (run) drain();
+    $display("%s: %0d commits, %0d accepted and %0d rejected by the model, %0d mismatches", name,
+             script_commits, script_accepted, script_rejected, script_mismatches);
+    if (script_commits == 0) fail("script made no commit");
+  endtask
+
   // A slow job sink holds every pool buffer, so forward jobs are dropped
   task automatic test_overrun();
     int earlier;
@@ -1569,7 +1691,10 @@ module tb_scheduler;
       "overrun":           test_overrun();
       "run_quick_toggle":  test_run_quick_toggle();
       "run_fall_activation": test_run_fall_activation();
-      default:             fail($sformatf("unknown test %s", test_name));
+      default: begin
+        if (test_name.len() > 10 && test_name.substr(0, 9) == "admission_") test_script(test_name);
+        else fail($sformatf("unknown test %s", test_name));
+      end
     endcase
 
     $display("%0d jobs, %0d spectra, %0d passed over, %0d commits applied, %0d rejected, %0d overruns",
