@@ -118,6 +118,14 @@ module tb_top_load;
   entry_t      entries[$];
   measure_t    measures[tb_top_load_pkg::PHASES][$];
 
+  // Commit made while the input plays
+  bit          late_commit;
+  int          late_at;
+  int          late_applied;
+  int          late_reason;
+  int          late_index;
+  entry_t      late_entries[$];
+
   function automatic int cfg(string key);
     if (!config_value.exists(key)) $fatal(1, "config.txt lacks %s", key);
     return config_value[key];
@@ -191,6 +199,23 @@ module tb_top_load;
 
     if (input_words.size() != cfg($sformatf("samples_%0d", phase)))
       $fatal(1, "samples_%0d.txt holds %0d samples", phase, input_words.size());
+
+    late_entries.delete();
+    late_commit = config_value.exists($sformatf("commit_%0d", phase));
+    if (late_commit) begin
+      int count;
+      fd = tb_top_load_pkg::open_vector($sformatf("commit_%0d.txt", phase));
+      if ($fscanf(fd, "%d %d %d %d %d", late_at, late_applied, late_reason, late_index, count) != 5)
+        $fatal(1, "commit_%0d.txt has no header line", phase);
+      repeat (count) begin
+        if ($fscanf(fd, "%d %d %d %d %d %d %d %d %d", entry.channel, entry.enable,
+                    entry.modulation, entry.subband, entry.bin_offset, entry.fine_freq,
+                    entry.profile, entry.halfbands, entry.rate_step) != 9)
+          $fatal(1, "commit_%0d.txt ends early", phase);
+        late_entries.push_back(entry);
+      end
+      $fclose(fd);
+    end
   endtask
 
   // ===========================================================================
@@ -384,14 +409,15 @@ module tb_top_load;
     write_reg("PROFILE_INDEX", 0);
     foreach (profile_bins[bin]) write_reg("PROFILE_DATA", profile_bins[bin] & reg_of("PROFILE_DATA_MASK"));
 
-    foreach (entries[i]) begin
-      write_reg("CHAN_INDEX", entries[i].channel);
-      for (int word = 0; word < 3; word++) begin
-        write_reg($sformatf("CHAN_DATA%0d", word),
-                  tb_chan_word(word, entries[i].enable, entries[i].modulation, entries[i].subband,
-                               entries[i].bin_offset, entries[i].fine_freq, entries[i].profile,
-                               entries[i].halfbands, entries[i].rate_step));
-      end
+    foreach (entries[i]) write_entry(entries[i]);
+  endtask
+
+  task automatic write_entry(entry_t entry);
+    write_reg("CHAN_INDEX", entry.channel);
+    for (int word = 0; word < 3; word++) begin
+      write_reg($sformatf("CHAN_DATA%0d", word),
+                tb_chan_word(word, entry.enable, entry.modulation, entry.subband, entry.bin_offset,
+                             entry.fine_freq, entry.profile, entry.halfbands, entry.rate_step));
     end
   endtask
 
@@ -414,6 +440,49 @@ module tb_top_load;
     read_reg("EVENT_DATA", data);
     write_reg("IRQ_STATUS", reg_of("IRQ_ALL"));
   endtask
+
+  // Commit while running, whose result and status registers are checked
+  task automatic commit_running();
+    int unsigned data;
+    int unsigned expected_status;
+    int unsigned expected_event;
+    int          waited = 0;
+
+    foreach (late_entries[i]) write_entry(late_entries[i]);
+    write_reg("COMMIT", reg_of("COMMIT_START_MASK"));
+    do begin
+      repeat (64) tick();
+      read_reg("COMMIT", data);
+      waited++;
+      if (waited > 100_000) $fatal(1, "running commit still pending (COMMIT 0x%08h)", data);
+    end while ((data & reg_of("COMMIT_PENDING_MASK")) != 0);
+    $display("running commit finished at clock %0d with COMMIT 0x%08h", cycles, data);
+
+    if (late_applied != 0) begin
+      if (data != reg_of("COMMIT_APPLIED_MASK")) fail($sformatf("COMMIT 0x%08h, expected applied", data));
+      expected_status = 0;
+    end else begin
+      if (data != reg_of("COMMIT_REJECTED_MASK"))
+        fail($sformatf("COMMIT 0x%08h, expected rejected", data));
+      expected_status = field_put(late_reason, "COMMIT_STATUS_REASON") |
+                        field_put(late_index, "COMMIT_STATUS_INDEX");
+    end
+    expect_reg("COMMIT_STATUS", expected_status);
+
+    if (late_applied == 0) begin
+      expected_event = reg_of("EVENT_COMMIT_REJECTED") << reg_of("EVENT_KIND_SHIFT") |
+                       late_reason | late_index << 4;
+      expect_reg("EVENT_DATA", expected_event);
+      read_reg("IRQ_STATUS", data);
+      if ((data & reg_of("IRQ_COMMIT_REJECTED")) == 0)
+        fail($sformatf("IRQ_STATUS 0x%08h without the commit-rejected bit", data));
+      write_reg("IRQ_STATUS", reg_of("IRQ_COMMIT_REJECTED"));
+    end
+  endtask
+
+  function automatic int unsigned field_put(int value, string field);
+    return (value << reg_of({field, "_SHIFT"})) & reg_of({field, "_MASK"});
+  endfunction
 
   // ===========================================================================
   // Loss interrupt watch
@@ -463,6 +532,10 @@ module tb_top_load;
     progress = 0;
     while (adc_next < samples) begin
       repeat (1000) tick();
+      if (late_commit && adc_next >= late_at) begin
+        late_commit = 1'b0;
+        commit_running();
+      end
       if (adc_next >= progress + 1_000_000) begin
         progress += 1_000_000;
         $display("phase %0d: %0d samples at clock %0d", phase, adc_next, cycles);

@@ -14,7 +14,7 @@ import numpy as np
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
-from gdc_model import filters, front, metrics, params, twin  # noqa: E402
+from gdc_model import admission, filters, front, metrics, params, plans, twin  # noqa: E402
 from gdc_model.schedule import Entry, Epoch, input_samples, rate_step, records  # noqa: E402
 from gdc_model.schedule import MOD_QPSK  # noqa: E402
 from gdc_model.symbol import LoopConfig  # noqa: E402
@@ -41,6 +41,7 @@ class Phase:
     records: bool = False
     measure: dict = field(default_factory=dict)   # channel -> (kind, scale, label)
     twin: bool = False
+    commit: dict = None                           # commit made while the input plays
 
 
 @dataclass
@@ -250,9 +251,44 @@ def accuracy_test(p):
     return Test("accuracy", frames, 50, phases)
 
 
+# -----------------------------------------------------------------------------
+# Admission: a plan at the limit, and a commit rejected under traffic
+# -----------------------------------------------------------------------------
+
+def admission_limit_test(p):
+    frames = 4
+    plan = plans.limit_plan(p)
+    outcome = admission.Admission(p).commit({entry.channel: entry for entry in plan})
+    assert outcome.applied, outcome
+    count = input_samples(frames, p)
+    x_re, x_im = load_stimulus(plan, count, p, np.random.default_rng(17))
+    return Test("admission_limit", frames, 50, [Phase(plan, x_re, x_im, records=True)],
+                symbols_per_channel=int(round(frames * FRAME_TIME * 25000.0)))
+
+
+def reject_running_test(p):
+    frames = 3
+    plan, change = plans.rejected_change(p)
+    model = admission.Admission(p)
+    assert model.commit({entry.channel: entry for entry in plan}).applied
+    shadow = {entry.channel: entry for entry in plan}
+    shadow.update({entry.channel: entry for entry in change})
+    outcome = model.commit(shadow)
+    assert not outcome.applied, "the change must be rejected"
+    count = input_samples(frames, p)
+    x_re, x_im = load_stimulus(plan, count, p, np.random.default_rng(19))
+    at = p.PFB_DECIMATION * (front.first_frame(p) + p.FRAME_PFB_FRAMES * 3 // 2)
+    commit = {"at": at, "entries": change, "applied": 0, "reason": outcome.reason,
+              "index": outcome.channel}
+    return Test("reject_running", frames, 50,
+                [Phase(plan, x_re, x_im, records=True, commit=commit)],
+                symbols_per_channel=int(round(frames * FRAME_TIME * 25000.0)))
+
+
 def tests(p):
     return {"throughput": throughput_test, "selectivity": selectivity_test,
-            "accuracy": accuracy_test}
+            "accuracy": accuracy_test, "admission_limit": admission_limit_test,
+            "reject_running": reject_running_test}
 
 
 # -----------------------------------------------------------------------------
@@ -275,6 +311,11 @@ def write_jobs(path, jobs, attribute):
                 handle.write("".join(f"{int(a)} {int(b)}\n" for a, b in zip(re_part, im_part)))
             else:
                 handle.write("".join(f"{a:.9e} {b:.9e}\n" for a, b in zip(re_part, im_part)))
+
+
+def entry_line(e):
+    return (f"{e.channel} {int(e.enable)} {e.mod} {e.subband} {e.bin_offset} {e.fine_freq} "
+            f"{e.profile} {e.halfbands} {e.rate_step}\n")
 
 
 def write_phase(directory, index, phase, test, p, coef, profiles):
@@ -320,9 +361,14 @@ def write_phase(directory, index, phase, test, p, coef, profiles):
         words = ((phase.x_im & 0xFFFF) << 16) | (phase.x_re & 0xFFFF)
         handle.write("".join(f"{int(w):08x}\n" for w in words))
     with open(directory / f"channels_{index}.txt", "w") as handle:
-        for e in phase.entries:
-            handle.write(f"{e.channel} {int(e.enable)} {e.mod} {e.subband} {e.bin_offset} "
-                         f"{e.fine_freq} {e.profile} {e.halfbands} {e.rate_step}\n")
+        handle.write("".join(entry_line(e) for e in phase.entries))
+    if phase.commit is not None:
+        commit = phase.commit
+        with open(directory / f"commit_{index}.txt", "w") as handle:
+            handle.write(f"{commit['at']} {commit['applied']} {commit['reason']} {commit['index']} "
+                         f"{len(commit['entries'])}\n")
+            handle.write("".join(entry_line(e) for e in commit["entries"]))
+        summary["commit"] = {key: commit[key] for key in ("at", "applied", "reason", "index")}
     summary["seconds"] = round(time.time() - started, 1)
     return len(phase.x_re), summary
 
@@ -341,6 +387,8 @@ def write_test(test, out, p):
         config[f"samples_{index}"] = samples
         config[f"jobs_{index}"] = summary["jobs"]
         config[f"records_{index}"] = summary["records"]
+        if phase.commit is not None:
+            config[f"commit_{index}"] = 1
         summaries.append(summary)
     (directory / "coef.txt").write_text("\n".join(str(int(v)) for v in coef) + "\n")
     (directory / "profiles.txt").write_text(

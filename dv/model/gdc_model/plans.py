@@ -1,0 +1,138 @@
+# =============================================================================
+# plans.py : channel plans for admission and load tests
+# =============================================================================
+
+from .params import FULL
+from .schedule import MOD_QPSK, Entry, rate_step, slot_of
+
+BINS_PER_SUBBAND = 512
+
+
+# -----------------------------------------------------------------------------
+# Building blocks
+# -----------------------------------------------------------------------------
+
+def spread_offsets(count):
+    """Bin offsets of count channels spaced evenly across one sub-band."""
+    spacing = BINS_PER_SUBBAND // max(count, 1)
+    first = -(count - 1) * spacing // 2
+    return [first + spacing * k for k in range(count)]
+
+
+def fill(counts, p=FULL, first_channel=0, profile=0, halfbands=0, symbol_rate=25000.0):
+    """Entries for a {sub-band: count} map, channels numbered in sub-band order."""
+    entries = []
+    channel = first_channel
+    for subband in sorted(counts):
+        for k, offset in enumerate(spread_offsets(counts[subband])):
+            entries.append(Entry(channel=channel, mod=MOD_QPSK, subband=subband, bin_offset=offset,
+                                 fine_freq=(37 * channel) & 0xFFFF, profile=(profile + k) % 2
+                                 if profile < 2 else profile, halfbands=halfbands,
+                                 rate_step=rate_step(symbol_rate, halfbands, p)))
+            channel += 1
+    assert channel <= p.CHANNELS, f"{channel} channels do not fit"
+    return entries
+
+
+def by_slot(counts, p=FULL):
+    """{slot: count} to {sub-band: count}."""
+    return {slot_of(slot, p): count for slot, count in counts.items()}
+
+
+def counts_of(entries):
+    """{sub-band: count} of the enabled entries."""
+    counts = {}
+    for entry in entries:
+        if entry.enable:
+            counts[entry.subband] = counts.get(entry.subband, 0) + 1
+    return counts
+
+
+# -----------------------------------------------------------------------------
+# Directed plans
+# -----------------------------------------------------------------------------
+
+def raster_plan(spacing_hz, p=FULL):
+    """Contiguous raster from sub-band 0 up, as many channels as the build holds."""
+    per_subband = int(round(200e3 / spacing_hz))
+    subbands = min(p.SUBBANDS, p.CHANNELS // per_subband)
+    symbol_rate = 12500.0 if spacing_hz >= 12.5e3 else 6250.0
+    profile = 2 if spacing_hz >= 12.5e3 else 4
+    return fill({subband: per_subband for subband in range(subbands)}, p, profile=profile,
+                halfbands=1 if spacing_hz >= 12.5e3 else 2, symbol_rate=symbol_rate)
+
+
+def throughput_plan(p=FULL):
+    """Eight 25 kbaud channels in every sub-band, channel 8s + k in sub-band s."""
+    entries = []
+    for subband in range(p.SUBBANDS):
+        for k in range(8):
+            offset = -224 + 64 * k + (subband * 5 + k * 3) % 17 - 8
+            entries.append(Entry(channel=8 * subband + k, mod=MOD_QPSK, subband=subband,
+                                 bin_offset=offset, fine_freq=0, profile=(subband + k) % 2,
+                                 halfbands=0, rate_step=rate_step(25000.0, 0, p)))
+    return entries[:p.CHANNELS]
+
+
+def switch_pair(p=FULL, per_slot=32, run=4):
+    """Two plans that load the last and then the first slots of the frame.
+
+    Both keep one unchanged channel in slot run. The channels of the first
+    plan move to the slots of the second.
+    """
+    last = fill(by_slot({p.SLOTS - run + k: per_slot for k in range(run)}, p), p)
+    moved = fill(by_slot({k: per_slot for k in range(run)}, p), p)
+    keeper = fill({slot_of(run, p): 1}, p, first_channel=run * per_slot)
+    return last + keeper, moved + keeper
+
+
+def disabled(entries):
+    """The same channels, disabled, to clear them from the shadow table."""
+    return [Entry(channel=entry.channel, enable=False, mod=0, subband=0, bin_offset=0,
+                  fine_freq=0, profile=0, halfbands=0, rate_step=0) for entry in entries]
+
+
+# -----------------------------------------------------------------------------
+# Random plans
+# -----------------------------------------------------------------------------
+
+def random_counts(rng, p=FULL, scale=1.0):
+    """Random {slot: count} with a background and one or two bursts of adjacent slots."""
+    counts = {}
+    background = int(rng.integers(0, 9))
+    for slot in range(p.SLOTS):
+        if rng.random() < 0.6:
+            counts[slot] = int(rng.integers(0, background + 1))
+    for _ in range(int(rng.integers(1, 3))):
+        start = int(rng.integers(0, p.SLOTS))
+        length = int(rng.integers(1, max(2, p.SLOTS // 8) + 1))
+        height = int(rng.integers(8, 48))
+        for k in range(length):
+            slot = (start + k) % p.SLOTS
+            counts[slot] = counts.get(slot, 0) + int(round(height * scale * rng.uniform(0.6, 1.0)))
+    return {slot: count for slot, count in counts.items() if count > 0}
+
+
+def trim(counts, p=FULL):
+    """Cut the counts down, largest first, until they fit in the build's channels."""
+    counts = dict(counts)
+    while sum(counts.values()) > p.CHANNELS:
+        slot = max(counts, key=lambda s: counts[s])
+        counts[slot] -= 1
+    return {slot: count for slot, count in counts.items() if count > 0}
+
+
+# -----------------------------------------------------------------------------
+# Plans of the top-level load tests
+# -----------------------------------------------------------------------------
+
+def limit_plan(p=FULL):
+    return throughput_plan(p)
+
+
+def rejected_change(p=FULL):
+    """A running plan, and shadow writes that make the next commit fail."""
+    plan = fill({subband: 1 for subband in range(p.SUBBANDS)}, p)
+    bad = Entry(channel=p.SUBBANDS + 44, mod=MOD_QPSK, subband=3, bin_offset=0, profile=0,
+                halfbands=3, rate_step=rate_step(25000.0, 0, p))
+    return plan, [bad]
