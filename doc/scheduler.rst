@@ -19,19 +19,21 @@ the same boundary and untouched channels run on with their contexts.
 The unit is built from the modules below, which share the package
 ``gdc_pkg``.
 
-===========================  ================================================
-Module                       Contents
-===========================  ================================================
-``gdc_scheduler``            Slot decision, plan state, commit, restart and
-                             status marks, STATUS access, events
-``gdc_scheduler_shadow``     Shadow table, clearing walk, CHAN access
-``gdc_scheduler_builder``    Plan builder and range check
-``gdc_scheduler_plans``      Two plan buffers (entries, job lists, indexes)
-``gdc_scheduler_issue``      Forward queue, spectrum walks, in-flight marks,
-                             issue queue, credits
-``gdc_scheduler_context``    One context memory with its load and store port
-``gdc_scheduler_checker``    Bound assertions (simulation and formal only)
-===========================  ================================================
+=================================  ================================================
+Module                             Contents
+=================================  ================================================
+``gdc_scheduler``                  Slot decision, plan state, commit, restart and
+                                   status marks, STATUS access, events
+``gdc_scheduler_shadow``           Shadow table, clearing walk, CHAN access
+``gdc_scheduler_builder``          Plan builder and range check
+``gdc_scheduler_admit``            Admission load check and the carried queue state
+``gdc_scheduler_plans``            Two plan buffers (entries, job lists, indexes)
+``gdc_scheduler_issue``            Forward queue, spectrum walks, in-flight marks,
+                                   issue queue, credits
+``gdc_scheduler_context``          One context memory with its load and store port
+``gdc_scheduler_checker``          Bound assertions (simulation and formal only)
+``gdc_scheduler_admit_checker``    Bound assertions of the load check
+=================================  ================================================
 
 2 Ports
 =======
@@ -118,46 +120,279 @@ enable bits are also held in flops for the slot decision and for STATUS.
 
 A commit request while no commit is pending sets ``commit_pending``. The build
 starts once the clearing walk is done and the previous plan buffer has been
-released (section 5.2), into the buffer that is not active. It runs in three
+released (section 5.2), into the buffer that is not active. It runs in four
 steps:
 
-1. The count walk reads every shadow entry, checks the fields of every enabled
-   entry and counts the enabled channels of each sub-band.
-2. The prefix step turns the counts into range starts, one sub-band per clock,
+1. The count walk reads every shadow entry together with the active plan's
+   entry for the same channel, checks the fields of every enabled entry and
+   counts the enabled channels of each sub-band. It also notes whether the
+   commit moves a channel, which is a channel enabled in both the active plan
+   and the shadow table with two different sub-bands.
+2. The load check (section 4.4) runs on the counts, unless the range check
+   has failed.
+3. The prefix step turns the counts into range starts, one sub-band per clock,
    and writes the sub-band index.
-3. The fill walk reads every shadow entry together with the active plan's
+4. The fill walk reads every shadow entry together with the active plan's
    entry for the same channel, copies the entry, appends the channel to its
    sub-band's range and marks the channel changed when the two entries differ.
    A disabled entry compares as all zero, and with no active plan every
    entry is compared with a disabled one.
 
-The build takes ``2 * CHANNELS + SUBBANDS`` clocks plus a few clocks of read
-latency, and longer only when CHAN reads or job issue take the memories it
-shares. A commit request while one is pending is ignored, so the register file
-must answer it with an error.
+A range failure ends the build after the count walk. A load failure ends it
+after the fill walk, which finds the offending channel. The fill walk then
+writes only the buffer that is not active, and its marks are never used.
+
+The build takes ``2 * CHANNELS + SUBBANDS + 4 * SLOTS`` clocks plus at most
+64 clocks of read latency and pipeline, and longer only when CHAN reads or job
+issue take the memories it shares. A commit request while one is pending is
+ignored, so the register file must answer it with an error.
 
 4.3 Range Check
 ---------------
 
 The field check covers enabled entries only. The first failing check in
 channel order, and the first failing field of that entry in the order below,
-rejects the commit.
+rejects the commit. The load check runs only when every field is in range.
 
-====================  =====  =====================================
-Reason                Code   Failing field
-====================  =====  =====================================
+====================  =====  ===========================================
+Reason                Code   Failing check
+====================  =====  ===========================================
 ``REJECT_SUBBAND``    1      ``subband`` at or above ``SUBBANDS``
 ``REJECT_PROFILE``    2      ``profile`` at or above ``PROFILES``
 ``REJECT_HALFBANDS``  3      ``halfbands`` above 2
 ``REJECT_MOD``        4      ``mod`` above ``MOD_DQPSK``
-``REJECT_LOAD``       5      Reserved for the load check
-====================  =====  =====================================
+``REJECT_LOAD``       5      A spectrum overruns in the load check
+====================  =====  ===========================================
 
-A rejection clears ``commit_pending``, sets ``commit_rejected``, keeps the
-active plan and posts a commit-rejected event. The load check of the
-architecture (the inverse-FFT queue run twice around the frame against the
-spectrum pool) is not built yet, so every plan whose fields are in range is
-admitted.
+A rejection clears ``commit_pending``, sets ``commit_rejected``, records the
+reason and the offending channel in ``reject_reason`` and ``reject_index``,
+and posts a commit-rejected event with the same two values. The active plan,
+the carried queue state of section 4.4.3, every running channel and its marks
+are left as they were.
+
+4.4 Load Check
+--------------
+
+4.4.1 Queue Model
+~~~~~~~~~~~~~~~~~
+
+The load check runs the inverse-transform job queue of the new plan twice
+around the frame against the spectrum pool. It sees the plan only as the count
+``n(b)`` of enabled channels in each sub-band ``b``, taken by the count walk.
+Every time is a whole number of clocks, counted from the frame boundary at
+which the plan becomes active. The pool size ``P`` and the retry margin ``H``
+are parameters of the unit, ``SPEC_POOL`` and ``RETRY_MARGIN_H`` by default.
+The other constants are those of section 4.4.4.
+
+The state of the queue is the engine free time ``g`` and the release times
+``r[0] <= r[1] <= ... <= r[P-1]`` of the ``P`` most recent spectra, newest
+last. The check makes ``2 * SLOTS`` steps, ``k = 0`` to ``2 * SLOTS - 1``.
+Step ``k`` stands for slot ``s = k mod SLOTS``, which starts at
+``t = k * ADMIT_SLOT_CLOCKS``, and for its sub-band ``b = rev(s)``, where
+``rev`` reverses the ``log2(SUBBANDS)`` bits of the slot number. A step with
+``n(b) = 0`` leaves the state as it is. A step with ``n = n(b) > 0`` does the
+following, in order:
+
+1. The spectrum claims a pool buffer at ``a = t + ADMIT_CLAIM_CLOCKS``. If
+   ``r[0] > a``, all ``P`` buffers are still held, the spectrum overruns and
+   the check stops with a rejection.
+2. Its walk starts at ``w = max(t + ADMIT_READY_CLOCKS, g)`` and releases the
+   buffer at ``f = w + n * ADMIT_JOB_CLOCKS + ADMIT_WALK_CLOCKS``.
+3. ``g`` becomes ``f``, and ``r[0]`` to ``r[P-1]`` become ``r[1]`` to
+   ``r[P-1]`` and ``f``.
+
+Walks are served first come, first served and one at a time, so release times
+never decrease, and ``r[0] > a`` holds exactly when the ``P`` most recent
+spectra are all still held at the claim. A release at ``a`` frees the buffer
+for a claim at ``a``.
+
+4.4.2 Start State
+~~~~~~~~~~~~~~~~~
+
+The check starts from the carried state ``q[0]`` to ``q[P-1]`` (section 4.4.3),
+which stands for the backlog and the held buffers of the active plan at the
+end of its last frame. It is chosen in the clock in which the check starts,
+the first clock after the count walk ends:
+
+* If ``run`` is 0, the check starts idle, with ``r[i] = 0`` and ``g = 0``. The
+  new plan can then meet no work of the active one, because no forward job
+  starts before priming has ended, and priming takes longer than a frame.
+* Otherwise ``r[i] = q[i]`` and ``g = q[P-1] + m * H * ADMIT_JOB_CLOCKS``,
+  where ``m`` is 1 when the commit moves a channel (section 4.2) and
+  ``q[P-1] > 0``, and 0 otherwise.
+
+After reset every ``q[i]`` is 0, so the first commit, and every commit made
+with no active plan, starts idle. Tests that need a definite start keep
+``run`` steady during the build.
+
+The margin covers the retry of a moved channel (section 6.2). A moved
+channel's old job can still be in flight when the walk of its new sub-band
+reaches it, and the walk then waits for the credit and for a retry pass over
+its range. Every job of the active plan is issued before the first walk of
+the new plan starts, so the wait ends at most ``H * ADMIT_JOB_CLOCKS`` after
+the carried engine free time, once per switch. When ``q[P-1]`` is 0 the old
+jobs were issued before the boundary, their credits return before
+``ADMIT_READY_CLOCKS``, and no channel is passed over.
+
+4.4.3 Result and Carried State
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The plan is admitted when no step overruns. The first step in check order
+that overruns rejects the commit with ``REJECT_LOAD``. Its sub-band is the
+offending sub-band, and the offending channel (``reject_index`` and event
+bits 14:4) is the lowest-numbered channel enabled in the new plan with that
+sub-band, which is the first channel of the sub-band's job list.
+
+When the plan is admitted, the carried state is replaced by
+
+``q[i] = max(0, u[i] - SLOTS * ADMIT_SLOT_CLOCKS, v[i] - 2 * SLOTS * ADMIT_SLOT_CLOCKS)``
+
+where ``u[i]`` is ``r[i]`` after step ``SLOTS - 1`` and ``v[i]`` is ``r[i]``
+after step ``2 * SLOTS - 1``. A rejected commit leaves the carried state as
+it is. The carried state changes at no other time than an admission and a
+reset.
+
+The two laps cover every frame of the plan. Every plan asks for less engine
+time per frame than a frame lasts (at most ``CHANNELS * ADMIT_JOB_CLOCKS +
+SLOTS * ADMIT_WALK_CLOCKS``, which is 264,192 clocks in the full build against
+490,496). A backlog that reaches back more than a frame is therefore never
+the largest, so the second lap holds the queue of every later frame, and the
+first lap holds the switch. Each ``q[i]`` bounds the state at every later
+frame boundary of the plan, because the model is monotone in its start state.
+
+The table gives examples in the full build, from an idle start unless stated.
+
+==================================================================  ===========================
+Plan                                                                Result
+==================================================================  ===========================
+8 channels in every sub-band (2,048 channels)                       Admitted
+16 channels in each of 128 consecutive sub-bands (12.5 kHz raster)  Admitted
+32 channels in each of 64 consecutive sub-bands (6.25 kHz raster)   Admitted
+51 channels in each of slots 0 to 4                                 Admitted
+52 channels in slot 0 and 51 in each of slots 1 to 4                Rejected at step 4,
+                                                                    sub-band 32
+32 channels in each of slots 252 to 255 and 1 in slot 4 (plan A)    Admitted
+32 channels in each of slots 0 to 3 and 1 in slot 4 (plan B)        Admitted
+Plan B committed while plan A is active, ``run`` at 1               Rejected at step 2,
+                                                                    sub-band 64
+==================================================================  ===========================
+
+Plan A carries ``q = (0, 2712, 6840, 10968)``. Plan B is rejected from it
+whether or not a channel moves, and it is admitted from it when ``run`` is 0.
+
+4.4.4 Constants
+~~~~~~~~~~~~~~~
+
+The constants of the check are set in ``gdc_pkg`` for each build. The table
+gives their values.
+
+=======================  ======  ========  =======
+Constant                 Full    Reduced   Formal
+=======================  ======  ========  =======
+``ADMIT_SLOT_CLOCKS``    1,916   15,328    30
+``ADMIT_CLAIM_CLOCKS``   1,040   1,040     16
+``ADMIT_READY_CLOCKS``   2,120   2,120     40
+``ADMIT_JOB_CLOCKS``     129     129       2
+``ADMIT_WALK_CLOCKS``    0       0         16
+``RETRY_MARGIN_H``       48      21        11
+``SPEC_POOL``            4       4         4
+=======================  ======  ========  =======
+
+Each value is set so that a plan the check admits never overruns in the RTL.
+The reasons are the following.
+
+* ``ADMIT_SLOT_CLOCKS`` is the slot 0.2% short of its nominal length
+  (``SLOT_CLOCKS``), because slots are counted in input samples and a fast
+  source shortens them. The formal build counts slots in clocks and uses
+  ``SLOT_CLOCKS``.
+* ``ADMIT_CLAIM_CLOCKS`` is early of the claim. In the full build the first
+  forward sample reaches the 1,024-point engine 6 clocks after the slot start,
+  its first output leaves 1,051 clocks later, and the pool claims a buffer one
+  clock after that, 1,058 clocks after the slot start. The check takes 18
+  clocks less for the timing of input samples around the slot start. In the
+  formal build the pool stand-in claims 17 clocks after the slot start.
+* ``ADMIT_READY_CLOCKS`` is late of the first bin read of a walk that finds
+  the engine idle. The spectrum is complete 2,082 clocks after the slot start,
+  and the walk, the plan reads and the issue queue put the first job into the
+  bin selector, whose first bin read is 2,101 clocks after the slot start. The
+  check adds 19 clocks. In the formal build the first job is taken 51 clocks
+  after the slot start and frees a one-job spectrum 3 clocks later, which
+  ``ADMIT_READY_CLOCKS + ADMIT_JOB_CLOCKS + ADMIT_WALK_CLOCKS`` (58) covers.
+* ``ADMIT_JOB_CLOCKS`` is ``CHANNEL_JOB_CLOCKS`` plus one clock in the full and
+  reduced builds, because a profile access that waits at the end of a window
+  holds the next job for one clock. The formal pool stand-in has no profile
+  port.
+* ``ADMIT_WALK_CLOCKS`` is the gap between the last job of one walk and the
+  first job of the next. It is 0 in the full and reduced builds, because the
+  walk and the issue queue run ahead of issue while a job takes 128 clocks. In
+  the formal build a walk restarts in about 14 clocks, which is longer than a
+  job.
+* ``RETRY_MARGIN_H`` covers one credit wait and two retry passes. A job holds
+  its credit for at most ``ENGINE_SLOTS * CHANNEL_JOB_CLOCKS`` (2,048) clocks
+  (section 4.4.5), and a retry pass over a range of up to ``CHANNELS``
+  channels takes one clock per channel. The wait is therefore at most
+  ``2,048 + 2 * CHANNELS + 32`` clocks, which is 6,176 clocks (48 jobs) in the
+  full build and 2,592 (21 jobs) in the reduced build. The formal build takes
+  a credit returned within ``SYMBOL_JOB_CLOCKS`` (6) and two passes over 8
+  channels, 22 clocks or 11 jobs.
+* ``SPEC_POOL`` is the pool of section 3 of the architecture, 4 buffers. The
+  pool size and ``H`` are parameters of ``gdc_scheduler`` (``ADMIT_POOL`` and
+  ``ADMIT_MARGIN``), so that a formal or simulation harness can reach a
+  rejection in the formal build, where 8 channels over 4 slots never hold 4
+  buffers at once.
+
+In the formal build the check follows the scheduler and the pool stand-in
+with descriptor ready held high and credits returned within
+``SYMBOL_JOB_CLOCKS``. Later credits and held-off descriptors of a harness
+are not covered by it.
+
+4.4.5 Engine Budgets
+~~~~~~~~~~~~~~~~~~~~
+
+The table lists each budget a plan could load and how it is kept. Only the
+first two depend on where the channels are placed. The others follow from
+the issue pacing of one job per ``CHANNEL_JOB_CLOCKS`` and from the
+``CHANNELS`` limit, so no admitted plan can exceed them.
+
+========================  =====================================================================
+Budget                    How it is kept
+========================  =====================================================================
+Inverse transform         Checked. The queue model serves one job per ``ADMIT_JOB_CLOCKS``
+                          through the bin selector and the 128-point engine, and every job
+                          of a spectrum must be read before the buffer is needed again.
+Pool hold time            Checked. A buffer is held from the claim to the release of the
+                          walk's last job, and a claim that finds ``P`` buffers held rejects.
+Forward transform         Not plan dependent. At most one forward job of 1,024 points, and
+                          its 1,024 sub-band buffer reads, start per slot, which is longer
+                          than the job.
+Symbol-engine credits     Not checked. A job holds its credit from its load until its status
+                          is stored, at most 2,048 clocks (bin selection 136, inverse
+                          transform 280, conditioning about 40, 64 visits of 16 clocks, the
+                          drain and the stores about 70). At one load per 128 clocks no more
+                          than 16 credits are ever taken, so issue never waits for one.
+Back-end sample rate      Not checked. Conditioning takes 64 samples per job at one per clock,
+                          and a job starts at most once per ``CHANNEL_JOB_CLOCKS``.
+Record rate               Not checked. A job yields at most 32 records, one per slot visit
+                          at most, and the output formatter takes one record per clock.
+                          A slow consumer drops records, which is not a plan property.
+========================  =====================================================================
+
+4.4.6 Duration and Commit Bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A step takes two clocks, so the check takes ``4 * SLOTS`` clocks plus at most
+16 clocks of pipeline and result: at most 1,040 clocks in the full build, 144
+in the reduced build and 32 in the formal build. The check adds a few adds
+and compares per step and no search.
+
+A commit is applied or rejected within three frames while ``run`` is 1. A
+build waits at most for the release of the previous plan buffer, which comes
+once the walks of the last frame of that plan have ended, less than a frame
+after its last boundary because the backlog is always shorter than a frame.
+The build itself takes about 5,400 clocks in the full build (section 4.2). A
+rejection then ends the commit at once, and an admitted plan becomes active at
+the next frame boundary, at most a frame later. A commit therefore ends
+within two frames and 6,000 clocks.
 
 5 Epochs
 ========

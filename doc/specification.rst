@@ -127,19 +127,35 @@ rejected within three frames while ``CTRL.RUN`` is 1.
 -------------
 
 Every field must be in range and every sub-band must lie below ``SUBBANDS``.
-The load check, which runs the inverse-transform queue of the new plan twice
-around the frame against the spectrum pool with a retry margin ``H``, is not
-built yet. Until it is, the builder admits every plan whose fields are in
-range, and a plan that overloads the engines can lose frames with overrun
-events.
+A plan whose fields are in range then passes the load check, which runs as
+part of the build, after the count walk, on the number of enabled channels in
+each sub-band. The check runs the inverse-transform job queue of the new plan
+twice around the frame, in slot order, against the pool of ``SPEC_POOL``
+spectra. Each spectrum claims a pool buffer a fixed time after its slot
+starts, its walk starts when the spectrum is complete and the previous walk
+has ended, each job takes a fixed number of clocks, and the buffer is released
+when the walk ends. A claim that finds every buffer held is an overrun, and
+the first overrun in check order rejects the commit with reason 5
+(``REJECT_LOAD``) and the first channel of the overrunning sub-band's job
+list. Every latency of the check is a package constant, set early or late of
+the RTL so that a plan the check admits never overruns.
 
-The load check must also run the queue across the switch from the active plan
-to the new one. It starts the new plan with the backlog and held pool buffers
-of the active plan at the end of its last frame and rejects the commit if any
-spectrum would overrun. Two plans that each pass alone can otherwise overrun
-the pool at the switch. For example, a plan with 32 channels in each of slots
-252 to 255 followed by a plan with 32 channels in each of slots 0 to 3 drops
-the forward job of slot 2 and then that of an unchanged channel in slot 4.
+The check also runs the queue across the switch. It starts from the backlog
+and held pool buffers that the active plan leaves at the end of its frames,
+which the scheduler keeps from the check that admitted it, plus a retry margin
+``H`` when the commit moves a channel to another sub-band. It starts idle when
+no plan is active or when ``CTRL.RUN`` is 0. Two plans that each pass alone
+can therefore still be rejected. For example, a plan with 32 channels in each
+of slots 252 to 255 followed by a plan with 32 channels in each of slots 0 to
+3, both with one channel in slot 4, would drop the forward job of slot 2 at
+the switch, and the second commit is rejected.
+
+The check admits every plan of 8 channels per sub-band, the contiguous
+12.5 kHz raster (16 channels in each of 128 consecutive sub-bands) and the
+6.25 kHz raster (32 channels in each of 64 consecutive sub-bands). Its exact
+rule, its constants with their reasons and the engine budgets that need no
+check are given in the scheduler description (Channel Scheduler and Context
+Manager, section 4.4).
 
 4.4 Epochs
 ----------
