@@ -17,8 +17,8 @@ reach: expect fail
 abc bmc3
 
 [script]
-bmc: read_slang -D GDC_FORMAL --top gdc_formal_scheduler gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_ctx_if.sv gdc_access_if.sv gdc_event_if.sv gdc_ram_sp.sv gdc_subband_timer.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_plans.sv gdc_scheduler_issue.sv gdc_scheduler_context.sv gdc_scheduler.sv gdc_formal_pool.sv gdc_formal_scheduler.sv
-reach: read_slang -D GDC_FORMAL -D GDC_FORMAL_SCENARIO -D GDC_FORMAL_REACH --top gdc_formal_scheduler gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_ctx_if.sv gdc_access_if.sv gdc_event_if.sv gdc_ram_sp.sv gdc_subband_timer.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_plans.sv gdc_scheduler_issue.sv gdc_scheduler_context.sv gdc_scheduler.sv gdc_formal_pool.sv gdc_formal_scheduler.sv
+bmc: read_slang -D GDC_FORMAL --top gdc_formal_scheduler gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_ctx_if.sv gdc_access_if.sv gdc_event_if.sv gdc_ram_sp.sv gdc_subband_timer.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_admit.sv gdc_scheduler_plans.sv gdc_scheduler_issue.sv gdc_scheduler_context.sv gdc_scheduler.sv gdc_formal_pool.sv gdc_formal_scheduler.sv
+reach: read_slang -D GDC_FORMAL -D GDC_FORMAL_SCENARIO -D GDC_FORMAL_REACH --top gdc_formal_scheduler gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_ctx_if.sv gdc_access_if.sv gdc_event_if.sv gdc_ram_sp.sv gdc_subband_timer.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_admit.sv gdc_scheduler_plans.sv gdc_scheduler_issue.sv gdc_scheduler_context.sv gdc_scheduler.sv gdc_formal_pool.sv gdc_formal_scheduler.sv
 prep -top gdc_formal_scheduler
 memory_map
 opt -fast
@@ -37,6 +37,7 @@ rtl/ram/gdc_ram_sp.sv
 rtl/subband/gdc_subband_timer.sv
 rtl/scheduler/gdc_scheduler_shadow.sv
 rtl/scheduler/gdc_scheduler_builder.sv
+rtl/scheduler/gdc_scheduler_admit.sv
 rtl/scheduler/gdc_scheduler_plans.sv
 rtl/scheduler/gdc_scheduler_issue.sv
 rtl/scheduler/gdc_scheduler_context.sv

@@ -172,8 +172,29 @@ package gdc_pkg;
   // Scheduling
   // ===========================================================================
 
-  // Retry margin of the admission check, in channel jobs
-  localparam int RETRY_MARGIN_H = 1;
+  // Admission load check time base, in clocks after the slot start
+`ifdef GDC_FORMAL
+  localparam int ADMIT_SLOT_CLOCKS  = SLOT_CLOCKS;
+  localparam int ADMIT_CLAIM_CLOCKS = 16;
+  localparam int ADMIT_READY_CLOCKS = 40;
+  localparam int ADMIT_JOB_CLOCKS   = CHANNEL_JOB_CLOCKS;
+  localparam int ADMIT_WALK_CLOCKS  = 16;
+  localparam int RETRY_MARGIN_H     = 11;
+`elsif GDC_REDUCED
+  localparam int ADMIT_SLOT_CLOCKS  = 15328;
+  localparam int ADMIT_CLAIM_CLOCKS = 1040;
+  localparam int ADMIT_READY_CLOCKS = 2120;
+  localparam int ADMIT_JOB_CLOCKS   = CHANNEL_JOB_CLOCKS + 1;
+  localparam int ADMIT_WALK_CLOCKS  = 0;
+  localparam int RETRY_MARGIN_H     = 21;
+`else
+  localparam int ADMIT_SLOT_CLOCKS  = 1916;
+  localparam int ADMIT_CLAIM_CLOCKS = 1040;
+  localparam int ADMIT_READY_CLOCKS = 2120;
+  localparam int ADMIT_JOB_CLOCKS   = CHANNEL_JOB_CLOCKS + 1;
+  localparam int ADMIT_WALK_CLOCKS  = 0;
+  localparam int RETRY_MARGIN_H     = 48;
+`endif
 
   localparam int JOB_LIST_W = CHANNEL_W + 1;
 

@@ -35,6 +35,7 @@ rtl/condition/gdc_halfband.sv
 rtl/condition/gdc_condition.sv
 rtl/scheduler/gdc_scheduler_shadow.sv
 rtl/scheduler/gdc_scheduler_builder.sv
+rtl/scheduler/gdc_scheduler_admit.sv
 rtl/scheduler/gdc_scheduler_plans.sv
 rtl/scheduler/gdc_scheduler_issue.sv
 rtl/scheduler/gdc_scheduler_context.sv

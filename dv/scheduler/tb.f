@@ -10,5 +10,6 @@ rtl/if/gdc_event_if.sv
 rtl/ram/gdc_ram_sp.sv
 -f rtl/scheduler.f
 rtl/scheduler/gdc_scheduler_checker.sv
+rtl/scheduler/gdc_scheduler_admit_checker.sv
 rtl/scheduler/gdc_scheduler_bind.sv
 dv/scheduler/tb_scheduler.sv

@@ -13,6 +13,7 @@ rtl/subband/gdc_subband_bind.sv
 rtl/spectrum/gdc_spectrum_select_checker.sv
 rtl/spectrum/gdc_spectrum_select_bind.sv
 rtl/scheduler/gdc_scheduler_checker.sv
+rtl/scheduler/gdc_scheduler_admit_checker.sv
 rtl/scheduler/gdc_scheduler_bind.sv
 rtl/condition/gdc_condition_checker.sv
 rtl/condition/gdc_condition_bind.sv

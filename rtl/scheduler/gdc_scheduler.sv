@@ -4,7 +4,10 @@
 
 module gdc_scheduler
   import gdc_pkg::*;
-(
+#(
+  parameter int ADMIT_POOL   = SPEC_POOL,
+  parameter int ADMIT_MARGIN = RETRY_MARGIN_H
+) (
   input  logic                       clk,
   input  logic                       rst_n,
   input  logic                       run,
@@ -45,6 +48,13 @@ module gdc_scheduler
   logic                  build_rejected;
   reject_reason_e        build_reason;
   logic [CHANNEL_W-1:0]  build_offending;
+  logic                  admit_start;
+  logic                  admit_moved;
+  logic                  admit_done;
+  logic                  admit_rejected;
+  logic [SUBBAND_W-1:0]  admit_offending;
+  logic [SUBBAND_W-1:0]  admit_subband;
+  logic [JOB_LIST_W-1:0] admit_count;
   logic                  compare_read;
   logic [CHANNEL_W-1:0]  compare_channel;
   logic                  compare_grant;
@@ -96,6 +106,13 @@ module gdc_scheduler
     .rejected        (build_rejected),
     .reason          (build_reason),
     .offending       (build_offending),
+    .admit_start     (admit_start),
+    .admit_moved     (admit_moved),
+    .admit_done      (admit_done),
+    .admit_rejected  (admit_rejected),
+    .admit_offending (admit_offending),
+    .admit_subband   (admit_subband),
+    .admit_count     (admit_count),
     .shadow_read     (shadow_read),
     .shadow_channel  (shadow_channel),
     .shadow_grant    (shadow_grant),
@@ -119,10 +136,25 @@ module gdc_scheduler
     .enabled         (built_enabled)
   );
 
+  gdc_scheduler_admit #(
+    .POOL   (ADMIT_POOL),
+    .MARGIN (ADMIT_MARGIN)
+  ) u_admit (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .run           (run),
+    .start         (admit_start),
+    .moved         (admit_moved),
+    .done          (admit_done),
+    .rejected      (admit_rejected),
+    .offending     (admit_offending),
+    .count_subband (admit_subband),
+    .count         (admit_count)
+  );
+
   // ===========================================================================
   // Plan buffers
   // ===========================================================================
-
 
   logic                  walk_index_read;
   logic                  walk_index_buffer;

@@ -1,5 +1,5 @@
 // =============================================================================
-// gdc_scheduler_bind.sv : binds the scheduler checker
+// gdc_scheduler_bind.sv : binds the scheduler checkers
 // =============================================================================
 
 bind gdc_scheduler gdc_scheduler_checker u_checker (
@@ -54,4 +54,22 @@ bind gdc_scheduler gdc_scheduler_checker u_checker (
   .forward_subband      (u_issue.forward_oldest.subband),
   .forward_frame        (u_issue.forward_oldest.frame),
   .walk_count           (u_issue.walk_count)
+);
+
+bind gdc_scheduler_admit gdc_scheduler_admit_checker #(
+  .POOL   (POOL),
+  .TIME_W (TIME_W)
+) u_admit_checker (
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .start        (start),
+  .done         (done),
+  .idle         (state == ADMIT_IDLE),
+  .stepping     ((state == ADMIT_PRIME) || (state == ADMIT_STEP)),
+  .clamping     (state == ADMIT_CLAMP),
+  .release_time (release_time),
+  .carried      (carried),
+  .engine_free  (engine_free),
+  .claim_time   (claim_time),
+  .ready_time   (ready_time)
 );

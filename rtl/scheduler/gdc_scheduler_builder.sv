@@ -15,6 +15,14 @@ module gdc_scheduler_builder
   output reject_reason_e        reason,
   output logic [CHANNEL_W-1:0]  offending,
 
+  output logic                  admit_start,
+  output logic                  admit_moved,
+  input  logic                  admit_done,
+  input  logic                  admit_rejected,
+  input  logic [SUBBAND_W-1:0]  admit_offending,
+  input  logic [SUBBAND_W-1:0]  admit_subband,
+  output logic [JOB_LIST_W-1:0] admit_count,
+
   output logic                  shadow_read,
   output logic [CHANNEL_W-1:0]  shadow_channel,
   input  logic                  shadow_grant,
@@ -47,6 +55,7 @@ module gdc_scheduler_builder
     BUILD_IDLE,
     BUILD_COUNT,
     BUILD_COUNT_DRAIN,
+    BUILD_ADMIT,
     BUILD_PREFIX,
     BUILD_FILL,
     BUILD_FILL_DRAIN
@@ -65,18 +74,22 @@ module gdc_scheduler_builder
   logic [JOB_LIST_W-1:0]     running;
   logic [JOB_LIST_W-1:0]     count [SUBBANDS];
   logic                      error_seen;
+  logic                      load_failed;
+  logic                      load_found;
+  logic [SUBBAND_W-1:0]      load_subband;
 
-  // Read returns, shadow data through the raw macro latency
-  logic [RAM_READ_LATENCY-1:0]  shadow_valid;
-  logic [CHANNEL_W-1:0]         shadow_tag [RAM_READ_LATENCY];
-  logic [PLAN_READ_LATENCY-1:0] fill_valid;
-  logic [CHANNEL_W-1:0]         fill_tag [PLAN_READ_LATENCY];
+  // Read returns, both walks at the plan read latency
+  logic [PLAN_READ_LATENCY-1:0] read_valid;
+  logic [CHANNEL_W-1:0]         read_tag [PLAN_READ_LATENCY];
   chan_entry_t                  shadow_hold;
+  logic                         counting;
   logic                         count_return;
   logic                         fill_return;
   chan_entry_t                  returned;
+  chan_entry_t                  compared;
   logic [SUBBAND_W-1:0]         returned_subband;
   reject_reason_e               returned_reason;
+  logic                         returned_moved;
 
   assign last_channel = (channel == CHANNEL_W'(CHANNELS - 1));
   assign busy         = (state != BUILD_IDLE);
@@ -87,14 +100,12 @@ module gdc_scheduler_builder
 
   assign shadow_read     = (state == BUILD_COUNT) || (state == BUILD_FILL);
   assign shadow_channel  = channel;
-  assign compare_read    = (state == BUILD_FILL) && compare_enable;
+  assign compare_read    = ((state == BUILD_COUNT) || (state == BUILD_FILL)) && compare_enable;
   assign compare_channel = channel;
 
   always_comb begin
     issue = 1'b0;
-    if (state == BUILD_COUNT) begin
-      issue = shadow_grant;
-    end else if (state == BUILD_FILL) begin
+    if ((state == BUILD_COUNT) || (state == BUILD_FILL)) begin
       issue = shadow_grant && (compare_grant || !compare_enable);
     end
   end
@@ -106,32 +117,28 @@ module gdc_scheduler_builder
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      shadow_valid <= '0;
-      fill_valid   <= '0;
-      for (int stage = 0; stage < RAM_READ_LATENCY; stage++) begin
-        shadow_tag[stage] <= '0;
-      end
+      read_valid <= '0;
       for (int stage = 0; stage < PLAN_READ_LATENCY; stage++) begin
-        fill_tag[stage] <= '0;
+        read_tag[stage] <= '0;
       end
     end else begin
-      shadow_valid <= {shadow_valid[RAM_READ_LATENCY-2:0], issue && (state == BUILD_COUNT)};
-      fill_valid   <= {fill_valid[PLAN_READ_LATENCY-2:0], issue && (state == BUILD_FILL)};
-      shadow_tag[0] <= channel;
-      fill_tag[0]   <= channel;
-      for (int stage = 1; stage < RAM_READ_LATENCY; stage++) begin
-        shadow_tag[stage] <= shadow_tag[stage-1];
-      end
+      read_valid  <= {read_valid[PLAN_READ_LATENCY-2:0], issue};
+      read_tag[0] <= channel;
       for (int stage = 1; stage < PLAN_READ_LATENCY; stage++) begin
-        fill_tag[stage] <= fill_tag[stage-1];
+        read_tag[stage] <= read_tag[stage-1];
       end
     end
   end
 
-  assign count_return     = shadow_valid[RAM_READ_LATENCY-1];
-  assign fill_return      = fill_valid[PLAN_READ_LATENCY-1];
-  assign returned         = count_return ? shadow_entry : shadow_hold;
+  // The walks are apart by a drain, so the state tells their returns apart
+  assign counting         = (state == BUILD_COUNT) || (state == BUILD_COUNT_DRAIN);
+  assign count_return     = read_valid[PLAN_READ_LATENCY-1] && counting;
+  assign fill_return      = read_valid[PLAN_READ_LATENCY-1] && !counting;
+  assign returned         = shadow_hold;
+  assign compared         = compare_enable ? compare_entry : '0;
   assign returned_subband = SUBBAND_W'(returned.subband);
+  assign returned_moved   = returned.enable && compared.enable
+                         && (returned.subband != compared.subband);
 
   // Range check, first failing field
   always_comb begin
@@ -162,6 +169,11 @@ module gdc_scheduler_builder
       running        <= '0;
       compare_enable <= 1'b0;
       error_seen     <= 1'b0;
+      load_failed    <= 1'b0;
+      load_found     <= 1'b0;
+      load_subband   <= '0;
+      admit_start    <= 1'b0;
+      admit_moved    <= 1'b0;
       done           <= 1'b0;
       rejected       <= 1'b0;
       reason         <= REJECT_NONE;
@@ -173,7 +185,8 @@ module gdc_scheduler_builder
         count[band] <= '0;
       end
     end else begin
-      done <= 1'b0;
+      done        <= 1'b0;
+      admit_start <= 1'b0;
 
       case (state)
         BUILD_IDLE: begin
@@ -182,6 +195,9 @@ module gdc_scheduler_builder
             channel        <= '0;
             compare_enable <= compare_valid;
             error_seen     <= 1'b0;
+            load_failed    <= 1'b0;
+            load_found     <= 1'b0;
+            admit_moved    <= 1'b0;
             rejected       <= 1'b0;
             reason         <= REJECT_NONE;
             offending      <= '0;
@@ -201,15 +217,29 @@ module gdc_scheduler_builder
         end
 
         BUILD_COUNT_DRAIN: begin
-          if (shadow_valid == '0) begin
+          if (read_valid == '0) begin
             if (error_seen) begin
               state    <= BUILD_IDLE;
               done     <= 1'b1;
               rejected <= 1'b1;
             end else begin
-              state   <= BUILD_PREFIX;
-              subband <= '0;
-              running <= '0;
+              state       <= BUILD_ADMIT;
+              admit_start <= 1'b1;
+            end
+          end
+        end
+
+        // A load failure still builds the lists, because the fill walk
+        // finds the first channel of the offending sub-band
+        BUILD_ADMIT: begin
+          if (admit_done) begin
+            state   <= BUILD_PREFIX;
+            subband <= '0;
+            running <= '0;
+            if (admit_rejected) begin
+              load_failed  <= 1'b1;
+              load_subband <= admit_offending;
+              reason       <= REJECT_LOAD;
             end
           end
         end
@@ -236,9 +266,10 @@ module gdc_scheduler_builder
         end
 
         default: begin
-          if (fill_valid == '0) begin
-            state <= BUILD_IDLE;
-            done  <= 1'b1;
+          if (read_valid == '0) begin
+            state    <= BUILD_IDLE;
+            done     <= 1'b1;
+            rejected <= load_failed;
           end
         end
       endcase
@@ -249,20 +280,26 @@ module gdc_scheduler_builder
           if (!error_seen) begin
             error_seen <= 1'b1;
             reason     <= returned_reason;
-            offending  <= shadow_tag[RAM_READ_LATENCY-1];
+            offending  <= read_tag[PLAN_READ_LATENCY-1];
           end
         end else if (returned.enable) begin
           count[returned_subband] <= count[returned_subband] + 1'b1;
+        end
+        if (returned_moved) begin
+          admit_moved <= 1'b1;
         end
       end
 
       // Fill walk returns
       if (fill_return) begin
-        changed[fill_tag[PLAN_READ_LATENCY-1]] <=
-          normalize(returned) != normalize(compare_enable ? compare_entry : '0);
-        enabled[fill_tag[PLAN_READ_LATENCY-1]] <= returned.enable;
+        changed[read_tag[PLAN_READ_LATENCY-1]] <= normalize(returned) != normalize(compared);
+        enabled[read_tag[PLAN_READ_LATENCY-1]] <= returned.enable;
         if (returned.enable) begin
           count[returned_subband] <= count[returned_subband] + 1'b1;
+        end
+        if (load_failed && !load_found && returned.enable && (returned_subband == load_subband)) begin
+          load_found <= 1'b1;
+          offending  <= read_tag[PLAN_READ_LATENCY-1];
         end
       end
     end
@@ -273,14 +310,23 @@ module gdc_scheduler_builder
   // ===========================================================================
 
   assign entry_write   = fill_return;
-  assign entry_channel = fill_tag[PLAN_READ_LATENCY-1];
+  assign entry_channel = read_tag[PLAN_READ_LATENCY-1];
   assign entry_data    = returned;
   assign list_write    = fill_return && returned.enable;
   assign list_position = CHANNEL_W'(count[returned_subband]);
-  assign list_channel  = fill_tag[PLAN_READ_LATENCY-1];
+  assign list_channel  = read_tag[PLAN_READ_LATENCY-1];
   assign index_write   = (state == BUILD_PREFIX);
   assign index_subband = subband;
   assign index_start   = CHANNEL_W'(running);
   assign index_count   = count[subband];
+
+  // Count read for the load check, registered after the sub-band mux
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      admit_count <= '0;
+    end else begin
+      admit_count <= count[admit_subband];
+    end
+  end
 
 endmodule
