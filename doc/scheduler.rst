@@ -603,6 +603,26 @@ Property                          Statement
 ``a_*_in_flight``                 Context loads and stores only for channels in flight
 ================================  ============================================================
 
+``gdc_scheduler_admit_checker`` is bound into ``gdc_scheduler_admit``. Its
+properties are listed in the table.
+
+================================  ============================================================
+Property                          Statement
+================================  ============================================================
+``a_admit_start_idle``            A check starts only when none is running
+``a_admit_release_order``         The release times of the queue never decrease from oldest
+                                  to newest
+``a_admit_carried_order``         The carried release times never decrease either
+``a_admit_engine_after_release``  The engine free time is never before the newest release
+``a_admit_no_wrap``               No time reaches the top bit of its register
+``a_admit_slot_times``            The claim and ready times of a step stay
+                                  ``ADMIT_READY_CLOCKS - ADMIT_CLAIM_CLOCKS`` apart
+``a_admit_carried_at_clamp``      The carried state changes only at the end of an admitting
+                                  check
+``a_admit_duration``              A check ends within ``4 * SLOTS + 16`` clocks
+``a_admit_done_pulse``            ``done`` lasts one clock
+================================  ============================================================
+
 13 Verification
 ===============
 
