@@ -85,7 +85,6 @@ module tb_scheduler;
   int          deferrals;
   int          pool_overruns;
   int          overrun_subband_seen;
-  bit          late_issue [64];
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -135,6 +134,7 @@ module tb_scheduler;
   chan_entry_t committed    [CHANNELS];
   chan_entry_t plan_entry   [PLANS_MAX][CHANNELS];
   longint      plan_from    [PLANS_MAX];
+  int          plan_frame   [PLANS_MAX];
   int          plan_count;
   int          active_plan;
   longint      commit_cycle;
@@ -216,7 +216,8 @@ module tb_scheduler;
       if (from < 0) fail($sformatf("applied at frame %0d without a frame boundary", frame));
     end
     if (plan >= PLANS_MAX) $fatal(1, "too many plans");
-    plan_from[plan] = from;
+    plan_from[plan]  = from;
+    plan_frame[plan] = frame;
     for (int channel = 0; channel < CHANNELS; channel++) begin
       plan_entry[plan][channel] = committed[channel];
       if (restart_new[channel]) restart_any[channel] = 1'b1;
@@ -444,6 +445,19 @@ module tb_scheduler;
   bit     job_restarts  [CHANNELS][$];
   int     job_fine      [CHANNELS][$];
 
+  // Every accepted job with its plan and clock
+  typedef struct {
+    int     channel;
+    int     frame;
+    int     plan;
+    longint cycle;
+    bit     restart;
+    bit     last;
+    int     fine;
+  } logged_job_t;
+
+  logged_job_t job_log [$];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       job.ready <= 1'b0;
@@ -548,6 +562,8 @@ module tb_scheduler;
     job_frames[channel].push_back(int'(desc.frame));
     job_restarts[channel].push_back(desc.restart);
     job_fine[channel].push_back(int'(desc.fine_freq));
+    job_log.push_back('{channel, int'(desc.frame), plan, cycle, desc.restart, desc.last_of_spectrum,
+                        int'(desc.fine_freq)});
   endtask
 
   // ===========================================================================
@@ -1013,6 +1029,7 @@ module tb_scheduler;
       job_restarts[channel].delete();
       job_fine[channel].delete();
     end
+    job_log.delete();
   endfunction
 
   // ===========================================================================
@@ -1228,10 +1245,22 @@ module tb_scheduler;
     drain();
   endtask
 
-  // The last slot's job of the old frame issues after the boundary
+  task automatic wait_slot(int slot_number);
+    do @(posedge clk); while (!(slot.start && int'(slot.slot) == slot_number));
+  endtask
+
+  // The last slot's job of the old frame issues after the boundary. The job
+  // sink is held from the boundary until the second commit has been requested,
+  // so that the old plan's late walk is outstanding at that request in every
+  // simulator.
   task automatic test_late_restart();
-    int earlier;
-    int late_jobs;
+    int     earlier;
+    int     change_frame;
+    int     change_plan;
+    longint second_request;
+    int     late_jobs;
+    int     held_jobs;
+
     program_basic();
     chan_write(3, make_entry(1, rev_bits(SLOTS - 1), -1, 16'h0300, 0, 1, 350000, 3));
     chan_write(5, make_entry(1, rev_bits(SLOTS - 1), -300, 16'h0500, 5, 1, 380000, 1));
@@ -1240,35 +1269,68 @@ module tb_scheduler;
     wait_commit(earlier);
     set_run(1'b1);
     frames(3);
+    ready_percent = 100;
     clear_counts();
+
+    // Change early in a frame, so that the build ends before the next boundary
+    wait_slot(1);
     chan_write(3, make_entry(1, rev_bits(SLOTS - 1), -1, 16'h0333, 0, 1, 350000, 3));
     earlier = applied_count;
     commit();
+    wait_slot(0);
+    change_frame  = int'(slot.frame);
+    ready_percent = 0;
     wait_commit(earlier);
+    change_plan = active_plan;
+    if (plan_frame[change_plan] != change_frame) begin
+      fail($sformatf("change applied at frame %0d, expected %0d", plan_frame[change_plan],
+                     change_frame));
+    end
 
-    // A second commit at once must wait for the old plan's late walks
+    // Second commit while the late walk of the old plan is outstanding
     chan_write(5, make_entry(1, rev_bits(SLOTS - 1), -300, 16'h0555, 5, 1, 380000, 1));
     earlier = applied_count;
     commit();
+    second_request = cycle;
+    clocks(2 * CHANNELS + SUBBANDS + 64);
+    ready_percent = 100;
     wait_commit(earlier);
+    if (plan_frame[active_plan] != int'(FRAME_NUMBER_W'(change_frame + 1))) begin
+      fail($sformatf("second commit applied at frame %0d, expected %0d", plan_frame[active_plan],
+                     FRAME_NUMBER_W'(change_frame + 1)));
+    end
     frames(3);
+
     expect_counts(3, 1, "late restart");
     expect_counts(5, 1, "late restart");
     late_jobs = 0;
-    foreach (job_frames[3][index]) begin
-      if ($signed(FRAME_NUMBER_W'(job_frames[3][index] - restart_frame[3])) < 0
-          && job_fine[3][index] == 16'h0300 && late_issue[index]) late_jobs++;
+    held_jobs = 0;
+    foreach (job_log[index]) begin
+      logged_job_t entry;
+      entry = job_log[index];
+      if (entry.plan == change_plan - 1 && entry.cycle > plan_from[change_plan]) begin
+        if (entry.channel == 3) begin
+          late_jobs++;
+          if (entry.restart || entry.fine != 16'h0300) begin
+            fail($sformatf("late old-plan job of channel 3 restart %0d fine %h", entry.restart,
+                           entry.fine));
+          end
+        end
+        if (entry.last && entry.cycle > second_request) held_jobs++;
+      end
+      if (entry.restart) begin
+        if (entry.channel == 3 && (entry.plan != change_plan || entry.fine != 16'h0333)) begin
+          fail($sformatf("channel 3 restarted by a job of plan %0d", entry.plan));
+        end
+        if (entry.channel == 5 && (entry.plan != change_plan + 1 || entry.fine != 16'h0555)) begin
+          fail($sformatf("channel 5 restarted by a job of plan %0d", entry.plan));
+        end
+      end
     end
-    if (late_jobs == 0) fail("no old-plan job of the last slot issued after the boundary");
+    if (late_jobs != 1) fail($sformatf("%0d old-plan jobs of channel 3 after the boundary", late_jobs));
+    if (held_jobs == 0) fail("the old plan's late walk ended before the second commit request");
     drain();
   endtask
-
-  always @(posedge clk) begin
-    if (rst_n && job.valid && job.ready && job.desc.channel == CHANNEL_W'(3)) begin
-      if (job_frames[3].size() < 64) late_issue[job_frames[3].size()] = (plan_count > 1)
-        && (cycle > plan_from[plan_count - 1]) && buffer_plan[job.desc.spectrum] != plan_count - 1;
-    end
-  end
 
   task automatic test_run_restart();
     int earlier;
@@ -1426,6 +1488,128 @@ module tb_scheduler;
     drain();
   endtask
 
+  // ===========================================================================
+  // Admission scripts from the model
+  // ===========================================================================
+
+  int script_commits;
+  int script_mismatches;
+  int script_accepted;
+  int script_rejected;
+
+  // Commit and compare the outcome with the model's
+  task automatic script_commit(int line, int expect_applied, int expect_reason, int expect_index,
+                               output bit matched);
+    int     applied_before;
+    int     rejected_before;
+    longint limit;
+    string  observed;
+    string  expected;
+
+    applied_before  = applied_count;
+    rejected_before = rejected_count;
+    commit();
+    limit = cycle + COMMIT_BOUND;
+    while (applied_count == applied_before && rejected_count == rejected_before && cycle < limit) begin
+      @(posedge clk);
+    end
+    clocks(2);
+
+    if (applied_count != applied_before) observed = "applied";
+    else if (rejected_count != rejected_before)
+      observed = $sformatf("rejected reason %0d channel %0d", last_reject_reason, last_reject_index);
+    else observed = "no result";
+    expected = expect_applied ? "applied"
+             : $sformatf("rejected reason %0d channel %0d", expect_reason, expect_index);
+
+    matched = observed == expected;
+    if (matched && !expect_applied) begin
+      matched = commit_rejected && !commit_applied && int'(reject_reason) == expect_reason
+             && int'(reject_index) == expect_index;
+      if (!matched) begin
+        observed = $sformatf("event %s, ports applied %0d rejected %0d reason %0d channel %0d",
+                             observed, commit_applied, commit_rejected, reject_reason, reject_index);
+      end
+    end else if (matched) begin
+      matched = commit_applied && !commit_rejected;
+      if (!matched) observed = $sformatf("event applied, ports applied %0d rejected %0d",
+                                         commit_applied, commit_rejected);
+    end
+    if (!matched) begin
+      script_mismatches++;
+      fail($sformatf("script line %0d commit %0d: expected %s, observed %s", line, script_commits,
+                     expected, observed));
+    end
+    if (expect_applied) script_accepted++;
+    else script_rejected++;
+    script_commits++;
+  endtask
+
+  // A mismatch makes the model's active plan unreliable, so the rest of that
+  // sequence is skipped up to the next reset
+  task automatic test_script(string name);
+    string directory;
+    string command;
+    int    fd;
+    int    line;
+    int    value [9];
+    bit    matched;
+    bit    skipping;
+
+    if (!$value$plusargs("vectors=%s", directory)) directory = "build/scheduler/vectors";
+    fd = $fopen({directory, "/", name, ".txt"}, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s/%s.txt", directory, name));
+      return;
+    end
+    line     = 0;
+    skipping = 1'b0;
+    while ($fscanf(fd, "%s", command) == 1) begin
+      line++;
+      case (command)
+        "reset": begin
+          if (run) drain();
+          do_reset();
+          clear_counts();
+          skipping = 1'b0;
+        end
+        "write": begin
+          if ($fscanf(fd, "%d %d %d %d %d %d %d %d %d", value[0], value[1], value[2], value[3],
+                      value[4], value[5], value[6], value[7], value[8]) != 9) begin
+            $fatal(1, "%s line %0d: bad write", name, line);
+          end
+          if (!skipping) begin
+            chan_write(value[0], make_entry(value[1], value[3], value[4], value[5], value[6],
+                                            value[7], value[8], value[2]));
+          end
+        end
+        "commit": begin
+          if ($fscanf(fd, "%d %d %d", value[0], value[1], value[2]) != 3) begin
+            $fatal(1, "%s line %0d: bad commit", name, line);
+          end
+          if (!skipping) begin
+            script_commit(line, value[0], value[1], value[2], matched);
+            skipping = !matched;
+          end
+        end
+        "run": begin
+          if ($fscanf(fd, "%d", value[0]) != 1) $fatal(1, "%s line %0d: bad run", name, line);
+          if (!skipping) set_run(value[0] != 0);
+        end
+        "frames": begin
+          if ($fscanf(fd, "%d", value[0]) != 1) $fatal(1, "%s line %0d: bad frames", name, line);
+          if (!skipping) frames(value[0]);
+        end
+        default: $fatal(1, "%s line %0d: unknown command %s", name, line, command);
+      endcase
+    end
+    $fclose(fd);
+    if (run) drain();
+    $display("%s: %0d commits, %0d accepted and %0d rejected by the model, %0d mismatches", name,
+             script_commits, script_accepted, script_rejected, script_mismatches);
+    if (script_commits == 0) fail("script made no commit");
+  endtask
+
   // A slow job sink holds every pool buffer, so forward jobs are dropped
   task automatic test_overrun();
     int earlier;
@@ -1507,7 +1691,10 @@ module tb_scheduler;
       "overrun":           test_overrun();
       "run_quick_toggle":  test_run_quick_toggle();
       "run_fall_activation": test_run_fall_activation();
-      default:             fail($sformatf("unknown test %s", test_name));
+      default: begin
+        if (test_name.len() > 10 && test_name.substr(0, 9) == "admission_") test_script(test_name);
+        else fail($sformatf("unknown test %s", test_name));
+      end
     endcase
 
     $display("%0d jobs, %0d spectra, %0d passed over, %0d commits applied, %0d rejected, %0d overruns",
