@@ -12,6 +12,11 @@ module tb_loops;
   localparam real   PI           = 3.14159265358979323846;
   localparam real   LOSS_TARGET  = 0.5;
 
+  // Symbol alignment per block of records after lock
+  localparam int    BLOCK        = 128;
+  localparam int    MAX_DELAY    = 24;
+  localparam real   FALSE_SER    = 0.25;
+
   // Eb/N0 in dB at which Q(sqrt(2 Eb/N0)) is 1e-3
   localparam real   QPSK_EBN0_1E3 = 6.7895;
 
@@ -68,14 +73,24 @@ module tb_loops;
   typedef struct {
     string name;
     int    modulation;
+    bit    negative;
     real   esn0;
     real   theory;
+    real   theory_ser;
     int    records;
     int    first_lock;
     int    drops;
     int    bits;
     int    bit_errors;
     bit    locked;
+    int    carrier_records;
+    int    blocks;
+    int    slips;
+    int    false_blocks;
+    int    block_errors;
+    int    block_bit_errors;
+    int    delay;
+    int    rotation;
   } channel_t;
 
   string       test_name;
@@ -88,6 +103,8 @@ module tb_loops;
   logic [63:0] expected_status [int];
   channel_t    channels [int];
   int          channel_order [$];
+  int          sent [int][$];
+  int          pending [int][$];
   int          record_count;
   int          errors;
   int          matched;
@@ -100,6 +117,7 @@ module tb_loops;
     int        a, b, c, d, e, f, g, h, i;
     real       esn0;
     real       theory;
+    real       theory_ser;
     longint unsigned value;
     job_t      job;
     channel_t  entry;
@@ -121,9 +139,13 @@ module tb_loops;
     loop_cfg.carrier_lock_threshold = 16'(i);
     code = $fscanf(handle, "count %d %d %d\n", a, record_count, b);
 
-    while ($fscanf(handle, "channel %d %d %f %f %s\n", a, b, esn0, theory, name) == 5) begin
-      entry = '{name: name, modulation: b, esn0: esn0, theory: theory, records: 0,
-                first_lock: -1, drops: 0, bits: 0, bit_errors: 0, locked: 1'b0};
+    while ($fscanf(handle, "channel %d %d %d %f %f %f %s\n", a, b, c, esn0, theory, theory_ser,
+                   name) == 7) begin
+      entry = '{name: name, modulation: b, negative: bit'(c), esn0: esn0, theory: theory,
+                theory_ser: theory_ser, records: 0, first_lock: -1, drops: 0, bits: 0,
+                bit_errors: 0, locked: 1'b0, carrier_records: 0, blocks: 0, slips: 0,
+                false_blocks: 0, block_errors: 0, block_bit_errors: 0, delay: -1,
+                rotation: -1};
       channels[a]      = entry;
       channel_order.push_back(a);
     end
@@ -148,6 +170,21 @@ module tb_loops;
       else expected[a].push_back('{word: value, job_end: bit'(b), label: c});
     end
     $fclose(handle);
+
+    handle = $fopen({folder, "/sent.txt"}, "r");
+    if (handle == 0) $fatal(1, "cannot open %s/sent.txt", folder);
+    while ($fscanf(handle, "sent %d %d\n", a, b) == 2) begin
+      for (int k = 0; k < b; k++) begin
+        code = $fscanf(handle, "%d", c);
+        if (code != 1) $fatal(1, "%s: short sent list of channel %0d", test_name, a);
+        sent[a].push_back(c);
+      end
+      code = $fscanf(handle, "\n");
+    end
+    $fclose(handle);
+    foreach (channels[channel]) begin
+      if (!sent.exists(channel)) $fatal(1, "%s: no sent list of channel %0d", test_name, channel);
+    end
     $display("%s: %0d jobs, %0d samples, %0d records, %0d channels", test_name, jobs.size(),
              sample_re.size(), record_count, channels.num());
   endtask
@@ -262,6 +299,88 @@ module tb_loops;
     return sector ^ (sector >> 1);
   endfunction
 
+  function automatic int points(int modulation);
+    if (modulation == int'(MOD_BPSK)) return 2;
+    if (modulation == int'(MOD_8PSK)) return 8;
+    return 4;
+  endfunction
+
+  // Point index k of the decision, 45 + 90 k degrees for the four-point ones
+  function automatic int decision_index(int modulation, logic signed [SOFT_W-1:0] soft_i,
+                                        logic signed [SOFT_W-1:0] soft_q);
+    int sector;
+    if (modulation == int'(MOD_BPSK)) return int'(soft_i < 0);
+    if (modulation == int'(MOD_8PSK)) begin
+      sector = int'($floor($atan2(real'(soft_q), real'(soft_i)) / (PI / 4.0) + 0.5));
+      return (sector % 8 + 8) % 8;
+    end
+    case ({soft_q < 0, soft_i < 0})
+      2'b00:   return 0;
+      2'b01:   return 1;
+      2'b11:   return 2;
+      default: return 3;
+    endcase
+  endfunction
+
+  // A constant carrier phase cancels in the differential decisions
+  function automatic int rotations(int modulation);
+    if (modulation == int'(MOD_PI4QPSK) || modulation == int'(MOD_DQPSK)) return 1;
+    return points(modulation);
+  endfunction
+
+  // Best delay and rotation of one block, then its errors and any slip
+  task automatic check_block(int channel);
+    int base;
+    int size;
+    int hits;
+    int best_hits;
+    int best_delay;
+    int best_rotation;
+    int want;
+    int wrong;
+    int errors_here;
+
+    size      = points(channels[channel].modulation);
+    base      = channels[channel].first_lock + BLOCK * channels[channel].blocks;
+    best_hits = -1;
+    for (int delay = 0; delay < MAX_DELAY; delay++) begin
+      if (base + delay + BLOCK > sent[channel].size()) break;
+      for (int rotation = 0; rotation < rotations(channels[channel].modulation); rotation++)
+      begin
+        hits = 0;
+        for (int k = 0; k < BLOCK; k++) begin
+          hits += int'((sent[channel][base + delay + k] + rotation) % size == pending[channel][k]);
+        end
+        if (hits > best_hits) begin
+          best_hits     = hits;
+          best_delay    = delay;
+          best_rotation = rotation;
+        end
+      end
+    end
+    if (best_hits < 0) begin
+      pending[channel].delete();
+      return;
+    end
+
+    errors_here = BLOCK - best_hits;
+    if (channels[channel].blocks > 0 && (best_delay != channels[channel].delay ||
+                                         best_rotation != channels[channel].rotation)) begin
+      channels[channel].slips++;
+    end
+    if (real'(errors_here) > FALSE_SER * BLOCK) channels[channel].false_blocks++;
+    for (int k = 0; k < BLOCK; k++) begin
+      want  = (sent[channel][base + best_delay + k] + best_rotation) % size;
+      wrong = (want ^ (want >> 1)) ^ (pending[channel][k] ^ (pending[channel][k] >> 1));
+      channels[channel].block_bit_errors += ones(wrong);
+    end
+    channels[channel].delay         = best_delay;
+    channels[channel].rotation      = best_rotation;
+    channels[channel].block_errors += errors_here;
+    channels[channel].blocks++;
+    pending[channel].delete();
+  endtask
+
   function automatic int ones(int value);
     int count = 0;
     for (int k = 0; k < 3; k++) count += (value >> k) & 1;
@@ -298,6 +417,12 @@ module tb_loops;
         end
         if (channels[channel].locked && !both) channels[channel].drops++;
         channels[channel].locked = both;
+        if (record.flags.carrier_lock) channels[channel].carrier_records++;
+        if (channels[channel].first_lock >= 0 && !channels[channel].negative) begin
+          pending[channel].push_back(decision_index(channels[channel].modulation,
+                                                    record.soft_i, record.soft_q));
+          if (pending[channel].size() == BLOCK) check_block(channel);
+        end
         if (channels[channel].first_lock >= 0 && want.label >= 0) begin
           channels[channel].bits += channels[channel].modulation == int'(MOD_8PSK) ? 3 : 2;
           channels[channel].bit_errors += ones(want.label ^ decision_bits(
@@ -322,13 +447,72 @@ module tb_loops;
     end
   end
 
+  // A lock test misses on a late lock, a dropped flag, a slip or a false lock
+  task automatic report_lock();
+    int  missed = 0;
+    int  latest = -1;
+    real ser;
+    bit  miss;
+
+    $display("%-44s %5s %5s %5s %5s %6s %9s %9s %7s  %s", "channel", "lock", "drops", "slips",
+             "false", "blocks", "SER", "theory", "BER", "result");
+    foreach (channel_order[k]) begin
+      channel_t entry = channels[channel_order[k]];
+      ser  = entry.blocks > 0 ? real'(entry.block_errors) / real'(BLOCK * entry.blocks) : 0.0;
+      miss = entry.first_lock < 0 || entry.first_lock > LOCK_TARGET || entry.drops > 0 ||
+             entry.slips > 0 || entry.false_blocks > 0 || entry.blocks == 0;
+      $display("%-44s %5d %5d %5d %5d %6d %9.2e %9.2e %7.1e  %s", entry.name, entry.first_lock,
+               entry.drops, entry.slips, entry.false_blocks, entry.blocks, ser, entry.theory_ser,
+               entry.blocks > 0 ? real'(entry.block_bit_errors) /
+               real'(BLOCK * entry.blocks * $clog2(points(entry.modulation))) : 0.0,
+               miss ? "miss" : "pass");
+      if (miss) missed++;
+      if (entry.first_lock < 0) latest = 1 << 30;
+      else if (entry.first_lock > latest) latest = entry.first_lock;
+    end
+    if (latest == 1 << 30) $display("latest lock: never, in at least one channel");
+    else $display("latest lock: %0d symbols", latest);
+    if (missed > 0) begin
+      errors++;
+      $display("ERROR %0d of %0d channels missed (lock within %0d symbols, no drop, slip or false lock)",
+               missed, channel_order.size(), LOCK_TARGET);
+    end
+  endtask
+
+  // A negative test misses on any record or final status with carrier lock
+  task automatic report_quiet();
+    int missed = 0;
+    bit status_lock;
+    bit miss;
+
+    $display("%-44s %7s %14s %6s  %s", "channel", "records", "carrier locked", "status", "result");
+    foreach (channel_order[k]) begin
+      channel_t entry = channels[channel_order[k]];
+      status_lock = status_memory.exists(channel_order[k]) && status_memory[channel_order[k]][1];
+      miss        = entry.carrier_records > 0 || status_lock;
+      $display("%-44s %7d %14d %6d  %s", entry.name, entry.records, entry.carrier_records,
+               status_lock, miss ? "miss" : "pass");
+      if (miss) missed++;
+    end
+    if (missed > 0) begin
+      errors++;
+      $display("ERROR %0d of %0d channels set carrier lock", missed, channel_order.size());
+    end
+  endtask
+
   task automatic report();
-    int  late       = 0;
-    int  dropped    = 0;
-    int  wrong      = 0;
     int  bits       = 0;
     int  bit_errors = 0;
     real ber;
+
+    if (test_name.substr(0, 4) == "lock_") begin
+      report_lock();
+      return;
+    end
+    if (test_name.substr(0, 7) == "no_lock_") begin
+      report_quiet();
+      return;
+    end
 
     $display("%-40s %6s %5s %5s %8s %6s %9s %9s", "channel", "esn0", "lock", "drops", "bits",
              "errors", "BER", "theory");
@@ -337,29 +521,13 @@ module tb_loops;
       ber = entry.bits > 0 ? real'(entry.bit_errors) / real'(entry.bits) : 0.0;
       $display("%-40s %6.2f %5d %5d %8d %6d %9.2e %9.2e", entry.name, entry.esn0,
                entry.first_lock, entry.drops, entry.bits, entry.bit_errors, ber, entry.theory);
-      if (entry.first_lock < 0 || entry.first_lock > LOCK_TARGET) late++;
-      if (entry.drops > 0) dropped++;
-      if (entry.bit_errors > 4.0 * entry.theory * entry.bits + 10) wrong++;
       bits       += entry.bits;
       bit_errors += entry.bit_errors;
     end
     ber = bits > 0 ? real'(bit_errors) / real'(bits) : 1.0;
     $display("pooled: %0d bits, %0d errors, BER %.2e", bits, bit_errors, ber);
 
-    if (test_name == "lock_time") begin
-      if (late > 0) begin
-        errors++;
-        $display("ERROR %0d channels not locked within %0d symbols", late, LOCK_TARGET);
-      end
-      if (dropped > 0) begin
-        errors++;
-        $display("ERROR %0d channels dropped a lock flag after lock", dropped);
-      end
-      if (wrong > 0) begin
-        errors++;
-        $display("ERROR %0d channels locked with more than four times the theoretical BER", wrong);
-      end
-    end else if (test_name == "ber") begin
+    if (test_name == "ber") begin
       if (ber > BER_TARGET) begin
         errors++;
         $display("ERROR BER %.2e after lock exceeds %.0e", ber, BER_TARGET);

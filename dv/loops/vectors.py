@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import os
 import sys
 from concurrent.futures import ProcessPoolExecutor
 from pathlib import Path
@@ -16,16 +17,25 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 import loops  # noqa: E402
 from gdc_model import symbol  # noqa: E402
 
+QPSK = symbol.MOD_QPSK
 PSK8 = symbol.MOD_8PSK
+WORKERS = min(4, os.cpu_count() or 1)
 
 
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
 
-def lock_time():
-    return [case for case in loops.lock_cases()
-            if case.baud in (25000.0, 6250.0) and case.level == loops.LEVEL]
+def lock_table(mod, esn0):
+    return [case for case in loops.lock_cases() if case.mod == mod and case.esn0_db == esn0]
+
+
+def others(mod):
+    return [case for case in loops.other_cases() if case.mod == mod]
+
+
+def wrong_mod(mod):
+    return [case for case in loops.wrong_mod_cases() if case.mod == mod]
 
 
 # Eb/N0 of the QPSK curve at 1e-3 plus the allowed loss, as Es/N0
@@ -33,17 +43,29 @@ BER_ESN0 = round(float(loops.qpsk_ebn0_at(loops.BER_TARGET)) + loops.LOSS_TARGET
                  + 10 * np.log10(2), 2)
 
 TESTS = {
-    "lock_time": lambda: lock_time(),
-    "ber":       lambda: loops.ber_cases([BER_ESN0], 2500, repeats=16, seed=2000),
-    "ber_curve": lambda: loops.ber_cases(),
-    "ber_long":  lambda: loops.ber_cases(symbols=100000, seed=4000),
+    "lock_qpsk_10":         lambda: lock_table(QPSK, 10.0),
+    "lock_qpsk_16":         lambda: lock_table(QPSK, 16.0),
+    "lock_8psk_10":         lambda: lock_table(PSK8, 10.0),
+    "lock_8psk_16":         lambda: lock_table(PSK8, 16.0),
+    "lock_bpsk":            lambda: others(symbol.MOD_BPSK),
+    "lock_pi4qpsk":         lambda: others(symbol.MOD_PI4QPSK),
+    "lock_dqpsk":           lambda: others(symbol.MOD_DQPSK),
+    "no_lock_noise":        lambda: loops.noise_cases(),
+    "no_lock_8psk_as_qpsk": lambda: wrong_mod(QPSK),
+    "no_lock_qpsk_as_8psk": lambda: wrong_mod(PSK8),
+    "ber":                  lambda: loops.ber_cases([BER_ESN0], 2500, repeats=16, seed=2000),
+    "ber_curve":            lambda: loops.ber_cases(),
+    "ber_long":             lambda: loops.ber_cases(symbols=100000, seed=4000),
 }
+REGULAR = [name for name in TESTS if name != "ber_long"]
 
 
 def theory_ber(case):
     if case.mod == PSK8:
         return float(loops.psk8_ber(case.esn0_db))
-    return float(loops.qpsk_ber(case.esn0_db - 10 * np.log10(2)))
+    if case.mod == QPSK:
+        return float(loops.qpsk_ber(case.esn0_db - 10 * np.log10(2)))
+    return float(loops.theory_ser(case.mod, case.esn0_db)) / loops.BITS[case.mod]
 
 
 # -----------------------------------------------------------------------------
@@ -65,44 +87,52 @@ def expected(case):
     both = [r.timing_lock and r.carrier_lock for r, _ in records]
     lock = both.index(True) if any(both) else len(records)
     bits = loops.truth(case, index, soft_i, soft_q, lock)
-    return case, rate_step, jobs, records, bits, state.status_words()
+    return case, rate_step, jobs, records, bits, state.status_words(), index
 
 
 def write_test(name, cases, folder):
     folder.mkdir(parents=True, exist_ok=True)
-    with ProcessPoolExecutor() as pool:
+    with ProcessPoolExecutor(max_workers=WORKERS) as pool:
         results = list(pool.map(expected, cases))
 
     # Jobs of all channels interleave, one job of each channel in turn
     cfg = symbol.LoopConfig()
-    longest = max(len(jobs) for _, _, jobs, _, _, _ in results)
-    total = sum(len(records) for _, _, _, records, _, _ in results)
+    longest = max(len(result[2]) for result in results)
+    total = sum(len(result[3]) for result in results)
     with open(folder / "jobs.txt", "w") as handle:
         handle.write(f"cfg {cfg.agc_reference} {cfg.agc_shift} {cfg.timing_kp_shift} "
                      f"{cfg.timing_ki_shift} {cfg.pll_kp_shift} {cfg.pll_ki_shift} "
                      f"{cfg.fll_shift} {cfg.timing_lock_threshold} {cfg.carrier_lock_threshold}\n")
         handle.write(f"count {sum(len(r[2]) for r in results)} {total} {len(results)}\n")
-        for case, _, _, _, _, _ in results:
-            handle.write(f"channel {case.channel} {case.mod} {case.esn0_db:.2f} "
-                         f"{theory_ber(case):.4e} {case.name}\n")
+        for case, *_ in results:
+            handle.write(f"channel {case.channel} {case.mod} {int(case.negative)} "
+                         f"{case.esn0_db:.2f} {theory_ber(case):.4e} "
+                         f"{float(loops.theory_ser(case.mod, case.esn0_db)):.4e} {case.name}\n")
         for job in range(longest):
-            for case, rate_step, jobs, _, _, _ in results:
+            for case, rate_step, jobs, *_ in results:
                 if job < len(jobs):
                     handle.write(f"job {case.channel} {int(job == 0)} {case.mod} {rate_step} "
                                  f"{case.halfbands} {len(jobs[job])}\n")
                     handle.write("".join(f"{re} {im}\n" for re, im in jobs[job]))
     with open(folder / "expect.txt", "w") as handle:
-        for case, _, _, records, bits, status in results:
+        for case, _, _, records, bits, _, _ in results:
             for (record, job_end), label in zip(records, bits):
                 handle.write(f"{case.channel} {record.word():016x} {job_end} {label}\n")
-        for case, _, _, _, _, (word0, word1) in results:
+        for case, _, _, _, _, (word0, word1), _ in results:
             handle.write(f"{case.channel} {(word1 << 32) | word0:016x} 2 -1\n")
+
+    # Decision index of every sent symbol, for the testbench's own alignment
+    with open(folder / "sent.txt", "w") as handle:
+        for case, _, _, _, _, _, index in results:
+            handle.write(f"sent {case.channel} {len(index)}\n")
+            for start in range(0, len(index), 64):
+                handle.write(" ".join(str(int(v)) for v in index[start:start + 64]) + "\n")
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
-    parser.add_argument("--tests", nargs="*", default=["lock_time", "ber", "ber_curve"])
+    parser.add_argument("--tests", nargs="*", default=REGULAR)
     args = parser.parse_args()
     for name in args.tests:
         write_test(name, TESTS[name](), Path(args.out) / name)

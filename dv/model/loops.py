@@ -28,11 +28,20 @@ LOCK_TARGET = 300
 BER_TARGET  = 1e-3
 LOSS_TARGET = 0.5
 BLOCK       = 128
+FALSE_SER   = 0.25
+QUIET_SPAN  = 2000
 QPSK_BITS   = np.array([0b00, 0b01, 0b11, 0b10])
 QUADRANT    = np.array([0, 1, 3, 2])
 
-BITS = {symbol.MOD_QPSK: 2, symbol.MOD_8PSK: 3}
-NAMES = {symbol.MOD_QPSK: "QPSK", symbol.MOD_8PSK: "8PSK"}
+BITS = {symbol.MOD_BPSK: 1, symbol.MOD_QPSK: 2, symbol.MOD_8PSK: 3,
+        symbol.MOD_PI4QPSK: 2, symbol.MOD_DQPSK: 2}
+NAMES = {symbol.MOD_BPSK: "BPSK", symbol.MOD_QPSK: "QPSK", symbol.MOD_8PSK: "8PSK",
+         symbol.MOD_PI4QPSK: "PI4QPSK", symbol.MOD_DQPSK: "DQPSK"}
+DIFFERENTIAL = (symbol.MOD_PI4QPSK, symbol.MOD_DQPSK)
+
+
+def order(mod):
+    return 1 << BITS[mod]
 
 
 # -----------------------------------------------------------------------------
@@ -55,6 +64,24 @@ def psk8_ser(esn0_db):
 def psk8_ber(esn0_db):
     """Gray mapping, one bit per symbol error."""
     return psk8_ser(esn0_db) / 3.0
+
+
+def theory_ser(mod, esn0_db):
+    """Symbol error rate of the decisions that the soft outputs carry.
+
+    The two differential modulations take the product of two noisy symbols,
+    so they follow the high-level approximation of 4-ary differential
+    detection, 2 Q(sqrt(2 Es/N0) sin(pi / (4 sqrt 2))).
+    """
+    gamma = 10 ** (np.asarray(esn0_db) / 10.0)
+    if mod == symbol.MOD_BPSK:
+        return qfunc(np.sqrt(2.0 * gamma))
+    if mod == symbol.MOD_8PSK:
+        return psk8_ser(esn0_db)
+    if mod in DIFFERENTIAL:
+        return 2.0 * qfunc(np.sqrt(2.0 * gamma) * np.sin(np.pi / (4 * np.sqrt(2.0))))
+    tail = qfunc(np.sqrt(gamma))
+    return 2.0 * tail - tail * tail
 
 
 def qpsk_ebn0_at(ber):
@@ -80,6 +107,16 @@ class Case:
     seed:       int
     channel:    int = 0
     level:      float = LEVEL
+    sent_mod:   int = -1
+    noise_only: bool = False
+
+    @property
+    def signal_mod(self):
+        return self.mod if self.sent_mod < 0 else self.sent_mod
+
+    @property
+    def negative(self):
+        return self.noise_only or self.signal_mod != self.mod
 
 
 def raised_cosine(t, beta=ROLL_OFF):
@@ -108,9 +145,24 @@ def root_raised_cosine(t, beta=ROLL_OFF):
 
 
 def points(mod):
+    if mod == symbol.MOD_BPSK:
+        return np.array([1.0, -1.0], dtype=complex)
     if mod == symbol.MOD_8PSK:
         return np.exp(1j * np.pi / 4 * np.arange(8))
     return np.exp(1j * (np.pi / 4 + np.pi / 2 * np.arange(4)))
+
+
+def transmit(mod, index):
+    """Channel symbols of the decision indices.
+
+    For the differential modulations the index is the phase step from the
+    previous symbol, 45 + 90 k degrees for pi/4-QPSK and 90 k for DQPSK.
+    """
+    if mod == symbol.MOD_PI4QPSK:
+        return np.exp(1j * np.cumsum(np.pi / 4 * (2 * index + 1)))
+    if mod == symbol.MOD_DQPSK:
+        return np.exp(1j * (np.pi / 4 + np.cumsum(np.pi / 2 * index)))
+    return points(mod)[index]
 
 
 def stimulus(case, start=None):
@@ -128,9 +180,11 @@ def stimulus(case, start=None):
     jobs = int(np.ceil(case.symbols * per_symbol / per_job))
     count = jobs * per_job
 
-    constellation = points(case.mod)
-    index = rng.integers(0, len(constellation), int(count / per_symbol) + 4 * SPAN + 8)
-    data = constellation[index]
+    mod = case.signal_mod
+    index = rng.integers(0, order(mod), int(count / per_symbol) + 4 * SPAN + 8)
+    data = transmit(mod, index)
+    if case.noise_only:
+        data = np.zeros_like(data)
 
     # Signal at the sample instants
     random_start = rng.uniform(0, 1)
@@ -146,7 +200,8 @@ def stimulus(case, start=None):
     size = count + len(taps)
     white = (rng.normal(size=size) + 1j * rng.normal(size=size)) / np.sqrt(2)
     coloured = np.convolve(white, taps, mode="valid")[:count]
-    signal += np.sqrt(10 ** (-case.esn0_db / 10.0)) * coloured
+    noise_level = 1.0 if case.noise_only else np.sqrt(10 ** (-case.esn0_db / 10.0))
+    signal += noise_level * coloured
 
     # Carrier offset and level
     phase = 2 * np.pi * (case.carrier_hz / sample_rate * np.arange(count) + rng.uniform())
@@ -184,15 +239,31 @@ class Result:
     bit_errors:   int
     symbol_errors: int
     strict_errors: int = 0
+    false_blocks: int = 0
+    carrier_sets: int = 0
 
     @property
     def ber(self):
         return self.bit_errors / self.bits if self.bits else float("nan")
 
+    @property
+    def ser(self):
+        return self.symbol_errors / max(1, self.bits // BITS[self.case.mod])
+
+    @property
+    def missed(self):
+        """Lock test outcome, or for a negative case any carrier lock at all."""
+        if self.case.negative:
+            return self.carrier_sets > 0
+        return (self.first_lock > min(self.records - 1, LOCK_TARGET) or self.losses > 0
+                or self.slips > 0 or self.false_blocks > 0)
+
 
 def decisions(mod, soft_i, soft_q):
     soft_i = np.asarray(soft_i)
     soft_q = np.asarray(soft_q)
+    if mod == symbol.MOD_BPSK:
+        return (soft_i < 0).astype(int)
     if mod == symbol.MOD_8PSK:
         angle = np.arctan2(soft_q.astype(float), soft_i.astype(float))
         return np.round(angle / (np.pi / 4)).astype(int) % 8
@@ -203,23 +274,30 @@ def gray(value):
     return value ^ (value >> 1)
 
 
-def align(order, index, block, base):
+def align(size, index, block, base, rotations=None):
     """Delay from record to symbol index and rotation that match block best."""
     best = None
     for delay in range(0, 2 * SPAN + 8):
         sent = index[base + delay:base + delay + len(block)]
         if len(sent) < len(block):
             break
-        for rotation in range(order):
-            hits = int(np.sum((sent + rotation) % order == block))
+        for rotation in range(size if rotations is None else rotations):
+            hits = int(np.sum((sent + rotation) % size == block))
             if best is None or hits > best[0]:
                 best = (hits, delay, rotation)
     return best[1], best[2]
 
 
 def labels(mod, symbols):
-    """Gray bits of symbol indices, (Q < 0, I < 0) for QPSK."""
+    """Gray bits of symbol indices, (Q < 0, I < 0) for the 4-point ones."""
+    if mod == symbol.MOD_BPSK:
+        return np.asarray(symbols)
     return QPSK_BITS[symbols] if mod != symbol.MOD_8PSK else gray(symbols)
+
+
+def rotations(mod):
+    """A constant carrier phase cancels in the differential decisions."""
+    return 1 if mod in DIFFERENTIAL else order(mod)
 
 
 def truth(case, index, soft_i, soft_q, lock):
@@ -228,13 +306,13 @@ def truth(case, index, soft_i, soft_q, lock):
     One alignment, found over the first block after lock, holds for the whole
     run, so a later slip shows up as errors.
     """
-    order = 8 if case.mod == symbol.MOD_8PSK else 4
+    size = order(case.mod)
     result = np.full(len(soft_i), -1, dtype=int)
-    if lock >= len(soft_i):
+    if lock >= len(soft_i) or case.negative:
         return result
     decided = decisions(case.mod, soft_i[lock:lock + BLOCK], soft_q[lock:lock + BLOCK])
-    delay, rotation = align(order, index, decided, lock)
-    sent = (index[lock + delay:lock + delay + len(soft_i) - lock] + rotation) % order
+    delay, rotation = align(size, index, decided, lock, rotations(case.mod))
+    sent = (index[lock + delay:lock + delay + len(soft_i) - lock] + rotation) % size
     result[lock:lock + len(sent)] = labels(case.mod, sent)
     return result
 
@@ -244,31 +322,35 @@ def analyse(case, index, soft_i, soft_q, timing_lock, carrier_lock):
 
     The symbol that a record belongs to and the rotation of the constellation
     are found as the best match in every block of records after lock, and a
-    change between blocks is counted as a slip.
+    change between blocks is counted as a slip. A block whose symbol error
+    rate exceeds FALSE_SER is a false lock.
     """
     both = np.asarray(timing_lock, bool) & np.asarray(carrier_lock, bool)
     count = len(both)
+    carrier_sets = int(np.sum(np.asarray(carrier_lock, bool)))
     first = int(np.argmax(both)) if both.any() else count
     unlocked = np.nonzero(~both)[0]
     held = int(unlocked[-1]) + 1 if len(unlocked) else 0
     losses = int(np.sum(both[first:-1] & ~both[first + 1:])) if first < count else 0
     lock = first
-    if lock >= count:
-        return Result(case, count, first, held, losses, 0, 0, 0, 0)
+    if lock >= count or case.negative:
+        return Result(case, count, first, held, losses, 0, 0, 0, 0, carrier_sets=carrier_sets)
 
-    order = 8 if case.mod == symbol.MOD_8PSK else 4
+    size = order(case.mod)
     decided = decisions(case.mod, soft_i[lock:], soft_q[lock:])
-    bit_errors = symbol_errors = bits = slips = 0
+    bit_errors = symbol_errors = bits = slips = false_blocks = 0
     previous = None
     for start in range(0, len(decided) - BLOCK + 1, BLOCK):
         block = decided[start:start + BLOCK]
-        delay, rotation = align(order, index, block, lock + start)
+        delay, rotation = align(size, index, block, lock + start, rotations(case.mod))
         slips += previous is not None and previous != (delay, rotation)
         previous = (delay, rotation)
-        sent = (index[lock + start + delay:lock + start + delay + BLOCK] + rotation) % order
+        sent = (index[lock + start + delay:lock + start + delay + BLOCK] + rotation) % size
         wrong = labels(case.mod, sent) ^ labels(case.mod, block)
         bit_errors += int(sum(bin(int(v)).count("1") for v in wrong))
-        symbol_errors += int(np.sum(sent != block))
+        block_errors = int(np.sum(sent != block))
+        false_blocks += block_errors > FALSE_SER * BLOCK
+        symbol_errors += block_errors
         bits += BLOCK * BITS[case.mod]
 
     # One alignment for the whole run, as the testbench counts
@@ -276,7 +358,7 @@ def analyse(case, index, soft_i, soft_q, timing_lock, carrier_lock):
     observed = labels(case.mod, decided)
     strict = int(sum(bin(int(v)).count("1") for v in (expected ^ observed)[expected >= 0]))
     return Result(case, count, first, held, losses, slips, bits, bit_errors, symbol_errors,
-                  strict)
+                  strict, false_blocks, carrier_sets)
 
 
 def run_case(case, cfg=symbol.LoopConfig()):
@@ -298,23 +380,62 @@ SETTINGS = (
 )
 
 
-def lock_cases(symbols=800, seed=100):
+OFFSETS = ((200, 300), (-200, -300), (200, -300), (-200, 300))
+
+
+def case_name(mod, rate_name, halfbands, esn0, ppm, carrier):
+    return f"{NAMES[mod]}_{rate_name}_hb{halfbands}_{esn0:.0f}dB_{ppm:+d}ppm_{carrier:+d}Hz"
+
+
+def offset_cases(mods, levels, symbols, seed, channel, sent_mod=-1):
     cases = []
     for rate_name, baud, halfbands in SETTINGS:
-        for mod in (symbol.MOD_QPSK, symbol.MOD_8PSK):
-            for esn0 in (10.0, 16.0):
-                for ppm, carrier in ((200, 300), (-200, -300), (200, -300), (-200, 300)):
-                    name = (f"{NAMES[mod]}_{rate_name}_hb{halfbands}_{esn0:.0f}dB_"
-                            f"{ppm:+d}ppm_{carrier:+d}Hz")
+        for mod in mods:
+            for esn0 in levels:
+                for ppm, carrier in OFFSETS:
+                    name = case_name(mod, rate_name, halfbands, esn0, ppm, carrier)
+                    if sent_mod >= 0:
+                        name = f"{NAMES[sent_mod]}_as_{name}"
                     cases.append(Case(name, mod, baud, halfbands, esn0, ppm, carrier, symbols,
-                                      seed + len(cases), channel=len(cases)))
+                                      seed + len(cases), channel=channel + len(cases),
+                                      sent_mod=sent_mod))
+    return cases
+
+
+def lock_cases(symbols=800, seed=100, mods=(symbol.MOD_QPSK, symbol.MOD_8PSK),
+               levels=(10.0, 16.0)):
+    """The loop table of the requirements, every rate column and offset sign."""
+    cases = offset_cases(mods, levels, symbols, seed, 0)
 
     # Input 18 dB above the AGC output level, so that the AGC starts far from it
-    for mod in (symbol.MOD_QPSK, symbol.MOD_8PSK):
-        name = f"{NAMES[mod]}_25k_hb0_16dB_+200ppm_+300Hz_high"
-        cases.append(Case(name, mod, 25000.0, 0, 16.0, 200, 300, symbols, seed + len(cases),
-                          channel=len(cases), level=LEVEL * 8))
+    for mod in mods:
+        if 16.0 in levels:
+            name = case_name(mod, "25k", 0, 16.0, 200, 300) + "_high"
+            cases.append(Case(name, mod, 25000.0, 0, 16.0, 200, 300, symbols,
+                              seed + len(cases), channel=len(cases), level=LEVEL * 8))
     return cases
+
+
+def other_cases(symbols=800, seed=300, mods=(symbol.MOD_BPSK, symbol.MOD_PI4QPSK,
+                                             symbol.MOD_DQPSK)):
+    return offset_cases(mods, (10.0,), symbols, seed, 100)
+
+
+def noise_cases(symbols=QUIET_SPAN, seed=700):
+    cases = []
+    for rate_name, baud, halfbands in SETTINGS:
+        for mod in NAMES:
+            name = f"noise_as_{NAMES[mod]}_{rate_name}_hb{halfbands}"
+            cases.append(Case(name, mod, baud, halfbands, 0.0, 0, 0, symbols, seed + len(cases),
+                              channel=400 + len(cases), noise_only=True))
+    return cases
+
+
+def wrong_mod_cases(symbols=QUIET_SPAN, seed=800):
+    return (offset_cases((symbol.MOD_QPSK,), (10.0, 16.0), symbols, seed, 500,
+                         sent_mod=symbol.MOD_8PSK)
+            + offset_cases((symbol.MOD_8PSK,), (10.0, 16.0), symbols, seed + 100, 600,
+                           sent_mod=symbol.MOD_QPSK))
 
 
 BER_SETTINGS = (
@@ -323,8 +444,6 @@ BER_SETTINGS = (
     ("12k5", 12500.0, 1),
     ("6k25", 6250.0,  2),
 )
-
-OFFSETS = ((200, 300), (-200, -300), (200, -300), (-200, 300))
 
 
 def ber_cases(esn0_list=(8.8, 9.8, 10.8, 11.8), symbols=20000, repeats=4, seed=500,
@@ -347,22 +466,24 @@ def ber_cases(esn0_list=(8.8, 9.8, 10.8, 11.8), symbols=20000, repeats=4, seed=5
 # -----------------------------------------------------------------------------
 
 def lock_table(results):
-    lines = [f"{'case':<38} {'lock':>5} {'held':>5} {'drops':>5} {'slips':>5} {'SER':>9} "
-             f"{'theory':>9}  {'lock':<4}  held"]
+    lines = [f"{'case':<44} {'lock':>5} {'held':>5} {'drops':>5} {'slips':>5} {'false':>5} "
+             f"{'SER':>9} {'theory':>9}  result"]
     for result in results:
         case = result.case
-        if case.mod == symbol.MOD_8PSK:
-            theory = psk8_ser(case.esn0_db)
-        else:
-            theory = 2 * qpsk_ber(case.esn0_db - 10 * np.log10(2))
-        ser = result.symbol_errors / max(1, result.bits // BITS[case.mod])
         locked = result.first_lock < result.records
-        held = "pass" if result.losses == 0 and result.slips == 0 else "FAIL"
-        lines.append(f"{case.name:<38} {result.first_lock if locked else 'none':>5} "
+        lines.append(f"{case.name:<44} {result.first_lock if locked else 'none':>5} "
                      f"{result.held if locked else 'none':>5} {result.losses:>5} "
-                     f"{result.slips:>5} {ser:>9.2e} {float(theory):>9.2e}  "
-                     f"{'pass' if locked and result.first_lock <= LOCK_TARGET else 'FAIL':<4}  "
-                     f"{held if locked else '-'}")
+                     f"{result.slips:>5} {result.false_blocks:>5} {result.ser:>9.2e} "
+                     f"{float(theory_ser(case.mod, case.esn0_db)):>9.2e}  "
+                     f"{'miss' if result.missed else 'pass'}")
+    return lines
+
+
+def quiet_table(results):
+    lines = [f"{'case':<44} {'records':>7} {'carrier lock records':>20}  result"]
+    for result in results:
+        lines.append(f"{result.case.name:<44} {result.records:>7} {result.carrier_sets:>20}  "
+                     f"{'miss' if result.missed else 'pass'}")
     return lines
 
 
@@ -401,6 +522,7 @@ def main():
     parser.add_argument("--ber-symbols", type=int, default=20000, help="symbols per BER run")
     parser.add_argument("--jobs", type=int, default=8)
     parser.add_argument("--skip-ber", action="store_true")
+    parser.add_argument("--skip-negative", action="store_true")
     parser.add_argument("--config", nargs="*", default=[], metavar="FIELD=VALUE",
                         help="loop settings other than the reset values")
     args = parser.parse_args()
@@ -414,15 +536,24 @@ def main():
 
     case = partial(run_case, cfg=cfg)
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
-        locks = list(pool.map(case, lock_cases(args.symbols)))
+        locks = list(pool.map(case, lock_cases(args.symbols) + other_cases(args.symbols)))
+        quiet = []
+        if not args.skip_negative:
+            quiet = list(pool.map(case, noise_cases() + wrong_mod_cases()))
         bers = []
         if not args.skip_ber:
             bers = list(pool.map(case, ber_cases(symbols=args.ber_symbols)))
 
     print("Symbols to lock (both flags first set), flags held after it, bit-exact model")
     print("\n".join(lock_table(locks)))
-    failed = sum(r.first_lock >= min(r.records, LOCK_TARGET + 1) or r.losses or r.slips
-                 for r in locks)
+    locked = [r.first_lock for r in locks if r.first_lock < r.records]
+    print(f"{sum(r.missed for r in locks)} of {len(locks)} cases missed, "
+          f"latest lock {max(locked) if locked else 'none'}")
+    failed = sum(r.missed for r in locks + quiet)
+    if quiet:
+        print(f"\nCarrier lock over {QUIET_SPAN} symbols of noise or a wrong modulation")
+        print("\n".join(quiet_table(quiet)))
+        print(f"{sum(r.missed for r in quiet)} of {len(quiet)} cases set carrier lock")
     loss = 0.0
     if bers:
         print("\nQPSK bit error rate after lock, bit-exact model")

@@ -134,3 +134,56 @@ def test_stimulus_meets_es_n0_at_ideal_instants():
     ber = sum(bin(int(v)).count("1") for v in wrong) / (2 * len(x))
     theory = float(loops.qpsk_ber(7.0 - 10 * np.log10(2)))
     assert abs(ber / theory - 1) < 0.1
+
+
+# -----------------------------------------------------------------------------
+# Lock harness
+# -----------------------------------------------------------------------------
+
+def test_differential_stimulus_decodes_to_its_steps():
+    for mod in loops.DIFFERENTIAL:
+        index = np.array([0, 1, 2, 3, 3, 0, 2, 1, 1])
+        data = loops.transmit(mod, index) * np.exp(0.3j)
+        product = data[1:] * np.conj(data[:-1])
+        if mod == symbol.MOD_DQPSK:
+            product *= np.exp(1j * np.pi / 4)
+        decided = loops.decisions(mod, product.real, product.imag)
+        assert list(decided) == list(index[1:])
+
+
+def test_bpsk_decisions_and_labels():
+    assert list(loops.decisions(symbol.MOD_BPSK, [5, -5, 0], [9, 9, -9])) == [0, 1, 0]
+    assert list(loops.labels(symbol.MOD_BPSK, np.array([0, 1]))) == [0, 1]
+    assert loops.order(symbol.MOD_BPSK) == 2 and loops.rotations(symbol.MOD_DQPSK) == 1
+
+
+def test_theory_ser_at_10_db():
+    assert abs(float(loops.theory_ser(symbol.MOD_QPSK, 10.0)) - 1.565e-3) < 1e-5
+    assert float(loops.theory_ser(symbol.MOD_BPSK, 10.0)) < 1e-5
+    assert 0.01 < float(loops.theory_ser(symbol.MOD_DQPSK, 10.0)) < 0.03
+
+
+def test_random_decisions_count_as_false_lock():
+    case = loops.Case("random", symbol.MOD_QPSK, 25000.0, 0, 16.0, 0, 0, 800, 14)
+    rng = np.random.default_rng(3)
+    index = rng.integers(0, 4, 900)
+    soft = loops.points(symbol.MOD_QPSK)[rng.integers(0, 4, 800)] * 1000
+    flags = [True] * 800
+    result = loops.analyse(case, index, soft.real, soft.imag, flags, flags)
+    assert result.false_blocks == 6 and result.missed
+
+
+def test_clean_decisions_pass_and_negative_case_counts_carrier_lock():
+    case = loops.Case("clean", symbol.MOD_8PSK, 25000.0, 0, 16.0, 0, 0, 800, 15)
+    rng = np.random.default_rng(4)
+    index = rng.integers(0, 8, 900)
+    soft = loops.points(symbol.MOD_8PSK)[(index[9:809] + 3) % 8] * 1000
+    flags = [False] * 20 + [True] * 780
+    result = loops.analyse(case, index, soft.real, soft.imag, flags, flags)
+    assert result.first_lock == 20 and result.slips == 0 and result.symbol_errors == 0
+    assert not result.missed
+
+    quiet = loops.Case("noise", symbol.MOD_QPSK, 25000.0, 0, 0.0, 0, 0, 800, 16,
+                       noise_only=True)
+    assert loops.analyse(quiet, index, soft.real, soft.imag, flags, flags).missed
+    assert not loops.analyse(quiet, index, soft.real, soft.imag, flags, [False] * 800).missed
