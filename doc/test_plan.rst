@@ -101,8 +101,9 @@ Accuracy        -50 to -6 dBFS, fixed point against the   ``make model-measure``
                 double twin, 55 dB                        (model), top-level
                                                           monitor (RTL)
 Throughput      ``throughput`` test                       ``make test``
-Loops           Lock within 300 symbols, QPSK BER within  symbol-engine
-                0.5 dB of theory at 1e-3                  testbench
+Loops           Lock within 300 symbols, QPSK BER within  loop testbench
+                0.5 dB of theory at 1e-3 (section 8)      (``make test``),
+                                                          ``make model-loops``
 ==============  ========================================  =======================
 
 5 Cover Points
@@ -170,3 +171,66 @@ Waived with a reason                   M10, M15
 
 The five argued survivors stand in the known issues until a proof or a test
 settles them.
+
+8 Loop Tests
+============
+
+The loop testbench drives the symbol engine with conditioned-domain samples
+from its own channel simulation (raised-cosine pulse of roll-off 0.35, white
+noise through the root-raised-cosine pulse, a carrier rotation and a
+``rate_step`` offset) and compares every record and the final status beat of
+every channel with the transaction model. The lock figures are then taken
+from the records that the RTL sent. Each channel is restarted once and runs
+without a gap.
+
+The lock time of a channel is the number of the first record that carries
+both the timing lock and the carrier lock flag, counted from the restart
+record 0. From that record on, the decisions are cut into blocks of 128
+records. For each block the testbench finds the symbol delay (0 to 23) and
+the constellation rotation that match the sent symbols best. Only the delay
+is searched for pi/4-QPSK and DQPSK, whose decisions are phase steps. A case
+misses when any of the following holds:
+
+* no record within the first 300 carries both flags (late lock),
+* a record after the lock record lacks either flag (drop),
+* the delay or the rotation of a block differs from the previous block (slip),
+* a block has a symbol error rate above 0.25 at its best match (false lock).
+
+The false-lock threshold lies well above the symbol error rate of every
+modulation at 10 dB (0.087 for 8PSK) and well below that of decisions
+unrelated to the sent symbols (0.5 for BPSK, 0.75 for four points and 0.875
+for 8PSK). A negative case misses when any record or the final status beat
+of the channel carries the carrier lock flag.
+
+The tests are listed below. The rate columns are 25 kbaud with no half-band,
+12.5 kbaud with one and 6.25 kbaud with two, and the offsets take the four
+sign pairs of +/-200 ppm and +/-300 Hz. Every lock case runs for 800 symbols
+and every negative case for 2,000.
+
+========================  ====================================================
+Test                      Cases
+========================  ====================================================
+``lock_qpsk_10``          QPSK at Es/N0 10 dB, 3 rate columns by 4 offsets
+``lock_qpsk_16``          QPSK at 16 dB, the same 12 and one input 18 dB above
+                          the AGC output level
+``lock_8psk_10``          8PSK at 10 dB, 12 cases
+``lock_8psk_16``          8PSK at 16 dB, 12 cases and one high input
+``lock_bpsk``             BPSK at 10 dB, 12 cases
+``lock_pi4qpsk``          pi/4-QPSK at 10 dB, 12 cases
+``lock_dqpsk``            DQPSK at 10 dB, 12 cases
+``no_lock_noise``         Noise alone at the signal level, every modulation
+                          setting in every rate column, 15 channels
+``no_lock_8psk_as_qpsk``  8PSK signal with QPSK configured, 10 and 16 dB,
+                          24 cases
+``no_lock_qpsk_as_8psk``  QPSK signal with 8PSK configured, 10 and 16 dB,
+                          24 cases
+``ber``                   QPSK at Es/N0 10.30 dB, 16 channels of 2,500
+                          symbols, pooled BER after lock at most 1e-3
+``ber_curve``             QPSK at 8.8 to 11.8 dB, 4 channels of 20,000 symbols
+                          per level, loss at 1e-3 at most 0.5 dB
+========================  ====================================================
+
+The BER reference is the closed form Q(sqrt(2 Eb/N0)), evaluated with SciPy
+when the vectors are written. The same cases run on the model alone with
+``make model-loops``, which prints the lock table, the negative cases and the
+QPSK curve.

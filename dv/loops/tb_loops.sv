@@ -17,8 +17,6 @@ module tb_loops;
   localparam int    MAX_DELAY    = 24;
   localparam real   FALSE_SER    = 0.25;
 
-  // Eb/N0 in dB at which Q(sqrt(2 Eb/N0)) is 1e-3
-  localparam real   QPSK_EBN0_1E3 = 6.7895;
 
   logic      clk = 1'b0;
   logic      rst_n;
@@ -106,6 +104,7 @@ module tb_loops;
   int          sent [int][$];
   int          pending [int][$];
   int          record_count;
+  real         qpsk_ebn0_target;
   int          errors;
   int          matched;
 
@@ -185,6 +184,14 @@ module tb_loops;
     foreach (channels[channel]) begin
       if (!sent.exists(channel)) $fatal(1, "%s: no sent list of channel %0d", test_name, channel);
     end
+
+    // Eb/N0 at which Q(sqrt(2 Eb/N0)) meets the BER target
+    handle = $fopen({folder, "/theory.txt"}, "r");
+    if (handle == 0) $fatal(1, "cannot open %s/theory.txt", folder);
+    if ($fscanf(handle, "ebn0_at_target %f", qpsk_ebn0_target) != 1) begin
+      $fatal(1, "%s: malformed theory.txt", test_name);
+    end
+    $fclose(handle);
     $display("%s: %0d jobs, %0d samples, %0d records, %0d channels", test_name, jobs.size(),
              sample_re.size(), record_count, channels.num());
   endtask
@@ -574,10 +581,10 @@ module tb_loops;
     end
     if (needed > 90.0) $display("BER 1e-3 not reached in the measured range");
     else $display("Eb/N0 at BER 1e-3: %.2f dB, theory %.2f dB, loss %.2f dB", needed,
-                  QPSK_EBN0_1E3, needed - QPSK_EBN0_1E3);
-    if (needed - QPSK_EBN0_1E3 > LOSS_TARGET) begin
+                  qpsk_ebn0_target, needed - qpsk_ebn0_target);
+    if (needed - qpsk_ebn0_target > LOSS_TARGET) begin
       errors++;
-      $display("ERROR loss of %.2f dB at BER 1e-3 exceeds %.1f dB", needed - QPSK_EBN0_1E3,
+      $display("ERROR loss of %.2f dB at BER 1e-3 exceeds %.1f dB", needed - qpsk_ebn0_target,
                LOSS_TARGET);
     end
   endtask

@@ -121,6 +121,10 @@ def write_test(name, cases, folder):
         for case, _, _, _, _, (word0, word1), _ in results:
             handle.write(f"{case.channel} {(word1 << 32) | word0:016x} 2 -1\n")
 
+    # Closed-form QPSK curve at the BER target
+    with open(folder / "theory.txt", "w") as handle:
+        handle.write(f"ebn0_at_target {float(loops.qpsk_ebn0_at(loops.BER_TARGET)):.6f}\n")
+
     # Decision index of every sent symbol, for the testbench's own alignment
     with open(folder / "sent.txt", "w") as handle:
         for case, _, _, _, _, _, index in results:
