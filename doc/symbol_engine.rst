@@ -43,7 +43,7 @@ slot. The job takes the lowest-numbered free slot.
 When the first sample arrives, the slot requests the channel's context, or
 initializes it when the descriptor has ``restart`` set (section 3). The slot
 starts its steps once the context is in place and its last sample has been
-written. After its last step the slot waits three visits for the pipeline to
+written. After its last step the slot waits four visits for the pipeline to
 drain, and its held record then leaves with ``job_end``. The eight context
 beats are stored in index order, followed by the status beat, and the credit is
 returned with the channel number in the clock after the status beat is
@@ -71,8 +71,8 @@ Step ``j`` performs, in order:
 3. Interpolant. For an interpolant with ``parity`` 0, ``ymid <- q`` and
    ``parity <- 1``. For ``parity`` 1, ``q`` is the symbol's on-time
    interpolant. The Gardner detector and timing filter run (section 6), then
-   ``yprev <- q``, the carrier loop derotates ``q`` and updates with the
-   differential product and the FLL (sections 7 and 8), a record is formed
+   ``yprev <- q``, the carrier loop derotates ``q`` and updates with its phase
+   and frequency detectors (sections 7 and 8), a record is formed
    (section 10), the lock detectors update (section 9), and ``parity <- 0``.
 
 A hold set by the job's last step carries over in the context, so the first
@@ -89,8 +89,8 @@ Timing NCO     ``eta``, ``hold``                 1 step     NCO and read of the 
 Timing filter  ``v``                             2 steps    ``W`` of the NCO
 Timing filter  ``integ``, ``ymid``, ``yprev``    1 step     Next interpolant
 Carrier loop   ``theta``, ``freq``               1 symbol   Derotation of the next symbol
-Differential   ``zprev``                         1 symbol   Product of the next symbol
-Lock           Metrics and flags                 1 symbol   Next record and FLL gate
+Differential   ``zprev``, ``psiprev``            1 symbol   Detectors of the next symbol
+Lock           Metrics, ``dwell`` and flags      1 symbol   Next record and gear shift
 =============  ================================  =========  ====================================
 
 The timing filter output is the one loop whose delay exceeds one step. The
@@ -127,8 +127,9 @@ Field                Bits     Format      Restart      Meaning
 ``yprev``            2 x 18   signed      0            On-time interpolant of the previous symbol
 ``zprev``            2 x 18   signed      0            Derotated symbol of the previous record
 ``tmetric``          20       signed      0            Timing lock metric
-``cmetric``          16       unsigned    4096         Carrier lock metric, phase error
-``zmetric``          12       unsigned    0            Carrier lock metric, amplitude
+``psiprev``          16       signed      0            Folded angle of the previous record
+``lmetric``          16       signed      0            Carrier lock metric
+``dwell``            6        unsigned    0            Records counted against the carrier lock flag
 ``timing_lock``      1                    0            Timing lock flag
 ``carrier_lock``     1                    0            Carrier lock flag
 ===================  =======  ==========  ===========  ============================================
@@ -145,9 +146,9 @@ Beat  Bits
       ``dropped`` [61:46]
 2     ``h0`` [35:0], ``theta`` [59:36], ``timing_lock`` [60]
 3     ``h1`` [35:0], ``freq`` [59:36], ``carrier_lock`` [60]
-4     ``h2`` [35:0], ``zprev.re`` [53:36]
-5     ``h3`` [35:0], ``zprev.im`` [53:36]
-6     ``ymid`` [35:0], ``cmetric`` [51:36], ``zmetric`` [63:52]
+4     ``h2`` [35:0], ``zprev.re`` [53:36], ``psiprev`` [7:0] at [61:54]
+5     ``h3`` [35:0], ``zprev.im`` [53:36], ``psiprev`` [15:8] at [61:54]
+6     ``ymid`` [35:0], ``lmetric`` [51:36], ``dwell`` [57:52]
 7     ``yprev`` [35:0], ``tmetric`` [55:36]
 ====  =========================================================================================
 
@@ -251,60 +252,97 @@ read here, before ``ymid`` is replaced by the next symbol.
 7 Carrier Loop
 ==============
 
-The on-time interpolant is derotated by the carrier phase with the sine and
-cosine of ``theta`` from the shared sine and cosine generator, whose values
-``s`` and ``c`` (``SINCOS_W`` bits each) are defined in the channel
-conditioning section:
+The carrier loop works on the angle of the derotated symbol. Every modulation
+is folded into one phase error by multiplying that angle by the number of
+constellation points, so the phase detector, the frequency detector and the
+carrier lock detector take no decision and need no amplitude reference.
+
+**Derotation.** The on-time interpolant is derotated by the carrier phase with
+the sine and cosine of ``theta`` from the shared sine and cosine generator,
+whose values ``s`` and ``c`` (``SINCOS_W`` bits each) are defined in the
+channel conditioning section:
 
 ``z.re = rq(q.re * c + q.im * s, 17, AGC_W)``
 
 ``z.im = rq(q.im * c - q.re * s, 17, AGC_W)``
 
-**Detector forms.** Three decision-directed forms are used, on a complex
-integer ``u``. With ``a = |u.re|``, ``b = |u.im|`` and the axis gain
-``A(x) = x + (x >> 1)``, which stands in for the factor of 1.414 that an
-axis decision lacks against a diagonal one:
+**Angle.** The angle ``alpha`` of ``z`` is an unsigned ``ANGLE_W`` (16) bit
+value in units of 2^-16 turn, measured by a vectoring CORDIC of
+``CORDIC_STEPS`` (12) steps. It starts from ``(x, y, a) = (z.re, z.im, 0)``,
+or from ``(-z.re, -z.im, 32768)`` when ``z.re < 0``. Step ``i``, for ``i``
+from 0 to 11, then computes from the values before the step
 
-* ``P4(u) = sgn(u.re) * u.im - sgn(u.im) * u.re``, for decisions at 45, 135,
-  225 and 315 degrees.
-* ``P2(u) = A(sgn(u.re) * u.im)``, for decisions at 0 and 180 degrees.
-* ``P8(u)``, for decisions at every multiple of 45 degrees, is
-  ``A(sgn(u.re) * u.im)`` when ``4096 b <= 1697 a``, otherwise
-  ``A(-sgn(u.im) * u.re)`` when ``4096 a <= 1697 b``, and otherwise ``P4(u)``.
-  The constant 1697 is ``4096 tan(22.5 degrees)`` rounded.
+* ``(x + (y >> i), y - (x >> i), a + T[i])`` when ``y >= 0``, and
+* ``(x - (y >> i), y + (x >> i), a - T[i])`` otherwise,
 
-**Modulations.** The table gives the constellation that each ``mod`` value
-expects after derotation and the forms used by the phase detector (on ``z``)
-and the frequency detector (section 8). Codes 5 to 7 run as QPSK.
+and ``alpha = a mod 65536`` after step 11. The values ``x`` and ``y`` are
+exact and stay within 21 bits signed. The step angles ``T[i]``, which are
+``65536 atan(2^-i) / (2 pi)`` rounded to the nearest integer, are listed below.
 
-=========  ===============  ===================  ===========  ============  ===============================
-``mod``    Name             Points (degrees)     Phase        Frequency     Soft output
-=========  ===============  ===================  ===========  ============  ===============================
-0          BPSK             0, 180               ``P2(z)``    ``P2(w)``     ``rq(z.re, 2)``, ``rq(z.im, 2)``
-1          QPSK             45 + 90 k            ``P4(z)``    ``P4(r)``     ``rq(z.re, 2)``, ``rq(z.im, 2)``
-2          8PSK             45 k                 ``P8(z)``    ``P8(w)``     ``rq(z.re, 2)``, ``rq(z.im, 2)``
-3          pi/4-QPSK        45 k, alternating    ``P8(z)``    ``P4(w)``     ``rq(w.re, 2)``, ``rq(w.im, 2)``
-4          DQPSK            45 + 90 k            ``P4(z)``    ``P4(r)``     ``rq(r.re, 3)``, ``rq(r.im, 3)``
-=========  ===============  ===================  ===========  ============  ===============================
+========  ====  ====  ====  ====  ===  ===  ===  ==  ==  ==  ==  ==
+``i``     0     1     2     3     4    5    6    7   8   9   10  11
+``T[i]``  8192  4836  2555  1297  651  326  163  81  41  20  10  5
+========  ====  ====  ====  ====  ===  ===  ===  ==  ==  ==  ==  ==
 
-Every soft output saturates to ``SOFT_W`` bits, and for BPSK, QPSK and 8PSK
-the soft outputs are those of the earlier release. The phase error is
+**Folding.** Every modulation has an order ``M = 2^m`` and an angle offset
+``o``, given in the table below with the soft outputs. Codes 5 to 7 run as
+QPSK. With ``wrap(v)`` the value ``v mod 65536`` taken as a 16-bit signed
+number (-32,768 to 32,767), the folded angle and the phase error are
 
-``ep = sat(P(z), 13)``
+``psi = wrap((alpha - o) * 2^m)``
 
-with the form of the table. The limit keeps the large errors of an AGC that
-is still settling from pulling the loop into a false lock. For QPSK the loop
-therefore differs from the earlier release exactly when ``|P4(z)|`` exceeds
-4,095, and is otherwise bit-identical.
+``ep = psi >> m``
+
+``psi`` is the angle of ``z^M`` after the constellation's own offset has been
+removed, and ``ep`` is the angle from ``z`` to the nearest constellation point,
+within ``-2^(15-m)`` to ``2^(15-m) - 1``.
+
+=========  ===========  ===================  ===  ==========  ===============================
+``mod``    Name         Points (degrees)     m    ``o``       Soft output
+=========  ===========  ===================  ===  ==========  ===============================
+0          BPSK         0, 180               1    0           ``rq(z.re, 2)``, ``rq(z.im, 2)``
+1          QPSK         45 + 90 k            2    8192        ``rq(z.re, 2)``, ``rq(z.im, 2)``
+2          8PSK         45 k                 3    0           ``rq(z.re, 2)``, ``rq(z.im, 2)``
+3          pi/4-QPSK    45 k, alternating    3    0           ``rq(w.re, 2)``, ``rq(w.im, 2)``
+4          DQPSK        45 + 90 k            2    8192        ``rq(r.re, 3)``, ``rq(r.im, 3)``
+=========  ===========  ===================  ===  ==========  ===============================
+
+Every soft output saturates to ``SOFT_W`` bits. pi/4-QPSK is folded as 8PSK,
+because its two alternating sets of points together form the 8PSK
+constellation.
+
+**Gear shift.** The loop runs in an acquisition gear while ``carrier_lock``
+is 0 and in a tracking gear while it is 1, where ``carrier_lock`` is the flag
+as it stands before the record's own lock update (section 9). The gain shifts
+of the gear are
+
+``kp = pll_kp_shift + CARRIER_GEAR_KP * carrier_lock``
+
+``ki = pll_ki_shift + CARRIER_GEAR_KI * carrier_lock``
+
+with ``CARRIER_GEAR_KP`` = 1 and ``CARRIER_GEAR_KI`` = 2, so the tracking gear
+has half the proportional and a quarter of the integral gain. The FLL runs in
+the acquisition gear only (section 8).
 
 **Loop filter.** The second-order loop is
 
-``freq <- sat(freq + rq(4096 ep, pll_ki_shift, 24) + f, 24)``
+``freq <- clamp(freq + rq(256 ep, ki, 24) + f, -F, F - 1)``
 
-``theta <- (theta + freq + rq(4096 ep, pll_kp_shift, 24)) mod 2^24``
+``theta <- (theta + freq + rq(256 ep, kp, 24)) mod 2^24``
 
-where the new ``freq`` is used and ``f`` is the frequency-locked loop term of
-section 8.
+where ``F = 2^(23 - m)``, the new ``freq`` is used in the phase update, and
+``f`` is the FLL term of section 8. ``clamp(v, lo, hi)`` limits ``v`` to the
+range from ``lo`` to ``hi``. The shifts ``kp`` and ``ki`` may take any value up
+to 257, and a term whose shift is 24 or more is 0. The proportional gain is
+thus ``2^-kp`` turn per turn of phase error, and the integral gain ``2^-ki``.
+
+The clamp holds ``freq`` within half the point spacing per symbol (90 degrees
+per symbol for BPSK, 45 for QPSK and DQPSK, 22.5 for 8PSK and pi/4-QPSK). A
+loop whose frequency is one point spacing per symbol away from the signal
+turns every symbol by exactly one point, which the phase error cannot see, and
+the clamp keeps the loop out of that state for every offset below the limit.
+The limit is 22.5 degrees per symbol for 8PSK, which is 391 Hz at 6.25 kbaud,
+against the 17.3 degrees of a 300 Hz offset.
 
 8 Differential Product and FLL
 ==============================
@@ -317,34 +355,48 @@ symbol with the conjugate of the previous one, exactly
 ``w.im = rq(z.im * zprev.re - z.re * zprev.im, 13, AGC_W)``
 
 and then ``zprev <- z``. The rotated product is ``r.re = w.re - w.im`` and
-``r.im = w.re + w.im`` (19 bits, no rounding), which turns phase steps of
-0, 90, 180 and 270 degrees into the 45-degree points of ``P4``. After a
-restart ``zprev`` is 0, so the first record of a differential channel has
-``w = r = 0`` and soft outputs of 0.
+``r.im = w.re + w.im`` (19 bits, no rounding). After a restart ``zprev`` is 0,
+so the first record of a differential channel has ``w = r = 0`` and soft
+outputs of 0.
 
 **Differential decoding.** For pi/4-QPSK the soft outputs carry ``w``, the
 phase step from the previous symbol, which lies at 45, 135, 225 or 315
 degrees. For DQPSK they carry ``r``, the phase step turned by 45 degrees, so
 that a step of 0 degrees reads as ``(+, +)``, 90 degrees as ``(-, +)``, 180
 degrees as ``(-, -)`` and 270 degrees as ``(+, -)``. A constant phase error of
-the carrier loop, including a false lock on a rotated constellation, cancels
-in both.
+the carrier loop, including a lock on a rotated constellation, cancels in
+both.
 
-**Frequency-locked loop.** The cross-product frequency detector is
-``fe = sat(P(w), 13)`` or ``fe = sat(P(r), 13)`` with the form of the table in
-section 7. It measures the phase advance between successive symbols after the
-data step has been removed by the decision. Its term in the frequency update
-is
+**Frequency detector.** The frequency detector compares the folded angles of
+successive records. With ``psiprev`` the folded angle of the previous record,
 
-``f = rq(4096 fe, fll_shift, 24)`` when ``fll_shift`` is not 0 and
-``carrier_lock`` is 0, and ``f = 0`` otherwise.
+``d = wrap(psi - psiprev)``
 
-``carrier_lock`` here is the flag as it stands before the record's own lock
-update, which is the value the record carries (section 9). So the FLL runs
-from a restart until the carrier lock flag is first set, and again whenever
-it is cleared. The term enters ``freq`` in the same update as the integral
-term, so its delay is the carrier loop delay of one symbol. ``fll_shift``
-of 0 switches the FLL off.
+and then ``psiprev <- psi``. ``d`` is ``M`` times the phase advance of the
+derotated symbol over one symbol, with the data removed by the folding. The
+detector output is the triangle function of ``d``,
+
+``g = 32768 - d`` when ``d > 16384``, ``g = -32768 - d`` when
+``d < -16384``, and ``g = d`` otherwise,
+
+``fe = g >> m``
+
+which follows ``d`` up to a quarter turn and falls back to 0 at half a turn,
+like the sine of ``d``. The FLL term of the frequency update is
+
+``f = rq(256 fe, fll_shift, 24)`` when ``fll_shift`` is not 0 and
+``carrier_lock`` is 0, and ``f = 0`` otherwise,
+
+with ``carrier_lock`` as in the gear shift of section 7. The term enters
+``freq`` in the same update as the integral term, so its delay is the carrier
+loop delay of one symbol. ``fll_shift`` of 0 switches the FLL off. After a
+restart ``psiprev`` is 0, so the first record's ``d`` is its own folded angle.
+
+The triangle weights a step near half a turn, which is as likely to come from
+noise as from an offset, by almost nothing, where a phase step taken after a
+hard decision would count it in full. The detector is unbiased and keeps its
+sign for offsets up to half the point spacing per symbol, the same range as the
+clamp of ``freq``.
 
 9 Lock Detectors
 ================
@@ -364,26 +416,46 @@ With ``L = timing_lock_threshold``, the flag is then set when
 ``tmetric >= L`` and cleared when ``tmetric < L - (L >> 2)``, and otherwise
 kept.
 
-**Carrier lock.** Two metrics follow the magnitude of the phase error and
-the amplitude of the derotated symbol, and the flag compares their ratio, which
-does not depend on the signal level. With ``P(z)`` the detector output of
-section 7 before its limit,
+**Carrier lock.** The metric is the mean of a triangle cosine of the folded
+angle, which is 16,384 for a symbol on a constellation point and falls
+linearly to -16,384 at the midpoint between two points:
 
-``cmetric <- cmetric + rq(min(|P(z)|, 65535) - cmetric, 5, 17)``
+``cl = 16384 - |psi|``
 
-``zmetric <- zmetric + rq(min((|z.re| + |z.im|) >> 4, 4095) - zmetric, 5, 13)``
+``lmetric <- lmetric + rq(cl - lmetric, LOCK_METRIC_SHIFT, 17)``
 
-With ``L = carrier_lock_threshold`` and ``K`` = 512 for 8PSK and pi/4-QPSK
-and 256 for the other modulations, the flag is then set when
-``K cmetric < L zmetric`` and cleared when
-``K cmetric >= (L + (L >> 2)) zmetric``, and otherwise kept. ``L`` is thus
-the largest ratio of mean phase error to mean ``|z.re| + |z.im|`` that counts
-as locked, in units of 2^-12, and half that for the two modulations with
-eight decision points, whose sectors are half as wide. A restart sets
-``cmetric`` to 4,096 and ``zmetric`` to 0, so the flag stays clear until both
-metrics have settled.
+with ``LOCK_METRIC_SHIFT`` = 5, a time constant of 32 symbols. With
+``L = carrier_lock_threshold``, the set level is ``Ls = L`` for ``m`` of 1 or 2
+and ``Ls = L >> 1`` for ``m`` of 3, and the clear level is
+``Lc = Ls - (Ls >> 2)``. A record counts against the flag when
+``lmetric >= Ls`` while ``carrier_lock`` is 0, or when ``lmetric < Lc`` while
+it is 1, using the new ``lmetric``. Then
 
-A threshold of 0 holds its flag at 0 while the metrics still run.
+* a record that counts, with ``dwell`` = ``LOCK_DWELL - 1`` (63), inverts
+  ``carrier_lock`` and sets ``dwell`` to 0,
+* any other record that counts increments ``dwell``, and
+* a record that does not count sets ``dwell`` to 0.
+
+The flag therefore changes only after ``LOCK_DWELL`` (64) successive records on
+the other side of its level. A threshold of 0 holds ``carrier_lock`` and
+``dwell`` at 0 while ``lmetric`` still runs.
+
+For a folded angle spread evenly over the turn the mean of ``cl`` is 0. That is
+the case for noise alone, for a signal whose carrier is not yet acquired, and
+for a modulation with more points than the ``mod`` setting implies: 8PSK read
+as QPSK folds to 0 and 180 degrees alternately, and QPSK read as BPSK to 90
+and 270 degrees, so the metric stays near 0 in each. For symbols with Gaussian
+noise and no phase error, the mean of ``cl`` is about 8,800 for QPSK and 2,700
+for 8PSK at Es/N0 of 10 dB, and 12,600 and 8,900 at 16 dB. The set level must lie between 0 and these figures, and the
+dwell keeps the noise of the metric, about 1,200 RMS for a spread angle, from
+setting the flag. Two states cannot be told apart from a correct lock by any
+statistic of the symbols and are not detected. A lock on a constellation turned
+by a multiple of the point spacing is the phase ambiguity of every coherent PSK
+receiver and is resolved by the differential modes or by the data. A
+constellation whose points are a subset of those of the setting (QPSK read as
+8PSK, BPSK read as QPSK) locks, and its decisions are then correct. The false
+frequency lock at one point spacing per symbol is excluded by the clamp of
+section 7.
 
 10 Records and Status
 =====================
@@ -434,8 +506,8 @@ Bits       Field
 ================
 
 The reset values of ``loop_cfg_t`` are given below. They set an output level
-of 2^13 RMS for the AGC and loop bandwidths for QPSK and 8PSK at Es/N0 of
-10 dB.
+of 2^13 RMS for the AGC and the acquisition gear of the carrier loop, whose
+tracking gear follows from the package constants of section 7.
 
 ==========================  ==========  ==========================================
 Field                       Reset       Effect
@@ -444,14 +516,16 @@ Field                       Reset       Effect
 ``agc_shift``               5           Time constant 32 samples
 ``timing_kp_shift``         4           Proportional gain of the timing filter
 ``timing_ki_shift``         13          Integral gain of the timing filter
-``pll_kp_shift``            7           Proportional gain of the carrier loop
-``pll_ki_shift``            11          Integral gain of the carrier loop
-``fll_shift``               9           FLL gain, 0 switches the FLL off
+``pll_kp_shift``            2           Proportional gain 2^-2 in acquisition
+``pll_ki_shift``            6           Integral gain 2^-6 in acquisition
+``fll_shift``               4           FLL gain 2^-4, 0 switches the FLL off
 ``timing_lock_threshold``   0x0400      Timing lock set at ``tmetric`` 1,024
-``carrier_lock_threshold``  0x0500      Carrier lock set below a ratio of 0.3125
+``carrier_lock_threshold``  0x1000      Carrier lock set at ``lmetric`` 4,096
 ==========================  ==========  ==========================================
 
-The package constants used above are ``AGC_W`` (18) and ``GAIN_W`` (22).
+The package constants used above are ``AGC_W`` (18), ``GAIN_W`` (22),
+``ANGLE_W`` (16), ``CORDIC_STEPS`` (12), ``CARRIER_GEAR_KP`` (1),
+``CARRIER_GEAR_KI`` (2), ``LOCK_METRIC_SHIFT`` (5) and ``LOCK_DWELL`` (64).
 
 12 Pipeline
 ===========
@@ -468,22 +542,29 @@ AGC gain ``G``                    3       11       Step ``k + 1``, clock 19
 NCO ``eta``, ``hold``             1       3        Step ``k + 1``, clocks 16 and 17
 Timing filter ``v``               1       26       Step ``k + 2``, clock 33 (not step ``k + 1``)
 ``integ``, ``ymid``, ``yprev``    19, 25  19, 25   Next interpolant, 16 clocks later or more
-Carrier ``theta``, ``freq``       19      41, 40   Next on-time interpolant, 32 clocks later
+Carrier ``theta``                 19, 50  50       Next on-time interpolant, clock 51 or later
+Carrier ``freq``                  48      49       Next on-time interpolant
 Differential ``zprev``            28      28       Next on-time interpolant
-Lock flags                        19      25, 39   Next on-time interpolant
-Lock metrics                      22, 35  24, 37   Next on-time interpolant
+Folded angle ``psiprev``          43      43       Next on-time interpolant
+Timing lock flag                  19      25       Next on-time interpolant
+Carrier lock flag, ``dwell``      19, 48  48       Next on-time interpolant
+Timing metric ``tmetric``         22      24       Next on-time interpolant
+Carrier metric ``lmetric``        44      46       Next on-time interpolant
 ================================  ======  =======  ==============================================
 
 The sample is read from the buffer at clock 0 and arrives at clock 3. The
 scaled sample enters the window at clock 6, the interpolant leaves the Farrow
 interpolator at clock 19, and the derotated symbol ``z`` is ready at clock 28,
 after the ``SINCOS_LATENCY`` (6) clocks of the sine and cosine generator. The
-phase detector gives ``ep`` at clock 33 and the frequency detector gives
-``fe`` at clock 37, each through four stages for the 22.5-degree sector test,
-the decision and the axis gain, and one for the limit. The soft symbol is
-ready at clock 33. Every stage holds one multiply or one add, except the
-phase update, which adds ``freq`` and the proportional term to ``theta`` in
-one 24-bit stage as in the earlier release.
+CORDIC takes the sign of ``z.re`` at clock 29 and one clock per step, so
+``alpha`` is ready at clock 41, and ``psi`` and ``ep`` at clock 42. The
+frequency detector gives ``d`` at clock 43 and ``fe`` at clock 44. The phase
+terms are ready at clock 44 and the FLL term at clock 46, the sum of the
+frequency terms at clock 47, and the unclamped frequency at clock 48. The soft
+symbol is ready at clock 33. Every stage holds one multiply or one add, except
+the phase update, which adds ``freq`` and the proportional term to ``theta`` in
+one 24-bit stage as in the earlier release. The last write lands at clock 50,
+so a slot waits four visits after its last step before its context is stored.
 
 The sample buffers of the 16 slots form one array of 1,024 words of
 ``2 COND_W`` bits in the one-read one-write RAM wrapper, written by the stream
