@@ -108,10 +108,25 @@ module tb_loops;
   int          errors;
   int          matched;
 
+  // Loop settings by field name, so that a field unknown to the testbench stops the test
+  function automatic void set_loop_field(string name, int value);
+    case (name)
+      "agc_reference":          loop_cfg.agc_reference          = 16'(value);
+      "agc_shift":              loop_cfg.agc_shift              = 8'(value);
+      "timing_kp_shift":        loop_cfg.timing_kp_shift        = 8'(value);
+      "timing_ki_shift":        loop_cfg.timing_ki_shift        = 8'(value);
+      "pll_kp_shift":           loop_cfg.pll_kp_shift           = 8'(value);
+      "pll_ki_shift":           loop_cfg.pll_ki_shift           = 8'(value);
+      "fll_shift":              loop_cfg.fll_shift              = 8'(value);
+      "timing_lock_threshold":  loop_cfg.timing_lock_threshold  = 16'(value);
+      "carrier_lock_threshold": loop_cfg.carrier_lock_threshold = 16'(value);
+      default:                  $fatal(1, "unknown loop setting %s", name);
+    endcase
+  endfunction
+
   task automatic read_vectors();
     int        handle;
     int        code;
-    string     line;
     string     name;
     int        a, b, c, d, e, f, g, h, i;
     real       esn0;
@@ -120,22 +135,16 @@ module tb_loops;
     longint unsigned value;
     job_t      job;
     channel_t  entry;
+    int        settings = 0;
 
     handle = $fopen({folder, "/jobs.txt"}, "r");
     if (handle == 0) $fatal(1, "cannot open %s/jobs.txt", folder);
-    code = $fgets(line, handle);
-    code = $sscanf(line, "cfg %d %d %d %d %d %d %d %d %d", a, b, c, d, e, f, g, h, i);
-    if (code != 9) $fatal(1, "%s: malformed cfg line", test_name);
-    loop_cfg                        = '0;
-    loop_cfg.agc_reference          = 16'(a);
-    loop_cfg.agc_shift              = 8'(b);
-    loop_cfg.timing_kp_shift        = 8'(c);
-    loop_cfg.timing_ki_shift        = 8'(d);
-    loop_cfg.pll_kp_shift           = 8'(e);
-    loop_cfg.pll_ki_shift           = 8'(f);
-    loop_cfg.fll_shift              = 8'(g);
-    loop_cfg.timing_lock_threshold  = 16'(h);
-    loop_cfg.carrier_lock_threshold = 16'(i);
+    loop_cfg = '0;
+    while ($fscanf(handle, "set %s %d\n", name, a) == 2) begin
+      set_loop_field(name, a);
+      settings++;
+    end
+    if (settings == 0) $fatal(1, "%s: no loop settings", test_name);
     code = $fscanf(handle, "count %d %d %d\n", a, record_count, b);
 
     while ($fscanf(handle, "channel %d %d %d %f %f %f %s\n", a, b, c, esn0, theory, theory_ser,

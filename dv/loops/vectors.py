@@ -100,9 +100,7 @@ def write_test(name, cases, folder):
     longest = max(len(result[2]) for result in results)
     total = sum(len(result[3]) for result in results)
     with open(folder / "jobs.txt", "w") as handle:
-        handle.write(f"cfg {cfg.agc_reference} {cfg.agc_shift} {cfg.timing_kp_shift} "
-                     f"{cfg.timing_ki_shift} {cfg.pll_kp_shift} {cfg.pll_ki_shift} "
-                     f"{cfg.fll_shift} {cfg.timing_lock_threshold} {cfg.carrier_lock_threshold}\n")
+        handle.write(symbol.config_lines(cfg))
         handle.write(f"count {sum(len(r[2]) for r in results)} {total} {len(results)}\n")
         for case, *_ in results:
             handle.write(f"channel {case.channel} {case.mod} {int(case.negative)} "

@@ -80,6 +80,22 @@ module tb_symbol;
   int          busy_peak;
   int          busy_at_reset;
 
+  // Loop settings by field name, so that a field unknown to the testbench stops the test
+  function automatic void set_loop_field(string name, int value);
+    case (name)
+      "agc_reference":          loop_cfg.agc_reference          = 16'(value);
+      "agc_shift":              loop_cfg.agc_shift              = 8'(value);
+      "timing_kp_shift":        loop_cfg.timing_kp_shift        = 8'(value);
+      "timing_ki_shift":        loop_cfg.timing_ki_shift        = 8'(value);
+      "pll_kp_shift":           loop_cfg.pll_kp_shift           = 8'(value);
+      "pll_ki_shift":           loop_cfg.pll_ki_shift           = 8'(value);
+      "fll_shift":              loop_cfg.fll_shift              = 8'(value);
+      "timing_lock_threshold":  loop_cfg.timing_lock_threshold  = 16'(value);
+      "carrier_lock_threshold": loop_cfg.carrier_lock_threshold = 16'(value);
+      default:                  $fatal(1, "unknown loop setting %s", name);
+    endcase
+  endfunction
+
   task automatic read_vectors();
     int    handle;
     int    code;
@@ -87,21 +103,16 @@ module tb_symbol;
     int    a, b, c, d, e, f, g, h, i;
     longint unsigned value;
     job_t  job;
+    int    settings = 0;
 
     handle = $fopen({folder, "/jobs.txt"}, "r");
     if (handle == 0) $fatal(1, "cannot open %s/jobs.txt", folder);
-    code = $fscanf(handle, "cfg %d %d %d %d %d %d %d %d %d\n", a, b, c, d, e, f, g, h, i);
-    if (code != 9) $fatal(1, "%s: malformed cfg line", test_name);
-    loop_cfg                        = '0;
-    loop_cfg.agc_reference          = 16'(a);
-    loop_cfg.agc_shift              = 8'(b);
-    loop_cfg.timing_kp_shift        = 8'(c);
-    loop_cfg.timing_ki_shift        = 8'(d);
-    loop_cfg.pll_kp_shift           = 8'(e);
-    loop_cfg.pll_ki_shift           = 8'(f);
-    loop_cfg.fll_shift              = 8'(g);
-    loop_cfg.timing_lock_threshold  = 16'(h);
-    loop_cfg.carrier_lock_threshold = 16'(i);
+    loop_cfg = '0;
+    while ($fscanf(handle, "set %s %d\n", word, a) == 2) begin
+      set_loop_field(word, a);
+      settings++;
+    end
+    if (settings == 0) $fatal(1, "%s: no loop settings", test_name);
     code = $fscanf(handle, "opt %d %d %d %d\n", load_latency, stall_percent, drop_percent, gap);
     code = $fscanf(handle, "count %d %d %d\n", a, record_count, b);
     while ($fscanf(handle, "job %d %d %d %d %d %d %d %d\n", job.channel, a, b, job.rate_step,

@@ -275,10 +275,7 @@ def write_test(test, folder):
 
     cfg = test.config
     with open(folder / "jobs.txt", "w") as handle:
-        handle.write(f"cfg {cfg.agc_reference} {cfg.agc_shift} {cfg.timing_kp_shift} "
-                     f"{cfg.timing_ki_shift} {cfg.pll_kp_shift} {cfg.pll_ki_shift} "
-                     f"{cfg.fll_shift} {cfg.timing_lock_threshold} "
-                     f"{cfg.carrier_lock_threshold}\n")
+        handle.write(symbol.config_lines(cfg))
         handle.write(f"opt {test.load_latency} {test.stall_percent} {test.drop_percent} {test.gap}\n")
         handle.write(f"count {len(order)} {len(expected)} {len(states)}\n")
         for index, (channel, restart, overload, rate_step, halfbands, samples, mod) in \

@@ -68,6 +68,11 @@ class LoopConfig:
     carrier_lock_threshold: int = 0x0500
 
 
+def config_lines(cfg):
+    """Loop settings as the testbenches read them, one field a line."""
+    return "".join(f"set {name} {getattr(cfg, name)}\n" for name in cfg.__dataclass_fields__)
+
+
 @dataclass
 class Record:
     channel:      int
