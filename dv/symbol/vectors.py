@@ -21,10 +21,7 @@ RATE_ONE = 1 << 19
 COND_MAX = (1 << 23) - 1
 
 # Loop settings at their register reset values
-RESET_CONFIG = symbol.LoopConfig(agc_reference=0x6800, agc_shift=5, timing_kp_shift=3,
-                                 timing_ki_shift=10, pll_kp_shift=6, pll_ki_shift=10,
-                                 fll_shift=9, timing_lock_threshold=0x0400,
-                                 carrier_lock_threshold=0x0500)
+RESET_CONFIG = symbol.LoopConfig()
 
 # mod_e codes
 MODULATIONS = {"bpsk": 0, "qpsk": 1, "8psk": 2, "pi4qpsk": 3, "dqpsk": 4}
@@ -57,6 +54,7 @@ class Channel:
     restart_at: list = field(default_factory=list)
     overload_at: list = field(default_factory=list)
     modulation: str = "qpsk"
+    signal_off_at: int = -1
 
 
 @dataclass
@@ -166,6 +164,36 @@ def tests():
         Channel(330, "25k_hb0", carrier_hz=300, jobs=8),
         Channel(331, "12k5_hb0", carrier_hz=-150, jobs=8, modulation="bpsk"),
     ], config=settings))
+    # Zero input, frequency clamp beyond the offset range, and a lock lost
+    out.append(Test("carrier_edges", [
+        Channel(340, "25k_hb0", amplitude=0.0, jobs=8),
+        Channel(346, "12k5_hb0", amplitude=0.0, jobs=16, modulation="8psk"),
+        Channel(341, "6k25_hb2", carrier_hz=500, esn0_db=20.0, jobs=24, modulation="8psk"),
+        Channel(342, "6k25_hb2", carrier_hz=-1000, esn0_db=20.0, jobs=24),
+        Channel(343, "25k_hb0", carrier_hz=7000, esn0_db=20.0, jobs=12, modulation="bpsk"),
+        Channel(344, "25k_hb0", ppm=100, carrier_hz=100, esn0_db=16.0, jobs=28,
+                signal_off_at=12),
+        Channel(345, "12k5_hb0", carrier_hz=-200, esn0_db=16.0, jobs=20, modulation="pi4qpsk"),
+    ]))
+
+    # Tracking shifts of 24 and more give zero terms
+    settings = dataclasses.replace(RESET_CONFIG, pll_kp_shift=23, pll_ki_shift=22,
+                                   fll_shift=24, carrier_lock_threshold=0x0800)
+    out.append(Test("gear_limits", [
+        Channel(350, "25k_hb0", esn0_db=20.0, jobs=16),
+        Channel(351, "12k5_hb0", carrier_hz=20, esn0_db=20.0, jobs=16, modulation="8psk"),
+    ], config=settings))
+
+    # Largest shifts, and a threshold whose 8PSK set level is 0
+    settings = dataclasses.replace(RESET_CONFIG, pll_kp_shift=255, pll_ki_shift=255,
+                                   fll_shift=255, carrier_lock_threshold=1)
+    out.append(Test("wide_shifts", [
+        Channel(360, "25k_hb0", carrier_hz=50, esn0_db=16.0, jobs=12, modulation="8psk"),
+        Channel(361, "25k_hb0", esn0_db=16.0, jobs=12, modulation="bpsk"),
+        Channel(362, "12k5_hb1", esn0_db=10.0, jobs=16, modulation="dqpsk"),
+        Channel(363, "25k_hb0", esn0_db=20.0, jobs=12, modulation="8psk"),
+        Channel(364, "25k_hb0", esn0_db=20.0, jobs=12),
+    ], config=settings))
     return out
 
 
@@ -211,6 +239,8 @@ def channel_samples(channel, rng):
     for offset in range(-8, 9):
         index = np.floor(instants).astype(int) + offset
         signal += data[index] * raised_cosine(instants - index)
+    if channel.signal_off_at >= 0:
+        signal[channel.signal_off_at * per_job:] = 0.0
     noise_rms = 10 ** (-channel.esn0_db / 20.0)
     signal += noise_rms * (rng.normal(size=count) + 1j * rng.normal(size=count)) / np.sqrt(2.0)
     signal *= np.exp(2j * np.pi * (channel.carrier_hz / sample_rate * np.arange(count) + rng.uniform()))

@@ -17,14 +17,21 @@ MOD_8PSK    = 2
 MOD_PI4QPSK = 3
 MOD_DQPSK   = 4
 
-TAN_22_5        = 1697
-DETECTOR_W      = 13
-TMETRIC_W       = 20
-CMETRIC_RESTART = 4096
-CMETRIC_MAX     = 65535
-CMETRIC_RQ_W    = 17
-ZMETRIC_MAX     = 4095
-ZMETRIC_RQ_W    = 13
+TMETRIC_W = 20
+
+# Folded-angle carrier loop
+ANGLE_W           = 16
+ANGLE_MODULO      = 1 << ANGLE_W
+HALF_TURN         = 1 << (ANGLE_W - 1)
+QUARTER_TURN      = 1 << (ANGLE_W - 2)
+CORDIC_STEPS      = 12
+CORDIC_ANGLES     = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5)
+CARRIER_GEAR_KP   = 1
+CARRIER_GEAR_KI   = 2
+LOCK_METRIC_SHIFT = 5
+LOCK_METRIC_RQ_W  = 17
+LOCK_DWELL        = 64
+LOOP_TERM_SCALE   = 256
 
 
 # -----------------------------------------------------------------------------
@@ -60,12 +67,12 @@ class LoopConfig:
     agc_shift:       int = 5
     timing_kp_shift: int = 4
     timing_ki_shift: int = 13
-    pll_kp_shift:    int = 7
-    pll_ki_shift:    int = 11
-    fll_shift:       int = 9
+    pll_kp_shift:    int = 2
+    pll_ki_shift:    int = 6
+    fll_shift:       int = 4
 
     timing_lock_threshold:  int = 0x0400
-    carrier_lock_threshold: int = 0x0500
+    carrier_lock_threshold: int = 0x1000
 
 
 def config_lines(cfg):
@@ -122,8 +129,9 @@ class SymbolState:
         self.yprev = (0, 0)
         self.zprev = (0, 0)
         self.tmetric = 0
-        self.cmetric = CMETRIC_RESTART
-        self.zmetric = 0
+        self.psiprev = 0
+        self.lmetric = 0
+        self.dwell = 0
         self.timing_lock = 0
         self.carrier_lock = 0
 
@@ -180,37 +188,51 @@ def farrow(window, mu, p=FULL):
 
 
 # -----------------------------------------------------------------------------
-# Decision-directed detectors
+# Angle and folding
 # -----------------------------------------------------------------------------
 
-def axis_gain(value):
-    return value + (value >> 1)
+def wrap(value):
+    """Value modulo 2^16 read as a signed 16-bit number."""
+    value %= ANGLE_MODULO
+    return value - ANGLE_MODULO if value >= HALF_TURN else value
 
 
-def detect_p4(u):
-    return sgn(u[0]) * u[1] - sgn(u[1]) * u[0]
+def cordic_angle(z):
+    """Angle of z in 2^-16 turn by the vectoring CORDIC, unsigned."""
+    x, y = z
+    a = 0
+    if x < 0:
+        x, y, a = -z[0], -z[1], HALF_TURN
+    for i in range(CORDIC_STEPS):
+        if y >= 0:
+            x, y, a = x + (y >> i), y - (x >> i), a + CORDIC_ANGLES[i]
+        else:
+            x, y, a = x - (y >> i), y + (x >> i), a - CORDIC_ANGLES[i]
+    return a % ANGLE_MODULO
 
 
-def detect_p2(u):
-    return axis_gain(sgn(u[0]) * u[1])
+def triangle(d):
+    if d > QUARTER_TURN:
+        return HALF_TURN - d
+    if d < -QUARTER_TURN:
+        return -HALF_TURN - d
+    return d
 
 
-def detect_p8(u):
-    a, b = abs(u[0]), abs(u[1])
-    if 4096 * b <= TAN_22_5 * a:
-        return axis_gain(sgn(u[0]) * u[1])
-    if 4096 * a <= TAN_22_5 * b:
-        return axis_gain(-sgn(u[1]) * u[0])
-    return detect_p4(u)
+def loop_term(error, shift):
+    """rq(256 error, shift, 24), and 0 for a shift of 24 or more."""
+    if shift >= 24:
+        return 0
+    return rq(LOOP_TERM_SCALE * error, shift, 24)
 
 
-# Phase form on z, frequency form and its input, soft output and its shift
+# Order exponent m, angle offset o, soft source and its shift
 MODULATIONS = {
-    MOD_BPSK:    (detect_p2, detect_p2, "w", "z", 2),
-    MOD_QPSK:    (detect_p4, detect_p4, "r", "z", 2),
-    MOD_8PSK:    (detect_p8, detect_p8, "w", "z", 2),
-    MOD_PI4QPSK: (detect_p8, detect_p4, "w", "w", 2),
-    MOD_DQPSK:   (detect_p4, detect_p4, "r", "r", 3),
+    MOD_BPSK:    (1, 0,    "z", 2),
+    MOD_QPSK:    (2, 8192, "z", 2),
+    MOD_8PSK:    (3, 0,    "z", 2),
+    MOD_PI4QPSK: (3, 0,    "w", 2),
+    MOD_DQPSK:   (2, 8192, "r", 3),
 }
 
 
@@ -232,6 +254,20 @@ def hysteresis(flag, set_now, clear_now, threshold):
     if clear_now:
         return 0
     return flag
+
+
+def carrier_lock_update(flag, dwell, lmetric, threshold, order_exponent):
+    """Flag and dwell after one record, from the record's new lmetric."""
+    if threshold == 0:
+        return 0, 0
+    set_level = threshold >> 1 if order_exponent == 3 else threshold
+    clear_level = set_level - (set_level >> 2)
+    counts = lmetric < clear_level if flag else lmetric >= set_level
+    if not counts:
+        return flag, 0
+    if dwell == LOCK_DWELL - 1:
+        return 1 - flag, 0
+    return flag, dwell + 1
 
 
 # -----------------------------------------------------------------------------
@@ -293,7 +329,7 @@ def symbol_job(state, samples, channel, rate_step, overload, restart,
 
 
 def _on_time(state, q, channel, overload, cfg, p, mod):
-    phase_form, frequency_form, frequency_input, soft_source, soft_shift = modulation(mod)
+    exponent, offset, soft_source, soft_shift = modulation(mod)
 
     # Gardner detector and PI filter
     error = (state.ymid[0] * (q[0] - state.yprev[0])
@@ -313,16 +349,26 @@ def _on_time(state, q, channel, overload, cfg, p, mod):
     w, r = differential(z, state.zprev, p)
     state.zprev = z
 
-    # Carrier loop with the FLL term
-    phase_detector = phase_form(z)
-    phase_error = sat(phase_detector, DETECTOR_W)
+    # Folded angle and phase error
+    alpha = cordic_angle(z)
+    psi = wrap((alpha - offset) << exponent)
+    phase_error = psi >> exponent
+
+    # Frequency detector
+    step = wrap(psi - state.psiprev)
+    state.psiprev = psi
+    frequency_error = triangle(step) >> exponent
+
+    # Loop filter in the gear of the flag as it stands
+    locked = state.carrier_lock
+    kp = cfg.pll_kp_shift + CARRIER_GEAR_KP * locked
+    ki = cfg.pll_ki_shift + CARRIER_GEAR_KI * locked
     fll = 0
-    if cfg.fll_shift != 0 and not state.carrier_lock:
-        frequency_error = sat(frequency_form(w if frequency_input == "w" else r), DETECTOR_W)
-        fll = rq(4096 * frequency_error, cfg.fll_shift, 24)
-    state.freq = sat(state.freq + rq(4096 * phase_error, cfg.pll_ki_shift, 24) + fll, 24)
-    state.theta = (state.theta + state.freq
-                   + rq(4096 * phase_error, cfg.pll_kp_shift, 24)) % PHASE_MODULO
+    if cfg.fll_shift != 0 and not locked:
+        fll = loop_term(frequency_error, cfg.fll_shift)
+    limit = 1 << (23 - exponent)
+    state.freq = clamp(state.freq + loop_term(phase_error, ki) + fll, -limit, limit - 1)
+    state.theta = (state.theta + state.freq + loop_term(phase_error, kp)) % PHASE_MODULO
 
     # Record with the flags as they stood
     soft = {"z": z, "w": w, "r": r}[soft_source]
@@ -336,19 +382,16 @@ def _on_time(state, q, channel, overload, cfg, p, mod):
     state.skip_seen = 0
     state.stuff_seen = 0
 
-    # Lock detectors
+    # Timing lock
     timing = abs(q[0]) + abs(q[1]) - abs(state.ymid[0]) - abs(state.ymid[1])
     state.tmetric += rq(timing - state.tmetric, 6, TMETRIC_W)
     level = cfg.timing_lock_threshold
     state.timing_lock = hysteresis(state.timing_lock, state.tmetric >= level,
                                    state.tmetric < level - (level >> 2), level)
 
-    state.cmetric += rq(min(abs(phase_detector), CMETRIC_MAX) - state.cmetric, 5, CMETRIC_RQ_W)
-    amplitude = min((abs(z[0]) + abs(z[1])) >> 4, ZMETRIC_MAX)
-    state.zmetric += rq(amplitude - state.zmetric, 5, ZMETRIC_RQ_W)
-    level = cfg.carrier_lock_threshold
-    ratio_scale = 512 if mod in (MOD_8PSK, MOD_PI4QPSK) else 256
-    state.carrier_lock = hysteresis(
-        state.carrier_lock, ratio_scale * state.cmetric < level * state.zmetric,
-        ratio_scale * state.cmetric >= (level + (level >> 2)) * state.zmetric, level)
+    # Carrier lock with dwell
+    cosine = QUARTER_TURN - abs(psi)
+    state.lmetric += rq(cosine - state.lmetric, LOCK_METRIC_SHIFT, LOCK_METRIC_RQ_W)
+    state.carrier_lock, state.dwell = carrier_lock_update(
+        state.carrier_lock, state.dwell, state.lmetric, cfg.carrier_lock_threshold, exponent)
     return record

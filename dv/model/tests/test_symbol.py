@@ -27,7 +27,7 @@ def test_config_defaults_are_reset_values():
 
 def test_restart_values_and_status_bits():
     state = symbol.SymbolState()
-    assert state.cmetric == 4096 and state.zprev == (0, 0)
+    assert (state.psiprev, state.lmetric, state.dwell) == (0, 0, 0) and state.zprev == (0, 0)
     state.timing_lock, state.carrier_lock = 1, 1
     state.gain, state.freq, state.dropped = -0x1234, 0x12345, 7
     word0, word1 = state.status_words()
@@ -36,23 +36,55 @@ def test_restart_values_and_status_bits():
 
 
 # -----------------------------------------------------------------------------
-# Detector forms
+# Angle, folding and loop terms
 # -----------------------------------------------------------------------------
 
-def test_detectors_are_zero_on_their_points():
-    assert symbol.detect_p4((1000, 1000)) == 0 and symbol.detect_p4((-1000, 1000)) == 0
-    assert symbol.detect_p2((1000, 0)) == 0 and symbol.detect_p2((-1000, 0)) == 0
-    for point in ((1000, 0), (0, 1000), (-1000, 0), (0, -1000), (707, 707), (-707, -707)):
-        assert symbol.detect_p8(point) == 0
+def test_cordic_table_matches_formula_and_document():
+    formula = tuple(round(65536 * np.arctan(2.0 ** -i) / (2 * np.pi)) for i in range(12))
+    assert symbol.CORDIC_ANGLES == formula
+    row = re.search(r"^``T\[i\]``\s+([\d ]+)$", DOC.read_text(), re.M).group(1)
+    assert tuple(int(v) for v in row.split()) == formula
 
 
-def test_detectors_follow_a_small_rotation():
-    for angle in (np.pi / 4, 3 * np.pi / 4, 0.0, np.pi / 2, np.pi):
-        ahead = (int(4000 * np.cos(angle + 0.05)), int(4000 * np.sin(angle + 0.05)))
-        behind = (int(4000 * np.cos(angle - 0.05)), int(4000 * np.sin(angle - 0.05)))
-        assert symbol.detect_p8(ahead) > 0 > symbol.detect_p8(behind)
-    assert symbol.detect_p2((4000, 100)) == 150 and symbol.detect_p2((-4000, 100)) == -150
-    assert symbol.detect_p2((4000, -3)) == -5
+def test_cordic_angle_within_a_few_units():
+    for degrees in np.arange(-180.0, 180.0, 7.3):
+        for radius, bound in ((300, 64), (8000, 8), (131071, 8)):
+            z = (int(round(radius * np.cos(np.radians(degrees)))),
+                 int(round(radius * np.sin(np.radians(degrees)))))
+            exact = np.angle(z[0] + 1j * z[1]) / (2 * np.pi) * 65536
+            assert abs(symbol.wrap(symbol.cordic_angle(z) - int(round(exact)))) <= bound
+
+
+def test_cordic_half_turn_start_and_zero():
+    assert abs(symbol.wrap(symbol.cordic_angle((-1000, 0)) - 32768)) <= 8
+
+    # With y never negative every step adds its angle
+    assert symbol.cordic_angle((0, 0)) == sum(symbol.CORDIC_ANGLES)
+
+
+def test_folding_puts_every_point_at_zero():
+    for mod, degrees in ((symbol.MOD_BPSK, (0, 180)), (symbol.MOD_QPSK, (45, 135, 225, 315)),
+                         (symbol.MOD_8PSK, range(0, 360, 45)),
+                         (symbol.MOD_DQPSK, (45, 135, 225, 315))):
+        exponent, offset, _, _ = symbol.modulation(mod)
+        for angle in degrees:
+            z = (int(round(8000 * np.cos(np.radians(angle)))),
+                 int(round(8000 * np.sin(np.radians(angle)))))
+            psi = symbol.wrap((symbol.cordic_angle(z) - offset) << exponent)
+            assert abs(psi) <= 8 << exponent
+
+
+def test_unknown_codes_run_as_qpsk():
+    for code in (5, 6, 7):
+        assert symbol.modulation(code) == symbol.modulation(symbol.MOD_QPSK)
+
+
+def test_triangle_and_loop_terms():
+    assert symbol.triangle(16384) == 16384 and symbol.triangle(16385) == 16383
+    assert symbol.triangle(-16385) == -16383 and symbol.triangle(-32768) == 0
+    assert symbol.loop_term(100, 24) == 0 and symbol.loop_term(100, 257) == 0
+    assert symbol.loop_term(-3, 1) == -384 and symbol.loop_term(5, 0) == 1280
+    assert symbol.wrap(65535) == -1 and symbol.wrap(32768) == -32768
 
 
 def test_dqpsk_steps_read_as_documented():
@@ -83,6 +115,25 @@ def test_hysteresis_and_zero_threshold():
     assert symbol.hysteresis(1, False, True, 100) == 0
 
 
+def test_carrier_lock_dwell():
+    flag, dwell = 0, 0
+    for count in range(symbol.LOCK_DWELL):
+        assert flag == 0
+        flag, dwell = symbol.carrier_lock_update(flag, dwell, 4096, 4096, 2)
+    assert (flag, dwell) == (1, 0)
+
+    # A record short of the set level starts the count again
+    flag, dwell = symbol.carrier_lock_update(0, 40, 4095, 4096, 2)
+    assert (flag, dwell) == (0, 0)
+
+    # Clear below three quarters of the set level, and half levels for m of 3
+    assert symbol.carrier_lock_update(1, 63, 3072, 4096, 2) == (1, 0)
+    assert symbol.carrier_lock_update(1, 63, 3071, 4096, 2) == (0, 0)
+    assert symbol.carrier_lock_update(0, 63, 2048, 4096, 3) == (1, 0)
+    assert symbol.carrier_lock_update(1, 10, 1535, 4096, 3) == (1, 11)
+    assert symbol.carrier_lock_update(1, 10, 5000, 0, 2) == (0, 0)
+
+
 def run(case, cfg=symbol.LoopConfig()):
     samples, rate_step, per_job, _ = loops.stimulus(case)
     state = symbol.SymbolState()
@@ -108,7 +159,7 @@ def test_zero_thresholds_hold_flags_low():
     cfg = symbol.LoopConfig(timing_lock_threshold=0, carrier_lock_threshold=0)
     state, records = run(case, cfg)
     assert not any(r.timing_lock or r.carrier_lock for r in records)
-    assert state.cmetric < cfg.carrier_lock_threshold + 2000
+    assert state.lmetric > 8000 and state.dwell == 0
 
 
 # -----------------------------------------------------------------------------
