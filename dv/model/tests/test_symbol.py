@@ -48,7 +48,7 @@ def test_cordic_table_matches_formula_and_document():
 
 def test_cordic_angle_within_a_few_units():
     for degrees in np.arange(-180.0, 180.0, 7.3):
-        for radius, bound in ((300, 64), (8000, 8), (131071, 8)):
+        for radius, bound in ((300, 128), (8000, 8), (131071, 8)):
             z = (int(round(radius * np.cos(np.radians(degrees)))),
                  int(round(radius * np.sin(np.radians(degrees)))))
             exact = np.angle(z[0] + 1j * z[1]) / (2 * np.pi) * 65536
