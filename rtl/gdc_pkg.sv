@@ -168,6 +168,14 @@ package gdc_pkg;
   localparam int TIMING_W       = 22;
   localparam int CARRIER_W      = 24;
 
+  // Carrier loop angle, gear shift and lock dwell
+  localparam int ANGLE_W           = 16;
+  localparam int CORDIC_STEPS      = 12;
+  localparam int CARRIER_GEAR_KP   = 1;
+  localparam int CARRIER_GEAR_KI   = 2;
+  localparam int LOCK_METRIC_SHIFT = 5;
+  localparam int LOCK_DWELL        = 64;
+
   // ===========================================================================
   // Scheduling
   // ===========================================================================

@@ -42,18 +42,21 @@ module gdc_carrier
   // Stages are named by their clock after the visit, the interpolant
   // arriving in clock 19
   localparam int FIRST = 20;
-  localparam int LAST  = 41;
+  localparam int LAST  = 49;
 
-  localparam int PRODUCT_W      = AGC_W + SINCOS_W;
-  localparam int SUM_W          = PRODUCT_W + 1;
-  localparam int CROSS_W        = 2 * AGC_W;
-  localparam int CROSS_SUM_W    = CROSS_W + 1;
-  localparam int ROTATED_W      = AGC_W + 1;
-  localparam int DETECT_W       = AGC_W + 2;
-  localparam int FREQ_DETECT_W  = ROTATED_W + 2;
-  localparam int FREQ_SCALED_W  = FREQ_DETECT_W + 12;
-  localparam int ROTATE_SHIFT   = SINCOS_W - 1;
-  localparam int PRODUCT_SHIFT  = 13;
+  localparam int PRODUCT_W     = AGC_W + SINCOS_W;
+  localparam int SUM_W         = PRODUCT_W + 1;
+  localparam int CROSS_W       = 2 * AGC_W;
+  localparam int CROSS_SUM_W   = CROSS_W + 1;
+  localparam int ROTATED_W     = AGC_W + 1;
+  localparam int ROTATE_SHIFT  = SINCOS_W - 1;
+  localparam int PRODUCT_SHIFT = 13;
+  localparam int SHIFT_W       = 9;
+  localparam int TERM_SHIFT    = CARRIER_W - ANGLE_W;
+  localparam int HALF_W        = CARRIER_W + 1;
+  localparam int INCREMENT_W   = CARRIER_W + 1;
+  localparam int SUM_FREQ_W    = CARRIER_W + 2;
+  localparam int TRIANGLE_W    = ANGLE_W + 1;
 
   typedef struct packed {
     slot_t         slot;
@@ -91,46 +94,31 @@ module gdc_carrier
     return rounded[SOFT_W-1:0];
   endfunction
 
-  function automatic logic signed [CARRIER_W-1:0] saturate_carrier(
-    input logic signed [FREQ_SCALED_W+1:0] value
-  );
-    if (value > (FREQ_SCALED_W + 2)'((1 << (CARRIER_W - 1)) - 1)) begin
-      return CARRIER_W'((1 << (CARRIER_W - 1)) - 1);
-    end else if (value < -(FREQ_SCALED_W + 2)'(1 << (CARRIER_W - 1))) begin
-      return CARRIER_W'(-(1 << (CARRIER_W - 1)));
-    end
-    return value[CARRIER_W-1:0];
-  endfunction
-
-  function automatic logic signed [LOOP_ERROR_W-1:0] limit_error(
-    input logic signed [FREQ_DETECT_W-1:0] value
-  );
-    if (value > FREQ_DETECT_W'((1 << (LOOP_ERROR_W - 1)) - 1)) begin
-      return LOOP_ERROR_W'((1 << (LOOP_ERROR_W - 1)) - 1);
-    end else if (value < -FREQ_DETECT_W'(1 << (LOOP_ERROR_W - 1))) begin
-      return LOOP_ERROR_W'(-(1 << (LOOP_ERROR_W - 1)));
-    end
-    return value[LOOP_ERROR_W-1:0];
-  endfunction
-
   // A gain shift s is split into a shift by s - 1 here and a rounding shift
-  // by one in the next stage, which keeps the variable shifter off the adder
-  function automatic logic signed [FREQ_SCALED_W:0] half_shift(
-    input logic signed [FREQ_SCALED_W-1:0] value,
-    input logic [7:0]                      shift
+  // by one in the next stage, which keeps the variable shifter off the adder.
+  // The scaled error is below 2^23 in size, so neither step saturates.
+  function automatic logic signed [HALF_W-1:0] half_shift(
+    input logic signed [ANGLE_W-1:0] error,
+    input logic [SHIFT_W-1:0]        shift
   );
+    logic signed [HALF_W-1:0] scaled;
+    scaled = HALF_W'($signed({error, TERM_SHIFT'(0)}));
     if (shift == '0) begin
-      return {value, 1'b0};
+      return scaled <<< 1;
     end
-    return (FREQ_SCALED_W + 1)'(value) >>> (shift - 1'b1);
+    return scaled >>> (shift - 1'b1);
   endfunction
 
   function automatic logic signed [CARRIER_W-1:0] finish_shift(
-    input logic signed [FREQ_SCALED_W:0] half,
-    input logic                          round
+    input logic signed [HALF_W-1:0] half,
+    input logic                     round
   );
-    return saturate_carrier((FREQ_SCALED_W + 2)'(
-        (half + $signed((FREQ_SCALED_W + 1)'(round))) >>> 1));
+    return CARRIER_W'((half + $signed(HALF_W'(round))) >>> 1);
+  endfunction
+
+  // Half the point spacing per symbol, 2^(23 - m)
+  function automatic logic signed [SUM_FREQ_W-1:0] frequency_limit(input fold_order_t order);
+    return SUM_FREQ_W'(1) <<< (CARRIER_W - 1 - int'(order));
   endfunction
 
   // ===========================================================================
@@ -140,6 +128,7 @@ module gdc_carrier
   logic [CARRIER_W-1:0]        phase [ENGINE_SLOTS];
   logic signed [CARRIER_W-1:0] frequency [ENGINE_SLOTS];
   agc_sample_t                 previous [ENGINE_SLOTS];
+  logic signed [ANGLE_W-1:0]   folded_previous [ENGINE_SLOTS];
 
   logic                        timing_lock;
   logic                        carrier_lock;
@@ -147,6 +136,7 @@ module gdc_carrier
   assign store_state.phase     = phase[store_slot];
   assign store_state.frequency = frequency[store_slot];
   assign store_state.previous  = previous[store_slot];
+  assign store_state.folded    = folded_previous[store_slot];
 
   // ===========================================================================
   // Token line
@@ -225,22 +215,6 @@ module gdc_carrier
   end
 
   // ===========================================================================
-  // Phase detector
-  // ===========================================================================
-
-  logic signed [DETECT_W-1:0] phase_error_32;
-
-  gdc_phase_detector #(
-    .INPUT_W (AGC_W)
-  ) u_phase_detector (
-    .clk      (clk),
-    .form     (carry_at[28].mode.phase_form),
-    .value_re (rotated_28.re),
-    .value_im (rotated_28.im),
-    .error    (phase_error_32)
-  );
-
-  // ===========================================================================
   // Differential product
   // ===========================================================================
 
@@ -308,112 +282,154 @@ module gdc_carrier
   assign soft_carrier_lock = carry_at[33].carrier_lock;
 
   // ===========================================================================
-  // Frequency detector
+  // Angle and fold
   // ===========================================================================
 
-  logic signed [ROTATED_W-1:0]     frequency_re;
-  logic signed [ROTATED_W-1:0]     frequency_im;
-  logic signed [FREQ_DETECT_W-1:0] frequency_error_36;
+  logic [ANGLE_W-1:0]         angle_41;
+  logic signed [ANGLE_W-1:0]  folded_42;
+  logic [ANGLE_W-1:0]         offset_41;
+  logic [ANGLE_W-1:0]         relative_41;
 
-  assign frequency_re = carry_at[32].mode.frequency_rotated ? turned_re_32 :
-                        ROTATED_W'(step_32.re);
-  assign frequency_im = carry_at[32].mode.frequency_rotated ? turned_im_32 :
-                        ROTATED_W'(step_32.im);
-
-  gdc_phase_detector #(
-    .INPUT_W (ROTATED_W)
-  ) u_frequency_detector (
+  gdc_phase_detector u_phase_detector (
     .clk      (clk),
-    .form     (carry_at[32].mode.frequency_form),
-    .value_re (frequency_re),
-    .value_im (frequency_im),
-    .error    (frequency_error_36)
+    .value_re (rotated_28.re),
+    .value_im (rotated_28.im),
+    .angle    (angle_41)
   );
 
-  // ===========================================================================
-  // Loop terms
-  // ===========================================================================
+  assign offset_41   = carry_at[41].mode.diagonal ? EIGHTH_TURN : '0;
+  assign relative_41 = angle_41 - offset_41;
 
-  logic signed [LOOP_ERROR_W-1:0]  phase_error_33;
-  logic signed [LOOP_ERROR_W-1:0]  frequency_error_37;
-  logic signed [FREQ_SCALED_W-1:0] scaled_phase_error;
-  logic signed [FREQ_SCALED_W-1:0] scaled_frequency_error;
-  logic signed [FREQ_SCALED_W:0]   half_integral_34;
-  logic signed [FREQ_SCALED_W:0]   half_proportional_34;
-  logic                            round_integral_34;
-  logic                            round_proportional_34;
-  logic signed [CARRIER_W-1:0]     integral_line [35:39];
-  logic signed [CARRIER_W-1:0]     proportional_line [35:41];
-  logic signed [FREQ_SCALED_W:0]   half_frequency_38;
-  logic                            frequency_enable_38;
-  logic signed [CARRIER_W-1:0]     frequency_term_39;
-  logic signed [CARRIER_W:0]       increment_40;
-  logic signed [CARRIER_W-1:0]     frequency_41;
-
-  // Both detectors are limited before the loop, which keeps the large
-  // errors of an AGC that is still settling from throwing the loop into a
-  // false lock
   always_ff @(posedge clk) begin
-    phase_error_33     <= limit_error(FREQ_DETECT_W'(phase_error_32));
-    frequency_error_37 <= limit_error(frequency_error_36);
+    folded_42 <= ANGLE_W'(relative_41 << carry_at[41].mode.order);
   end
 
-  assign scaled_phase_error     = FREQ_SCALED_W'($signed({phase_error_33, 12'h000}));
-  assign scaled_frequency_error = FREQ_SCALED_W'($signed({frequency_error_37, 12'h000}));
+  // ===========================================================================
+  // Phase error terms with the gear shift
+  // ===========================================================================
+
+  logic [SHIFT_W-1:0]              kp_track;
+  logic [SHIFT_W-1:0]              ki_track;
+  logic signed [ANGLE_W-1:0]       phase_error_42;
+  logic [SHIFT_W-1:0]              kp_42;
+  logic [SHIFT_W-1:0]              ki_42;
+  logic signed [HALF_W-1:0]        half_proportional_43;
+  logic signed [HALF_W-1:0]        half_integral_43;
+  logic                            round_proportional_43;
+  logic                            round_integral_43;
+  logic signed [CARRIER_W-1:0]     proportional_line [44:49];
+  logic signed [CARRIER_W-1:0]     integral_line [44:46];
 
   always_ff @(posedge clk) begin
-    half_integral_34      <= half_shift(scaled_phase_error, ki_shift);
-    half_proportional_34  <= half_shift(scaled_phase_error, kp_shift);
-    round_integral_34     <= (ki_shift != '0);
-    round_proportional_34 <= (kp_shift != '0);
-    integral_line[35]     <= finish_shift(half_integral_34, round_integral_34);
-    proportional_line[35] <= finish_shift(half_proportional_34, round_proportional_34);
-    for (int stage = 36; stage <= 39; stage++) begin
-      integral_line[stage] <= integral_line[stage-1];
-    end
-    for (int stage = 36; stage <= 41; stage++) begin
+    kp_track <= SHIFT_W'(kp_shift) + SHIFT_W'(CARRIER_GEAR_KP);
+    ki_track <= SHIFT_W'(ki_shift) + SHIFT_W'(CARRIER_GEAR_KI);
+  end
+
+  assign phase_error_42 = folded_42 >>> carry_at[42].mode.order;
+  assign kp_42          = carry_at[42].carrier_lock ? kp_track : SHIFT_W'(kp_shift);
+  assign ki_42          = carry_at[42].carrier_lock ? ki_track : SHIFT_W'(ki_shift);
+
+  always_ff @(posedge clk) begin
+    half_proportional_43  <= half_shift(phase_error_42, kp_42);
+    half_integral_43      <= half_shift(phase_error_42, ki_42);
+    round_proportional_43 <= (kp_42 != '0);
+    round_integral_43     <= (ki_42 != '0);
+    proportional_line[44] <= finish_shift(half_proportional_43, round_proportional_43);
+    integral_line[44]     <= finish_shift(half_integral_43, round_integral_43);
+    for (int stage = 45; stage <= 49; stage++) begin
       proportional_line[stage] <= proportional_line[stage-1];
     end
-  end
-
-  // The FLL stops once the carrier lock flag that the record carries is set
-  always_ff @(posedge clk) begin
-    half_frequency_38   <= half_shift(scaled_frequency_error, fll_shift);
-    frequency_enable_38 <= (fll_shift != '0) && !carry_at[37].carrier_lock;
-    frequency_term_39   <= frequency_enable_38 ? finish_shift(half_frequency_38, 1'b1) : '0;
-    increment_40        <= (CARRIER_W + 1)'(integral_line[39]) +
-                           (CARRIER_W + 1)'(frequency_term_39);
+    for (int stage = 45; stage <= 46; stage++) begin
+      integral_line[stage] <= integral_line[stage-1];
+    end
   end
 
   // ===========================================================================
-  // Loop state writes
+  // Frequency detector on successive folded angles
   // ===========================================================================
 
-  logic signed [CARRIER_W-1:0] next_frequency;
-  logic [CARRIER_W-1:0]        next_phase;
-
-  assign next_frequency = saturate_carrier((FREQ_SCALED_W + 2)'(frequency[carry_at[40].slot]) +
-                                           (FREQ_SCALED_W + 2)'(increment_40));
-  assign next_phase     = phase[carry_at[41].slot] + frequency_41 + proportional_line[41];
+  logic signed [ANGLE_W-1:0]    fold_step_43;
+  logic signed [TRIANGLE_W-1:0] triangle_44;
+  logic signed [ANGLE_W-1:0]    frequency_error_44;
+  logic signed [HALF_W-1:0]     half_frequency_45;
+  logic                         frequency_enable_45;
+  logic signed [CARRIER_W-1:0]  frequency_term_46;
 
   always_ff @(posedge clk) begin
-    frequency_41 <= next_frequency;
+    fold_step_43 <= folded_42 - folded_previous[carry_at[42].slot];
+  end
+
+  // A step beyond a quarter turn falls back towards 0 at half a turn
+  always_ff @(posedge clk) begin
+    if (fold_step_43 > ANGLE_W'(QUARTER_TURN)) begin
+      triangle_44 <= TRIANGLE_W'(2 * QUARTER_TURN) - TRIANGLE_W'(fold_step_43);
+    end else if (fold_step_43 < -ANGLE_W'(QUARTER_TURN)) begin
+      triangle_44 <= -TRIANGLE_W'(2 * QUARTER_TURN) - TRIANGLE_W'(fold_step_43);
+    end else begin
+      triangle_44 <= TRIANGLE_W'(fold_step_43);
+    end
+  end
+
+  assign frequency_error_44 = ANGLE_W'(triangle_44 >>> carry_at[44].mode.order);
+
+  // The FLL runs in the acquisition gear only
+  always_ff @(posedge clk) begin
+    half_frequency_45   <= half_shift(frequency_error_44, SHIFT_W'(fll_shift));
+    frequency_enable_45 <= (fll_shift != '0) && !carry_at[44].carrier_lock;
+    frequency_term_46   <= frequency_enable_45 ? finish_shift(half_frequency_45, 1'b1) : '0;
+  end
+
+  // ===========================================================================
+  // Frequency and phase updates
+  // ===========================================================================
+
+  logic signed [INCREMENT_W-1:0] increment_47;
+  logic signed [SUM_FREQ_W-1:0]  unclamped_48;
+  logic signed [SUM_FREQ_W-1:0]  limit_48;
+  logic signed [CARRIER_W-1:0]   frequency_49;
+  logic signed [CARRIER_W-1:0]   next_frequency;
+  logic [CARRIER_W-1:0]          next_phase;
+
+  always_ff @(posedge clk) begin
+    increment_47 <= INCREMENT_W'(integral_line[46]) + INCREMENT_W'(frequency_term_46);
+    unclamped_48 <= SUM_FREQ_W'(frequency[carry_at[47].slot]) + SUM_FREQ_W'(increment_47);
+    limit_48     <= frequency_limit(carry_at[47].mode.order);
+  end
+
+  always_comb begin
+    if (unclamped_48 >= limit_48) begin
+      next_frequency = CARRIER_W'(limit_48 - 1'b1);
+    end else if (unclamped_48 < -limit_48) begin
+      next_frequency = CARRIER_W'(-limit_48);
+    end else begin
+      next_frequency = CARRIER_W'(unclamped_48);
+    end
+  end
+
+  assign next_phase = phase[carry_at[49].slot] + frequency_49 + proportional_line[49];
+
+  always_ff @(posedge clk) begin
+    frequency_49 <= next_frequency;
   end
 
   always_ff @(posedge clk) begin
     if (valid_at[28]) begin
       previous[carry_at[28].slot] <= rotated_28;
     end
-    if (valid_at[40]) begin
-      frequency[carry_at[40].slot] <= next_frequency;
+    if (valid_at[42]) begin
+      folded_previous[carry_at[42].slot] <= folded_42;
     end
-    if (valid_at[41]) begin
-      phase[carry_at[41].slot] <= next_phase;
+    if (valid_at[48]) begin
+      frequency[carry_at[48].slot] <= next_frequency;
+    end
+    if (valid_at[49]) begin
+      phase[carry_at[49].slot] <= next_phase;
     end
     if (load_valid) begin
-      frequency[load_slot] <= load_state.frequency;
-      phase[load_slot]     <= load_state.phase;
-      previous[load_slot]  <= load_state.previous;
+      frequency[load_slot]       <= load_state.frequency;
+      phase[load_slot]           <= load_state.phase;
+      previous[load_slot]        <= load_state.previous;
+      folded_previous[load_slot] <= load_state.folded;
     end
   end
 
@@ -422,35 +438,34 @@ module gdc_carrier
   // ===========================================================================
 
   gdc_lock u_lock (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .timing_threshold     (timing_threshold),
-    .carrier_threshold    (carrier_threshold),
-    .symbol_valid         (symbol_valid),
-    .symbol_slot          (symbol_slot),
-    .symbol               (symbol),
-    .middle               (symbol_middle),
-    .error_valid          (valid_at[32]),
-    .error_slot           (carry_at[32].slot),
-    .error_eight          (carry_at[32].mode.phase_form == FORM_EIGHT),
-    .error                (phase_error_32),
-    .rotated              (rotated_32),
-    .flag_slot            (symbol_slot),
-    .timing_lock          (timing_lock),
-    .carrier_lock         (carrier_lock),
-    .load_valid           (load_valid),
-    .load_slot            (load_slot),
-    .load_timing_metric   (load_state.timing_metric),
-    .load_carrier_metric  (load_state.carrier_metric),
-    .load_amplitude_metric (load_state.amplitude_metric),
-    .load_timing_lock     (load_state.timing_lock),
-    .load_carrier_lock    (load_state.carrier_lock),
-    .store_slot           (store_slot),
-    .store_timing_metric  (store_state.timing_metric),
-    .store_carrier_metric (store_state.carrier_metric),
-    .store_amplitude_metric (store_state.amplitude_metric),
-    .store_timing_lock    (store_state.timing_lock),
-    .store_carrier_lock   (store_state.carrier_lock)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .timing_threshold      (timing_threshold),
+    .carrier_threshold     (carrier_threshold),
+    .symbol_valid          (symbol_valid),
+    .symbol_slot           (symbol_slot),
+    .symbol                (symbol),
+    .middle                (symbol_middle),
+    .fold_valid            (valid_at[42]),
+    .fold_slot             (carry_at[42].slot),
+    .fold_eight            (carry_at[42].mode.order == ORDER_EIGHT),
+    .folded                (folded_42),
+    .flag_slot             (symbol_slot),
+    .timing_lock           (timing_lock),
+    .carrier_lock          (carrier_lock),
+    .load_valid            (load_valid),
+    .load_slot             (load_slot),
+    .load_timing_metric    (load_state.timing_metric),
+    .load_lock_metric      (load_state.lock_metric),
+    .load_dwell            (load_state.dwell),
+    .load_timing_lock      (load_state.timing_lock),
+    .load_carrier_lock     (load_state.carrier_lock),
+    .store_slot            (store_slot),
+    .store_timing_metric   (store_state.timing_metric),
+    .store_lock_metric     (store_state.lock_metric),
+    .store_dwell           (store_state.dwell),
+    .store_timing_lock     (store_state.timing_lock),
+    .store_carrier_lock    (store_state.carrier_lock)
   );
 
 endmodule

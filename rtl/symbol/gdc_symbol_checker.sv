@@ -38,6 +38,14 @@ module gdc_symbol_checker
   input logic                        soft_valid,
   input slot_t                       soft_slot,
 
+  // Carrier loop writes
+  input logic                        frequency_write,
+  input fold_order_t                 frequency_order,
+  input logic signed [CARRIER_W-1:0] frequency_value,
+  input logic                        fll_stage_valid,
+  input logic                        fll_stage_locked,
+  input logic signed [CARRIER_W-1:0] fll_term,
+
   // Timing NCO decision
   input logic                        nco_step,
   input logic                        nco_interpolate,
@@ -208,6 +216,19 @@ module gdc_symbol_checker
 
   a_soft_slot: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     soft_valid |-> (soft_slot == symbol_line_slot[SOFT_DELAY-1]));
+
+  // ===========================================================================
+  // Carrier loop
+  // ===========================================================================
+
+  // The loop frequency stays within half the point spacing per symbol
+  a_frequency_clamped: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+    frequency_write |->
+    (frequency_value < (CARRIER_W'(1) <<< (CARRIER_W - 1 - int'(frequency_order)))) &&
+    (frequency_value >= -(CARRIER_W'(1) <<< (CARRIER_W - 1 - int'(frequency_order)))));
+
+  a_fll_off_in_tracking: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+    fll_stage_valid && fll_stage_locked |-> (fll_term == '0));
 
   // ===========================================================================
   // Skips and stuffs at the rate-offset limit

@@ -235,16 +235,17 @@ module gdc_symbol_engine
       load_carrier.carrier_lock   = staging[3][60];
       load_timing.window[2]       = staging[4][35:0];
       load_carrier.previous.re    = staging[4][53:36];
+      load_carrier.folded[7:0]    = staging[4][61:54];
       load_timing.window[3]       = staging[5][35:0];
       load_carrier.previous.im    = staging[5][53:36];
+      load_carrier.folded[15:8]   = staging[5][61:54];
       load_timing.middle          = staging[6][35:0];
-      load_carrier.carrier_metric = staging[6][51:36];
-      load_carrier.amplitude_metric = staging[6][63:52];
+      load_carrier.lock_metric    = staging[6][51:36];
+      load_carrier.dwell          = staging[6][57:52];
       load_timing.previous        = staging[7][35:0];
       load_carrier.timing_metric  = staging[7][55:36];
     end else begin
       load_timing.restart_pending = 1'b1;
-      load_carrier.carrier_metric = CARRIER_METRIC_RESTART;
     end
   end
 
@@ -480,9 +481,11 @@ module gdc_symbol_engine
                                 store_timing.window[0]};
       BEAT_W'(3): store_data = {3'h0, store_carrier.carrier_lock, store_carrier.frequency,
                                 store_timing.window[1]};
-      BEAT_W'(4): store_data = {10'h000, store_carrier.previous.re, store_timing.window[2]};
-      BEAT_W'(5): store_data = {10'h000, store_carrier.previous.im, store_timing.window[3]};
-      BEAT_W'(6): store_data = {store_carrier.amplitude_metric, store_carrier.carrier_metric,
+      BEAT_W'(4): store_data = {2'b00, store_carrier.folded[7:0], store_carrier.previous.re,
+                                store_timing.window[2]};
+      BEAT_W'(5): store_data = {2'b00, store_carrier.folded[15:8], store_carrier.previous.im,
+                                store_timing.window[3]};
+      BEAT_W'(6): store_data = {6'h00, store_carrier.dwell, store_carrier.lock_metric,
                                 store_timing.middle};
       default:    store_data = {8'h00, store_carrier.timing_metric, store_timing.previous};
     endcase

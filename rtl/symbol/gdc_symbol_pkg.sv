@@ -46,36 +46,53 @@ package gdc_symbol_pkg;
     agc_sample_t                   previous;
   } timing_state_t;
 
-  // Phase and frequency errors are limited to this width before the loop
-  localparam int LOOP_ERROR_W = 13;
-
-  localparam int TIMING_METRIC_W    = 20;
-  localparam int CARRIER_METRIC_W   = 16;
-  localparam int AMPLITUDE_METRIC_W = 12;
+  localparam int TIMING_METRIC_W = 20;
+  localparam int LOCK_METRIC_W   = 16;
+  localparam int DWELL_W         = $clog2(LOCK_DWELL);
 
   typedef struct packed {
     logic [CARRIER_W-1:0]               phase;
     logic signed [CARRIER_W-1:0]        frequency;
     agc_sample_t                        previous;
+    logic signed [ANGLE_W-1:0]          folded;
     logic signed [TIMING_METRIC_W-1:0]  timing_metric;
-    logic [CARRIER_METRIC_W-1:0]        carrier_metric;
-    logic [AMPLITUDE_METRIC_W-1:0]      amplitude_metric;
+    logic signed [LOCK_METRIC_W-1:0]    lock_metric;
+    logic [DWELL_W-1:0]                 dwell;
     logic                               timing_lock;
     logic                               carrier_lock;
   } carrier_state_t;
 
-  // Restart value of the carrier metric, the largest limited phase error
-  localparam logic [CARRIER_METRIC_W-1:0] CARRIER_METRIC_RESTART = 16'd4096;
+  // ===========================================================================
+  // Angle of the derotated symbol
+  // ===========================================================================
+
+  // Vectoring steps carry three guard bits over the symbol, which covers the
+  // fold, the diagonal and the CORDIC gain of 1.65
+  localparam int CORDIC_W = AGC_W + 3;
+
+  typedef logic [CORDIC_STEPS-1:0][ANGLE_W-1:0] cordic_table_t;
+
+  // Step angles atan(2^-i) in 2^-16 turn
+  localparam cordic_table_t CORDIC_ANGLES = {
+    16'd5,    16'd10,   16'd20,   16'd41,
+    16'd81,   16'd163,  16'd326,  16'd651,
+    16'd1297, 16'd2555, 16'd4836, 16'd8192
+  };
+
+  localparam logic [ANGLE_W-1:0] HALF_TURN      = 16'h8000;
+  localparam logic [ANGLE_W-1:0] EIGHTH_TURN    = 16'h2000;
+  localparam int                 QUARTER_TURN   = 1 << (ANGLE_W - 2);
 
   // ===========================================================================
   // Modulations
   // ===========================================================================
 
-  typedef enum logic [1:0] {
-    FORM_AXIS     = 2'd0,
-    FORM_DIAGONAL = 2'd1,
-    FORM_EIGHT    = 2'd2
-  } detector_form_e;
+  // Fold order m, for 2^m constellation points
+  typedef logic [1:0] fold_order_t;
+
+  localparam fold_order_t ORDER_TWO   = 2'd1;
+  localparam fold_order_t ORDER_FOUR  = 2'd2;
+  localparam fold_order_t ORDER_EIGHT = 2'd3;
 
   typedef enum logic [1:0] {
     SOFT_DIRECT  = 2'd0,
@@ -84,31 +101,27 @@ package gdc_symbol_pkg;
   } soft_source_e;
 
   typedef struct packed {
-    detector_form_e phase_form;
-    detector_form_e frequency_form;
-    logic           frequency_rotated;
-    soft_source_e   soft_source;
+    fold_order_t  order;
+    logic         diagonal;
+    soft_source_e soft_source;
   } carrier_mode_t;
 
   function automatic carrier_mode_t carrier_mode(input mod_e mod);
     carrier_mode_t mode;
-    mode = '{phase_form: FORM_DIAGONAL, frequency_form: FORM_DIAGONAL,
-             frequency_rotated: 1'b1, soft_source: SOFT_DIRECT};
+    mode = '{order: ORDER_FOUR, diagonal: 1'b1, soft_source: SOFT_DIRECT};
     case (mod)
       MOD_BPSK: begin
-        mode.phase_form        = FORM_AXIS;
-        mode.frequency_form    = FORM_AXIS;
-        mode.frequency_rotated = 1'b0;
+        mode.order    = ORDER_TWO;
+        mode.diagonal = 1'b0;
       end
       MOD_8PSK: begin
-        mode.phase_form        = FORM_EIGHT;
-        mode.frequency_form    = FORM_EIGHT;
-        mode.frequency_rotated = 1'b0;
+        mode.order    = ORDER_EIGHT;
+        mode.diagonal = 1'b0;
       end
       MOD_PI4QPSK: begin
-        mode.phase_form        = FORM_EIGHT;
-        mode.frequency_rotated = 1'b0;
-        mode.soft_source       = SOFT_PRODUCT;
+        mode.order       = ORDER_EIGHT;
+        mode.diagonal    = 1'b0;
+        mode.soft_source = SOFT_PRODUCT;
       end
       MOD_DQPSK: begin
         mode.soft_source = SOFT_ROTATED;
@@ -136,6 +149,6 @@ package gdc_symbol_pkg;
   localparam int STAGE_INTERPOLANT = 19;
 
   // Visits a slot waits after its last step for every loop write to land
-  localparam int DRAIN_VISITS = 3;
+  localparam int DRAIN_VISITS = 4;
 
 endpackage
