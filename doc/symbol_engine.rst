@@ -542,14 +542,14 @@ AGC gain ``G``                    3       11       Step ``k + 1``, clock 19
 NCO ``eta``, ``hold``             1       3        Step ``k + 1``, clocks 16 and 17
 Timing filter ``v``               1       26       Step ``k + 2``, clock 33 (not step ``k + 1``)
 ``integ``, ``ymid``, ``yprev``    19, 25  19, 25   Next interpolant, 16 clocks later or more
-Carrier ``theta``                 19, 50  50       Next on-time interpolant, clock 51 or later
-Carrier ``freq``                  48      49       Next on-time interpolant
+Carrier ``theta``                 19, 49  49       Next on-time interpolant, clock 51 or later
+Carrier ``freq``                  47      48       Next on-time interpolant
 Differential ``zprev``            28      28       Next on-time interpolant
-Folded angle ``psiprev``          43      43       Next on-time interpolant
+Folded angle ``psiprev``          42      42       Next on-time interpolant
 Timing lock flag                  19      25       Next on-time interpolant
-Carrier lock flag, ``dwell``      19, 48  48       Next on-time interpolant
+Carrier lock flag, ``dwell``      19, 47  47       Next on-time interpolant
 Timing metric ``tmetric``         22      24       Next on-time interpolant
-Carrier metric ``lmetric``        44      46       Next on-time interpolant
+Carrier metric ``lmetric``        43, 45  45       Next on-time interpolant
 ================================  ======  =======  ==============================================
 
 The sample is read from the buffer at clock 0 and arrives at clock 3. The
@@ -560,10 +560,11 @@ CORDIC takes the sign of ``z.re`` at clock 29 and one clock per step, so
 ``alpha`` is ready at clock 41, and ``psi`` and ``ep`` at clock 42. The
 frequency detector gives ``d`` at clock 43 and ``fe`` at clock 44. The phase
 terms are ready at clock 44 and the FLL term at clock 46, the sum of the
-frequency terms at clock 47, and the unclamped frequency at clock 48. The soft
+frequency terms at clock 47, and the unclamped frequency at clock 48. The
+carrier metric is updated at clock 45 and the flag at clock 47. The soft
 symbol is ready at clock 33. Every stage holds one multiply or one add, except
 the phase update, which adds ``freq`` and the proportional term to ``theta`` in
-one 24-bit stage as in the earlier release. The last write lands at clock 50,
+one 24-bit stage as in the earlier release. The last write lands at clock 49,
 so a slot waits four visits after its last step before its context is stored.
 
 The sample buffers of the 16 slots form one array of 1,024 words of
