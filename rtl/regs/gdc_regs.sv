@@ -102,11 +102,11 @@ module gdc_regs
     agc_shift              : 8'd5,
     timing_kp_shift        : 8'd4,
     timing_ki_shift        : 8'd13,
-    pll_kp_shift           : 8'd7,
-    pll_ki_shift           : 8'd11,
-    fll_shift              : 8'd9,
+    pll_kp_shift           : 8'd2,
+    pll_ki_shift           : 8'd6,
+    fll_shift              : 8'd4,
     timing_lock_threshold  : 16'h0400,
-    carrier_lock_threshold : 16'h0500
+    carrier_lock_threshold : 16'h1000
   };
 
   localparam int IRQ_BITS      = 8;
