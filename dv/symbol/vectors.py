@@ -194,6 +194,19 @@ def tests():
         Channel(363, "25k_hb0", esn0_db=20.0, jobs=12, modulation="8psk"),
         Channel(364, "25k_hb0", esn0_db=20.0, jobs=12),
     ], config=settings))
+    # Every gain shift at 0, so that the loop sums reach their saturation
+    settings = dataclasses.replace(RESET_CONFIG, agc_shift=0, timing_kp_shift=0,
+                                   timing_ki_shift=0, pll_kp_shift=0, pll_ki_shift=0,
+                                   fll_shift=1)
+    out.append(Test("zero_shifts", [
+        Channel(370, "25k_hb0", ppm=200, carrier_hz=300, esn0_db=10.0, jobs=8),
+        Channel(371, "12k5_hb0", ppm=-200, carrier_hz=-300, esn0_db=16.0, jobs=8,
+                modulation="8psk"),
+        Channel(372, "6k25_hb2", carrier_hz=150, esn0_db=10.0, jobs=12, modulation="bpsk"),
+        Channel(373, "25k_hb0", amplitude=2.0 ** 22, esn0_db=20.0, jobs=8),
+        Channel(374, "12k5_hb1", amplitude=2.0 ** 6, esn0_db=20.0, jobs=8,
+                modulation="dqpsk"),
+    ], config=settings))
     return out
 
 
