@@ -50,10 +50,13 @@ flag selects the gear, so the gear changes with the same dwell as the flag.
 It is 0 for an angle spread over the turn, whatever its cause: noise alone, a
 carrier not yet acquired, or a modulation with more points than the setting.
 The flag changes only after 64 successive records on the other side of its
-level, and its clear level is three quarters of its set level. The clamp of
-the loop frequency at half the point spacing per symbol excludes the false
-lock at one point spacing per symbol, in which every symbol is turned by one
-point and every per-symbol statistic looks locked. That false lock is what set
+level, and its clear level is three quarters of its set level. The loop
+frequency wraps within half the point spacing per symbol, which excludes the
+false lock at one point spacing per symbol, in which every symbol is turned by
+one point and every per-symbol statistic looks locked. A clamp at the same
+limit was tried first on the model, and a loop that noise pushed the wrong way
+during timing acquisition then stayed at the limit, so the frequency wraps
+instead. That false lock is what set
 both flags of the earlier loop at 8PSK, 16 dB, 6.25 kbaud, +200 ppm and
 +300 Hz with a symbol error rate of 0.78. A lock on a constellation turned by
 a multiple of the point spacing, and a lock of a constellation whose points

@@ -303,13 +303,15 @@ within ``-2^(15-m)`` to ``2^(15-m) - 1``.
 0          BPSK         0, 180               1    0           ``rq(z.re, 2)``, ``rq(z.im, 2)``
 1          QPSK         45 + 90 k            2    8192        ``rq(z.re, 2)``, ``rq(z.im, 2)``
 2          8PSK         45 k                 3    0           ``rq(z.re, 2)``, ``rq(z.im, 2)``
-3          pi/4-QPSK    45 k, alternating    3    0           ``rq(w.re, 2)``, ``rq(w.im, 2)``
+3          pi/4-QPSK    45 k, alternating    2    8192, 0     ``rq(w.re, 2)``, ``rq(w.im, 2)``
 4          DQPSK        45 + 90 k            2    8192        ``rq(r.re, 3)``, ``rq(r.im, 3)``
 =========  ===========  ===================  ===  ==========  ===============================
 
-Every soft output saturates to ``SOFT_W`` bits. pi/4-QPSK is folded as 8PSK,
-because its two alternating sets of points together form the 8PSK
-constellation.
+Every soft output saturates to ``SOFT_W`` bits. pi/4-QPSK is folded as QPSK,
+with ``o`` = 8192 for a record whose ``sequence_number`` is even and ``o`` = 0
+for an odd one, which removes the 45-degree turn between successive symbols. A
+loop that starts on the other parity locks 45 degrees away, on the same
+constellation, and the differential outputs are unaffected.
 
 **Gear shift.** The loop runs in an acquisition gear while ``carrier_lock``
 is 0 and in a tracking gear while it is 1, where ``carrier_lock`` is the flag
@@ -326,23 +328,25 @@ the acquisition gear only (section 8).
 
 **Loop filter.** The second-order loop is
 
-``freq <- clamp(freq + rq(256 ep, ki, 24) + f, -F, F - 1)``
+``freq <- wrapF(freq + rq(256 ep, ki, 24) + f)``
 
 ``theta <- (theta + freq + rq(256 ep, kp, 24)) mod 2^24``
 
-where ``F = 2^(23 - m)``, the new ``freq`` is used in the phase update, and
-``f`` is the FLL term of section 8. ``clamp(v, lo, hi)`` limits ``v`` to the
-range from ``lo`` to ``hi``. The shifts ``kp`` and ``ki`` may take any value up
+where ``F = 2^(23 - m)``, ``wrapF(v) = ((v + F) mod 2F) - F`` keeps ``v``
+from ``-F`` to ``F - 1``, the new ``freq`` is used in the phase update, and
+``f`` is the FLL term of section 8. The shifts ``kp`` and ``ki`` may take any value up
 to 257, and a term whose shift is 24 or more is 0. The proportional gain is
 thus ``2^-kp`` turn per turn of phase error, and the integral gain ``2^-ki``.
 
-The clamp holds ``freq`` within half the point spacing per symbol (90 degrees
-per symbol for BPSK, 45 for QPSK and DQPSK, 22.5 for 8PSK and pi/4-QPSK). A
+The wrap holds ``freq`` within half the point spacing per symbol (90 degrees
+per symbol for BPSK, 45 for QPSK, DQPSK and pi/4-QPSK, 22.5 for 8PSK). A
 loop whose frequency is one point spacing per symbol away from the signal
-turns every symbol by exactly one point, which the phase error cannot see, and
-the clamp keeps the loop out of that state for every offset below the limit.
-The limit is 22.5 degrees per symbol for 8PSK, which is 391 Hz at 6.25 kbaud,
-against the 17.3 degrees of a 300 Hz offset.
+turns every symbol by exactly one point, which neither detector can see.
+Within the wrapped range such a frequency does not exist, so for every offset
+below the limit the loop has one stable frequency, and a loop pushed past one
+end of the range comes back from the other. The limit is 22.5 degrees per
+symbol for 8PSK, which is 391 Hz at 6.25 kbaud, against the 17.3 degrees of a
+300 Hz offset.
 
 8 Differential Product and FLL
 ==============================
@@ -396,7 +400,7 @@ The triangle weights a step near half a turn, which is as likely to come from
 noise as from an offset, by almost nothing, where a phase step taken after a
 hard decision would count it in full. The detector is unbiased and keeps its
 sign for offsets up to half the point spacing per symbol, the same range as the
-clamp of ``freq``.
+wrap of ``freq``.
 
 9 Lock Detectors
 ================
@@ -454,7 +458,7 @@ by a multiple of the point spacing is the phase ambiguity of every coherent PSK
 receiver and is resolved by the differential modes or by the data. A
 constellation whose points are a subset of those of the setting (QPSK read as
 8PSK, BPSK read as QPSK) locks, and its decisions are then correct. The false
-frequency lock at one point spacing per symbol is excluded by the clamp of
+frequency lock at one point spacing per symbol is excluded by the wrap of
 section 7.
 
 10 Records and Status
@@ -560,7 +564,7 @@ CORDIC takes the sign of ``z.re`` at clock 29 and one clock per step, so
 ``alpha`` is ready at clock 41, and ``psi`` and ``ep`` at clock 42. The
 frequency detector gives ``d`` at clock 43 and ``fe`` at clock 44. The phase
 terms are ready at clock 44 and the FLL term at clock 46, the sum of the
-frequency terms at clock 47, and the unclamped frequency at clock 48. The
+frequency terms at clock 47, and the frequency before the wrap at clock 48. The
 carrier metric is updated at clock 45 and the flag at clock 47. The soft
 symbol is ready at clock 33. Every stage holds one multiply or one add, except
 the phase update, which adds ``freq`` and the proportional term to ``theta`` in
