@@ -54,8 +54,7 @@ module gdc_carrier
   localparam int SHIFT_W       = 9;
   localparam int TERM_SHIFT    = CARRIER_W - ANGLE_W;
   localparam int HALF_W        = CARRIER_W + 1;
-  localparam int INCREMENT_W   = CARRIER_W + 1;
-  localparam int SUM_FREQ_W    = CARRIER_W + 2;
+  localparam int WRAP_W        = CARRIER_W - 1;
   localparam int TRIANGLE_W    = ANGLE_W + 1;
 
   typedef struct packed {
@@ -116,9 +115,18 @@ module gdc_carrier
     return CARRIER_W'((half + $signed(HALF_W'(round))) >>> 1);
   endfunction
 
-  // Half the point spacing per symbol, 2^(23 - m)
-  function automatic logic signed [SUM_FREQ_W-1:0] frequency_limit(input fold_order_t order);
-    return SUM_FREQ_W'(1) <<< (CARRIER_W - 1 - int'(order));
+  // The frequency wraps within half the point spacing per symbol, which keeps
+  // the low 24 - m bits of the sum with their top bit as the sign. The sums
+  // are therefore taken modulo 2^23 only.
+  function automatic logic signed [CARRIER_W-1:0] wrap_frequency(
+    input logic [WRAP_W-1:0] value,
+    input fold_order_t       order
+  );
+    case (order)
+      ORDER_TWO:   return CARRIER_W'($signed(value));
+      ORDER_EIGHT: return CARRIER_W'($signed(value[WRAP_W-3:0]));
+      default:     return CARRIER_W'($signed(value[WRAP_W-2:0]));
+    endcase
   endfunction
 
   // ===========================================================================
@@ -297,7 +305,9 @@ module gdc_carrier
     .angle    (angle_41)
   );
 
-  assign offset_41   = carry_at[41].mode.diagonal ? EIGHTH_TURN : '0;
+  assign offset_41   = (carry_at[41].mode.diagonal &&
+                        !(carry_at[41].mode.alternate && carry_at[41].meta.sequence_number[0])) ?
+                       EIGHTH_TURN : '0;
   assign relative_41 = angle_41 - offset_41;
 
   always_ff @(posedge clk) begin
@@ -383,28 +393,18 @@ module gdc_carrier
   // Frequency and phase updates
   // ===========================================================================
 
-  logic signed [INCREMENT_W-1:0] increment_47;
-  logic signed [SUM_FREQ_W-1:0]  unclamped_48;
-  logic signed [SUM_FREQ_W-1:0]  limit_48;
+  logic [WRAP_W-1:0]             increment_47;
+  logic [WRAP_W-1:0]             unwrapped_48;
   logic signed [CARRIER_W-1:0]   frequency_49;
   logic signed [CARRIER_W-1:0]   next_frequency;
   logic [CARRIER_W-1:0]          next_phase;
 
   always_ff @(posedge clk) begin
-    increment_47 <= INCREMENT_W'(integral_line[46]) + INCREMENT_W'(frequency_term_46);
-    unclamped_48 <= SUM_FREQ_W'(frequency[carry_at[47].slot]) + SUM_FREQ_W'(increment_47);
-    limit_48     <= frequency_limit(carry_at[47].mode.order);
+    increment_47 <= WRAP_W'(integral_line[46] + frequency_term_46);
+    unwrapped_48 <= WRAP_W'(frequency[carry_at[47].slot]) + increment_47;
   end
 
-  always_comb begin
-    if (unclamped_48 >= limit_48) begin
-      next_frequency = CARRIER_W'(limit_48 - 1'b1);
-    end else if (unclamped_48 < -limit_48) begin
-      next_frequency = CARRIER_W'(-limit_48);
-    end else begin
-      next_frequency = CARRIER_W'(unclamped_48);
-    end
-  end
+  assign next_frequency = wrap_frequency(unwrapped_48, carry_at[48].mode.order);
 
   assign next_phase = phase[carry_at[49].slot] + frequency_49 + proportional_line[49];
 

@@ -222,7 +222,7 @@ module gdc_symbol_checker
   // ===========================================================================
 
   // The loop frequency stays within half the point spacing per symbol
-  a_frequency_clamped: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_frequency_range: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     frequency_write |->
     (frequency_value < (CARRIER_W'(1) <<< (CARRIER_W - 1 - int'(frequency_order)))) &&
     (frequency_value >= -(CARRIER_W'(1) <<< (CARRIER_W - 1 - int'(frequency_order)))));

@@ -100,15 +100,17 @@ package gdc_symbol_pkg;
     SOFT_ROTATED = 2'd2
   } soft_source_e;
 
+  // An alternating mode takes the diagonal offset on even records only
   typedef struct packed {
     fold_order_t  order;
     logic         diagonal;
+    logic         alternate;
     soft_source_e soft_source;
   } carrier_mode_t;
 
   function automatic carrier_mode_t carrier_mode(input mod_e mod);
     carrier_mode_t mode;
-    mode = '{order: ORDER_FOUR, diagonal: 1'b1, soft_source: SOFT_DIRECT};
+    mode = '{order: ORDER_FOUR, diagonal: 1'b1, alternate: 1'b0, soft_source: SOFT_DIRECT};
     case (mod)
       MOD_BPSK: begin
         mode.order    = ORDER_TWO;
@@ -119,8 +121,7 @@ package gdc_symbol_pkg;
         mode.diagonal = 1'b0;
       end
       MOD_PI4QPSK: begin
-        mode.order       = ORDER_EIGHT;
-        mode.diagonal    = 1'b0;
+        mode.alternate   = 1'b1;
         mode.soft_source = SOFT_PRODUCT;
       end
       MOD_DQPSK: begin
