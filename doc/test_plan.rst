@@ -56,7 +56,7 @@ Testbench         Cases
                   while a commit is pending
 ``dv/symbol``     Records of several channels at 6.25, 12.5 and 25 kbaud with
                   0, 1 and 2 half-bands, restart jobs, all 16 slots in use,
-                  zero input (frequency clamp), a signal lost after lock (flag
+                  zero input (frequency wrap), a signal lost after lock (flag
                   cleared after the dwell), gear shifts of 24 and more, and a
                   carrier threshold whose 8PSK set level is 0
 ``dv/output``     FIFO full with drops counted per channel and globally, random

@@ -164,7 +164,7 @@ def tests():
         Channel(330, "25k_hb0", carrier_hz=300, jobs=8),
         Channel(331, "12k5_hb0", carrier_hz=-150, jobs=8, modulation="bpsk"),
     ], config=settings))
-    # Zero input, frequency clamp beyond the offset range, and a lock lost
+    # Zero input, offsets beyond the frequency wrap, and a lock lost
     out.append(Test("carrier_edges", [
         Channel(340, "25k_hb0", amplitude=0.0, jobs=8),
         Channel(346, "12k5_hb0", amplitude=0.0, jobs=16, modulation="8psk"),

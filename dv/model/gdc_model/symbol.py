@@ -226,18 +226,30 @@ def loop_term(error, shift):
     return rq(LOOP_TERM_SCALE * error, shift, 24)
 
 
+def wrap_frequency(value, limit):
+    """((v + F) mod 2F) - F, so that the frequency stays from -F to F - 1."""
+    return (value + limit) % (2 * limit) - limit
+
+
 # Order exponent m, angle offset o, soft source and its shift
 MODULATIONS = {
     MOD_BPSK:    (1, 0,    "z", 2),
     MOD_QPSK:    (2, 8192, "z", 2),
     MOD_8PSK:    (3, 0,    "z", 2),
-    MOD_PI4QPSK: (3, 0,    "w", 2),
+    MOD_PI4QPSK: (2, 8192, "w", 2),
     MOD_DQPSK:   (2, 8192, "r", 3),
 }
 
 
 def modulation(mod):
     return MODULATIONS.get(mod, MODULATIONS[MOD_QPSK])
+
+
+def angle_offset(mod, sequence):
+    """pi/4-QPSK takes 8192 on records of even sequence number and 0 on odd ones."""
+    if mod == MOD_PI4QPSK and sequence % 2:
+        return 0
+    return modulation(mod)[1]
 
 
 def differential(z, zprev, p=FULL):
@@ -329,7 +341,8 @@ def symbol_job(state, samples, channel, rate_step, overload, restart,
 
 
 def _on_time(state, q, channel, overload, cfg, p, mod):
-    exponent, offset, soft_source, soft_shift = modulation(mod)
+    exponent, _, soft_source, soft_shift = modulation(mod)
+    offset = angle_offset(mod, state.sequence)
 
     # Gardner detector and PI filter
     error = (state.ymid[0] * (q[0] - state.yprev[0])
@@ -367,7 +380,7 @@ def _on_time(state, q, channel, overload, cfg, p, mod):
     if cfg.fll_shift != 0 and not locked:
         fll = loop_term(frequency_error, cfg.fll_shift)
     limit = 1 << (23 - exponent)
-    state.freq = clamp(state.freq + loop_term(phase_error, ki) + fll, -limit, limit - 1)
+    state.freq = wrap_frequency(state.freq + loop_term(phase_error, ki) + fll, limit)
     state.theta = (state.theta + state.freq + loop_term(phase_error, kp)) % PHASE_MODULO
 
     # Record with the flags as they stood

@@ -79,6 +79,27 @@ def test_unknown_codes_run_as_qpsk():
         assert symbol.modulation(code) == symbol.modulation(symbol.MOD_QPSK)
 
 
+def test_pi4qpsk_offset_alternates_with_sequence():
+    assert symbol.angle_offset(symbol.MOD_PI4QPSK, 0) == 8192
+    assert symbol.angle_offset(symbol.MOD_PI4QPSK, 4095) == 0
+    assert symbol.angle_offset(symbol.MOD_QPSK, 1) == 8192
+    assert symbol.modulation(symbol.MOD_PI4QPSK)[0] == 2
+
+    # Successive pi/4-QPSK points fold to the same angle
+    for sequence, degrees in enumerate((45, 90, 225, 0, 315, 180)):
+        z = (int(round(8000 * np.cos(np.radians(degrees)))),
+             int(round(8000 * np.sin(np.radians(degrees)))))
+        offset = symbol.angle_offset(symbol.MOD_PI4QPSK, sequence)
+        assert abs(symbol.wrap((symbol.cordic_angle(z) - offset) << 2)) <= 32
+
+
+def test_frequency_wraps_at_half_the_point_spacing():
+    limit = 1 << 21
+    assert symbol.wrap_frequency(limit - 1, limit) == limit - 1
+    assert symbol.wrap_frequency(limit, limit) == -limit
+    assert symbol.wrap_frequency(-limit - 5, limit) == limit - 5
+
+
 def test_triangle_and_loop_terms():
     assert symbol.triangle(16384) == 16384 and symbol.triangle(16385) == 16383
     assert symbol.triangle(-16385) == -16383 and symbol.triangle(-32768) == 0
