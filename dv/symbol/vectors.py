@@ -101,6 +101,10 @@ def tests():
         Channel(11, "25k_hb0", jobs=14, restart_at=[5, 9]),
         Channel(12, "12k5_hb1", jobs=14, restart_at=[1, 7]),
         Channel(13, "6k25_hb2", jobs=14, restart_at=[13]),
+        Channel(14, "12k5_hb0", jobs=14, restart_at=[7], modulation="pi4qpsk", esn0_db=16.0,
+                carrier_hz=100),
+        Channel(15, "25k_hb0", jobs=14, restart_at=[5, 11], modulation="8psk", esn0_db=16.0,
+                carrier_hz=-200),
     ]))
 
     out.append(Test("skip_stuff", [
