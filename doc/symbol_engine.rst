@@ -523,7 +523,7 @@ Field                       Reset       Effect
 ``pll_kp_shift``            2           Proportional gain 2^-2 in acquisition
 ``pll_ki_shift``            6           Integral gain 2^-6 in acquisition
 ``fll_shift``               4           FLL gain 2^-4, 0 switches the FLL off
-``timing_lock_threshold``   0x0400      Timing lock set at ``tmetric`` 1,024
+``timing_lock_threshold``   0x0300      Timing lock set at ``tmetric`` 768
 ``carrier_lock_threshold``  0x1000      Carrier lock set at ``lmetric`` 4,096
 ==========================  ==========  ==========================================
 
