@@ -264,7 +264,7 @@ module tb_regs;
     rw_regs.push_back('{AGC_CONFIG,         32'h00FF_FFFF, 32'h0005_6800, 0});
     rw_regs.push_back('{TIMING_GAIN,        32'h0000_FFFF, 32'h0000_0D04, 0});
     rw_regs.push_back('{CARRIER_GAIN,       32'h00FF_FFFF, 32'h0004_0602, 0});
-    rw_regs.push_back('{LOCK_THRESHOLD,     32'hFFFF_FFFF, 32'h1000_0400, 0});
+    rw_regs.push_back('{LOCK_THRESHOLD,     32'hFFFF_FFFF, 32'h1000_0300, 0});
     rw_regs.push_back('{CHAN_INDEX,         32'hFFFF_FFFF, 32'h0000_0000, CHANNELS});
     rw_regs.push_back('{STATUS_INDEX,       32'hFFFF_FFFF, 32'h0000_0000, CHANNELS});
     rw_regs.push_back('{PROFILE_INDEX,      32'hFFFF_FFFF, 32'h0000_0000, 1024});

@@ -105,7 +105,7 @@ module gdc_regs
     pll_kp_shift           : 8'd2,
     pll_ki_shift           : 8'd6,
     fll_shift              : 8'd4,
-    timing_lock_threshold  : 16'h0400,
+    timing_lock_threshold  : 16'h0300,
     carrier_lock_threshold : 16'h1000
   };
 
