@@ -604,6 +604,15 @@ modulations        One channel of every modulation at +/-200 ppm and +/-300 Hz,
 lock_flags         QPSK and 8PSK at 10 and 16 dB with a restart part way, and
                    one channel of noise alone
 lock_settings      FLL off and lock thresholds away from their reset values
+fll_fast           FLL at its largest gain (``fll_shift`` 1)
+carrier_edges      Zero input, carrier offsets beyond the frequency wrap for
+                   8PSK, QPSK and BPSK, a signal that stops after lock, and
+                   pi/4-QPSK
+gear_limits        Gain shifts of 22 to 26 in the tracking gear, whose terms
+                   are 0
+wide_shifts        Gain shifts of 255 and a carrier threshold of 1, whose
+                   8PSK set level is 0
+zero_shifts        Every gain shift at 0, with inputs from 2^6 to 2^22 RMS
 =================  ============================================================
 
 Lock time and bit error rate are not measured by these tests.
