@@ -608,8 +608,8 @@ fll_fast           FLL at its largest gain (``fll_shift`` 1)
 carrier_edges      Zero input, carrier offsets beyond the frequency wrap for
                    8PSK, QPSK and BPSK, a signal that stops after lock, and
                    pi/4-QPSK
-gear_limits        Gain shifts of 22 to 26 in the tracking gear, whose terms
-                   are 0
+gear_limits        Acquisition shifts of 22 to 24 and tracking shifts of 24,
+                   whose terms are 0
 wide_shifts        Gain shifts of 255 and a carrier threshold of 1, whose
                    8PSK set level is 0
 zero_shifts        Every gain shift at 0, with inputs from 2^6 to 2^22 RMS
