@@ -71,7 +71,7 @@ class LoopConfig:
     pll_ki_shift:    int = 6
     fll_shift:       int = 4
 
-    timing_lock_threshold:  int = 0x0400
+    timing_lock_threshold:  int = 0x0300
     carrier_lock_threshold: int = 0x1000
 
 
