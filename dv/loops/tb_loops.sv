@@ -375,6 +375,9 @@ module tb_loops;
       end
     end
     if (best_hits < 0) begin
+      errors++;
+      $display("ERROR channel %0d: too few sent symbols to align the block at record %0d",
+               channel, base);
       pending[channel].delete();
       return;
     end
@@ -490,8 +493,8 @@ module tb_loops;
     else $display("latest lock: %0d symbols", latest);
     if (missed > 0) begin
       errors++;
-      $display("ERROR %0d of %0d channels missed (lock within %0d symbols, no drop, slip or false lock)",
-               missed, channel_order.size(), LOCK_TARGET);
+      $display("ERROR %0d of %0d channels missed (lock within %0d symbols, %s)", missed,
+               channel_order.size(), LOCK_TARGET, "no drop, slip or false lock");
     end
   endtask
 
