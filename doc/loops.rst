@@ -213,8 +213,8 @@ at symbol 367, and the carrier locks 88 symbols later.
 the second, timing lock comes at symbol 353. In the first, timing lock comes
 at symbol 132, and the carrier lock metric crosses its set level near symbol
 190 and falls back below it several times before the 64 records of the dwell
-are complete. The late timing lock of the other two cases comes from the
-timing loop, whose settings were left as they were.
+are complete. The late timing lock of the pi/4-QPSK case and of the second
+DQPSK case comes from the timing loop, whose gains were left as they were.
 
 6 Commands
 ==========
