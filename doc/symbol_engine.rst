@@ -447,12 +447,12 @@ the other side of its level. A threshold of 0 holds ``carrier_lock`` and
 For a folded angle spread evenly over the turn the mean of ``cl`` is 0. That is
 the case for noise alone, for a signal whose carrier is not yet acquired, and
 for a modulation with more points than the ``mod`` setting implies: 8PSK read
-as QPSK folds to 0 and 180 degrees alternately, and QPSK read as BPSK to 90
-and 270 degrees, so the metric stays near 0 in each. For symbols with Gaussian
+as QPSK folds to 0 or 180 degrees with the data, and QPSK read as BPSK to 90 or
+270 degrees, so the metric stays near 0 in each. For symbols with Gaussian
 noise and no phase error, the mean of ``cl`` is about 8,800 for QPSK and 2,700
-for 8PSK at Es/N0 of 10 dB, and 12,600 and 8,900 at 16 dB. The set level must lie between 0 and these figures, and the
-dwell keeps the noise of the metric, about 1,200 RMS for a spread angle, from
-setting the flag. Two states cannot be told apart from a correct lock by any
+for 8PSK at Es/N0 of 10 dB, and 12,600 and 8,900 at 16 dB. The set level must
+lie between 0 and these figures, and the dwell keeps the noise of the metric,
+about 1,200 RMS for a spread angle, from setting the flag. Two states cannot be told apart from a correct lock by any
 statistic of the symbols and are not detected. A lock on a constellation turned
 by a multiple of the point spacing is the phase ambiguity of every coherent PSK
 receiver and is resolved by the differential modes or by the data. A
