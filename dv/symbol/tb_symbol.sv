@@ -194,6 +194,7 @@ module tb_symbol;
       end
       credits--;
       in_flight[jobs[j].channel] = 1'b1;
+      job_overload[jobs[j].channel] = jobs[j].overload;
       desc            = '0;
       desc.channel    = CHANNEL_W'(jobs[j].channel);
       desc.restart    = jobs[j].restart;
@@ -232,6 +233,48 @@ module tb_symbol;
   // Context and status memories
   // ===========================================================================
 
+  // ===========================================================================
+  // AGC recovery after an overload burst
+  // ===========================================================================
+
+  // Status gain in 2^-8 log2 amplitude: a burst must pull it down by 1.0 and a
+  // later job must bring it back within 0.25 of its level before the burst
+  localparam int BURST_DEPTH   = 256;
+  localparam int RECOVERED_GAP = 64;
+
+  bit job_overload [int];
+  int quiet_gain [int];
+  int burst_depth [int];
+  int recoveries;
+  int recoveries_seen;
+  bit agc_recovered;
+
+  function automatic void track_recovery(int channel, int gain);
+    if (!job_overload.exists(channel)) return;
+    if (job_overload[channel]) begin
+      if (quiet_gain.exists(channel) && quiet_gain[channel] - gain > burst_depth[channel]) begin
+        burst_depth[channel] = quiet_gain[channel] - gain;
+      end
+    end else if (burst_depth.exists(channel) && burst_depth[channel] >= BURST_DEPTH) begin
+      if (gain - quiet_gain[channel] <= RECOVERED_GAP &&
+          quiet_gain[channel] - gain <= RECOVERED_GAP) begin
+        recoveries++;
+        burst_depth[channel] = 0;
+        quiet_gain[channel]  = gain;
+      end
+    end else begin
+      quiet_gain[channel]  = gain;
+      burst_depth[channel] = 0;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    agc_recovered   <= recoveries != recoveries_seen;
+    recoveries_seen <= recoveries;
+  end
+
+  c_agc_recovery: cover property (@(posedge clk) agc_recovered);
+
   logic [CTX_BEAT_W-1:0] context_memory [int][SYM_CTX_BEATS];
   logic [STATUS_W-1:0]   status_memory [int];
 
@@ -250,6 +293,7 @@ module tb_symbol;
       end
       if (status.store_valid && status.store_ready) begin
         status_memory[int'(status.store_channel)] = status.store_data;
+        track_recovery(int'(status.store_channel), $signed(status.store_data[31:16]));
       end
       if (symbol_context.load_req && symbol_context.store_ready) begin
         load_requests.push_back(int'(symbol_context.load_channel));
@@ -405,6 +449,13 @@ module tb_symbol;
 
     // Goals that keep a test from passing without exercising its case
     $display("busy slots: peak %0d, at reset %0d", busy_peak, busy_at_reset);
+    if (test_name == "overload_recovery") begin
+      $display("AGC recoveries after an overload burst: %0d", recoveries);
+      if (recoveries == 0) begin
+        errors++;
+        $error("no channel's AGC gain came back within 0.25 of its level before the burst");
+      end
+    end
     if (test_name == "all_slots" && busy_peak != ENGINE_SLOTS) begin
       errors++;
       $error("all_slots never had every slot busy");

@@ -17,8 +17,9 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 from gdc_model import symbol  # noqa: E402
 
-RATE_ONE = 1 << 19
-COND_MAX = (1 << 23) - 1
+RATE_ONE   = 1 << 19
+COND_MAX   = (1 << 23) - 1
+BURST_GAIN = 128.0
 
 # Loop settings at their register reset values
 RESET_CONFIG = symbol.LoopConfig()
@@ -55,6 +56,7 @@ class Channel:
     overload_at: list = field(default_factory=list)
     modulation: str = "qpsk"
     signal_off_at: int = -1
+    burst_at: list = field(default_factory=list)
 
 
 @dataclass
@@ -198,6 +200,16 @@ def tests():
         Channel(363, "25k_hb0", esn0_db=20.0, jobs=12, modulation="8psk"),
         Channel(364, "25k_hb0", esn0_db=20.0, jobs=12),
     ], config=settings))
+    # Bursts 42 dB above the signal, clipped at the sample width, with overload set
+    out.append(Test("overload_recovery", [
+        Channel(380, "25k_hb0", amplitude=2.0 ** 16, esn0_db=16.0, jobs=20, burst_at=[8, 9],
+                overload_at=[8, 9]),
+        Channel(381, "12k5_hb1", amplitude=2.0 ** 15, ppm=100, carrier_hz=150, esn0_db=16.0,
+                jobs=24, burst_at=[10], overload_at=[10], modulation="8psk"),
+        Channel(382, "6k25_hb2", amplitude=2.0 ** 14, esn0_db=16.0, jobs=30,
+                burst_at=[12, 13, 14], overload_at=[12, 13, 14]),
+    ]))
+
     # Every gain shift at 0, so that the loop sums reach their saturation
     settings = dataclasses.replace(RESET_CONFIG, agc_shift=0, timing_kp_shift=0,
                                    timing_ki_shift=0, pll_kp_shift=0, pll_ki_shift=0,
@@ -258,6 +270,8 @@ def channel_samples(channel, rng):
         signal += data[index] * raised_cosine(instants - index)
     if channel.signal_off_at >= 0:
         signal[channel.signal_off_at * per_job:] = 0.0
+    for job in channel.burst_at:
+        signal[job * per_job:(job + 1) * per_job] *= BURST_GAIN
     noise_rms = 10 ** (-channel.esn0_db / 20.0)
     signal += noise_rms * (rng.normal(size=count) + 1j * rng.normal(size=count)) / np.sqrt(2.0)
     signal *= np.exp(2j * np.pi * (channel.carrier_hz / sample_rate * np.arange(count) + rng.uniform()))
