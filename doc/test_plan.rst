@@ -57,8 +57,10 @@ Testbench         Cases
 ``dv/symbol``     Records of several channels at 6.25, 12.5 and 25 kbaud with
                   0, 1 and 2 half-bands, restart jobs, all 16 slots in use,
                   zero input (frequency wrap), a signal lost after lock (flag
-                  cleared after the dwell), gear shifts of 24 and more, and a
-                  carrier threshold whose 8PSK set level is 0
+                  cleared after the dwell), gear shifts of 24 and more, a
+                  carrier threshold whose 8PSK set level is 0, and overload
+                  bursts 42 dB above the signal with the AGC gain back within
+                  0.25 of its level before the burst
 ``dv/output``     FIFO full with drops counted per channel and globally, random
                   ready, reset in mid-traffic, event queue full and lost flag
 ``dv/regs``       Every register, ``PSLVERR`` cases, partial strobes, wait
