@@ -17,14 +17,12 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 from gdc_model import symbol  # noqa: E402
 
-RATE_ONE = 1 << 19
-COND_MAX = (1 << 23) - 1
+RATE_ONE   = 1 << 19
+COND_MAX   = (1 << 23) - 1
+BURST_GAIN = 128.0
 
 # Loop settings at their register reset values
-RESET_CONFIG = symbol.LoopConfig(agc_reference=0x6800, agc_shift=5, timing_kp_shift=3,
-                                 timing_ki_shift=10, pll_kp_shift=6, pll_ki_shift=10,
-                                 fll_shift=9, timing_lock_threshold=0x0400,
-                                 carrier_lock_threshold=0x0500)
+RESET_CONFIG = symbol.LoopConfig()
 
 # mod_e codes
 MODULATIONS = {"bpsk": 0, "qpsk": 1, "8psk": 2, "pi4qpsk": 3, "dqpsk": 4}
@@ -57,6 +55,8 @@ class Channel:
     restart_at: list = field(default_factory=list)
     overload_at: list = field(default_factory=list)
     modulation: str = "qpsk"
+    signal_off_at: int = -1
+    burst_at: list = field(default_factory=list)
 
 
 @dataclass
@@ -103,6 +103,10 @@ def tests():
         Channel(11, "25k_hb0", jobs=14, restart_at=[5, 9]),
         Channel(12, "12k5_hb1", jobs=14, restart_at=[1, 7]),
         Channel(13, "6k25_hb2", jobs=14, restart_at=[13]),
+        Channel(14, "12k5_hb0", jobs=14, restart_at=[7], modulation="pi4qpsk", esn0_db=16.0,
+                carrier_hz=100),
+        Channel(15, "25k_hb0", jobs=14, restart_at=[5, 11], modulation="8psk", esn0_db=16.0,
+                carrier_hz=-200),
     ]))
 
     out.append(Test("skip_stuff", [
@@ -166,6 +170,59 @@ def tests():
         Channel(330, "25k_hb0", carrier_hz=300, jobs=8),
         Channel(331, "12k5_hb0", carrier_hz=-150, jobs=8, modulation="bpsk"),
     ], config=settings))
+    # Zero input, offsets beyond the frequency wrap, and a lock lost
+    out.append(Test("carrier_edges", [
+        Channel(340, "25k_hb0", amplitude=0.0, jobs=8),
+        Channel(346, "12k5_hb0", amplitude=0.0, jobs=16, modulation="8psk"),
+        Channel(341, "6k25_hb2", carrier_hz=500, esn0_db=20.0, jobs=24, modulation="8psk"),
+        Channel(342, "6k25_hb2", carrier_hz=-1000, esn0_db=20.0, jobs=24),
+        Channel(343, "25k_hb0", carrier_hz=7000, esn0_db=20.0, jobs=12, modulation="bpsk"),
+        Channel(344, "25k_hb0", ppm=100, carrier_hz=100, esn0_db=16.0, jobs=28,
+                signal_off_at=12),
+        Channel(345, "12k5_hb0", carrier_hz=-200, esn0_db=16.0, jobs=20, modulation="pi4qpsk"),
+    ]))
+
+    # Tracking shifts of 24 and more give zero terms
+    settings = dataclasses.replace(RESET_CONFIG, pll_kp_shift=23, pll_ki_shift=22,
+                                   fll_shift=24, carrier_lock_threshold=0x0800)
+    out.append(Test("gear_limits", [
+        Channel(350, "25k_hb0", esn0_db=20.0, jobs=16),
+        Channel(351, "12k5_hb0", carrier_hz=20, esn0_db=20.0, jobs=16, modulation="8psk"),
+    ], config=settings))
+
+    # Largest shifts, and a threshold whose 8PSK set level is 0
+    settings = dataclasses.replace(RESET_CONFIG, pll_kp_shift=255, pll_ki_shift=255,
+                                   fll_shift=255, carrier_lock_threshold=1)
+    out.append(Test("wide_shifts", [
+        Channel(360, "25k_hb0", carrier_hz=50, esn0_db=16.0, jobs=12, modulation="8psk"),
+        Channel(361, "25k_hb0", esn0_db=16.0, jobs=12, modulation="bpsk"),
+        Channel(362, "12k5_hb1", esn0_db=10.0, jobs=16, modulation="dqpsk"),
+        Channel(363, "25k_hb0", esn0_db=20.0, jobs=12, modulation="8psk"),
+        Channel(364, "25k_hb0", esn0_db=20.0, jobs=12),
+    ], config=settings))
+    # Bursts 42 dB above the signal, clipped at the sample width, with overload set
+    out.append(Test("overload_recovery", [
+        Channel(380, "25k_hb0", amplitude=2.0 ** 16, esn0_db=16.0, jobs=20, burst_at=[8, 9],
+                overload_at=[8, 9]),
+        Channel(381, "12k5_hb1", amplitude=2.0 ** 15, ppm=100, carrier_hz=150, esn0_db=16.0,
+                jobs=24, burst_at=[10], overload_at=[10], modulation="8psk"),
+        Channel(382, "6k25_hb2", amplitude=2.0 ** 14, esn0_db=16.0, jobs=30,
+                burst_at=[12, 13, 14], overload_at=[12, 13, 14]),
+    ]))
+
+    # Every gain shift at 0, so that the loop sums reach their saturation
+    settings = dataclasses.replace(RESET_CONFIG, agc_shift=0, timing_kp_shift=0,
+                                   timing_ki_shift=0, pll_kp_shift=0, pll_ki_shift=0,
+                                   fll_shift=1)
+    out.append(Test("zero_shifts", [
+        Channel(370, "25k_hb0", ppm=200, carrier_hz=300, esn0_db=10.0, jobs=8),
+        Channel(371, "12k5_hb0", ppm=-200, carrier_hz=-300, esn0_db=16.0, jobs=8,
+                modulation="8psk"),
+        Channel(372, "6k25_hb2", carrier_hz=150, esn0_db=10.0, jobs=12, modulation="bpsk"),
+        Channel(373, "25k_hb0", amplitude=2.0 ** 22, esn0_db=20.0, jobs=8),
+        Channel(374, "12k5_hb1", amplitude=2.0 ** 6, esn0_db=20.0, jobs=8,
+                modulation="dqpsk"),
+    ], config=settings))
     return out
 
 
@@ -211,6 +268,10 @@ def channel_samples(channel, rng):
     for offset in range(-8, 9):
         index = np.floor(instants).astype(int) + offset
         signal += data[index] * raised_cosine(instants - index)
+    if channel.signal_off_at >= 0:
+        signal[channel.signal_off_at * per_job:] = 0.0
+    for job in channel.burst_at:
+        signal[job * per_job:(job + 1) * per_job] *= BURST_GAIN
     noise_rms = 10 ** (-channel.esn0_db / 20.0)
     signal += noise_rms * (rng.normal(size=count) + 1j * rng.normal(size=count)) / np.sqrt(2.0)
     signal *= np.exp(2j * np.pi * (channel.carrier_hz / sample_rate * np.arange(count) + rng.uniform()))
@@ -275,10 +336,7 @@ def write_test(test, folder):
 
     cfg = test.config
     with open(folder / "jobs.txt", "w") as handle:
-        handle.write(f"cfg {cfg.agc_reference} {cfg.agc_shift} {cfg.timing_kp_shift} "
-                     f"{cfg.timing_ki_shift} {cfg.pll_kp_shift} {cfg.pll_ki_shift} "
-                     f"{cfg.fll_shift} {cfg.timing_lock_threshold} "
-                     f"{cfg.carrier_lock_threshold}\n")
+        handle.write(symbol.config_lines(cfg))
         handle.write(f"opt {test.load_latency} {test.stall_percent} {test.drop_percent} {test.gap}\n")
         handle.write(f"count {len(order)} {len(expected)} {len(states)}\n")
         for index, (channel, restart, overload, rate_step, halfbands, samples, mod) in \
