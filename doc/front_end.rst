@@ -181,19 +181,19 @@ accepted samples only.
 1.8 Overload Detection
 ----------------------
 
-A sample is a hit when it carries ``tuser``, or when its I or Q part is at or
-above ``threshold`` or at or below ``-threshold``. Accepted samples are
-counted in consecutive windows of ``window`` samples from the first sample of
-the run (a ``window`` of 0 counts 65,536). When the number of hits in a window
-reaches ``limit``, the window is overloaded from that sample to its end. The
-configuration values are taken as static while the front end runs.
+The detector applies the rule of the design description, section 9.1, to the
+accepted samples. It registers the compare of each sample against
+``threshold`` and ``-threshold``, counts hits and positions of the current
+window, and keeps the overload bits of the last ``OVERLOAD_SLOTS`` (4) PFB
+frames, indexed by the frame number modulo 4. The bit of a frame is cleared by
+its first sample and read by its fold. The configuration values are taken as
+static while the front end runs.
 
-The overload bit of PFB frame ``m`` is 1 when any sample of frame ``m`` falls
-in the overloaded part of a window. The front end also counts overloaded
-windows (``OVERLOAD_COUNT_W`` bits, saturating, cleared only by reset). ``overload_flag`` is set
-by the first overloaded sample and cleared by ``overload_clear``. An event of
-kind ``EVENT_ADC_OVERLOAD`` is posted when the flag rises, with the window
-count in info bits 15:0.
+The front end also counts overloaded windows (``OVERLOAD_COUNT_W`` bits,
+saturating, cleared only by reset) for the information field of the event.
+``overload_flag`` is the sticky flag of section 9.1, cleared by
+``overload_clear``. An event of kind ``EVENT_ADC_OVERLOAD`` is posted when the
+flag rises.
 
 Both events leave through one event port. A drop and a hit come from different
 input clocks, and both paths have the same depth, so the two events never
@@ -304,9 +304,10 @@ first, one per clock. Its stream carries ``index`` 0 to 1,023 (sample order,
 ``first`` and ``last`` at the ends) and ``fwd_tag_t`` with sub-band, frame
 number and overload. ``done`` is pulsed with the last point.
 
-The overload bit of the job is the OR of the overload bits of PFB frames
-``P - 1,024`` to ``P - 1``. It is formed from a saturating count of the PFB
-frames since the last overloaded one, and no history is stored.
+The overload bit of the job covers PFB frames ``P - 1,047`` to ``P - 1``, as
+the design description, section 9.1, requires. It is formed from a saturating
+count of the PFB frames since the last overloaded one, which a run start sets
+to its limit, and no history is stored.
 
 No sample that a job still needs is overwritten. Sample ``z_s[P + j]`` goes to
 the ring slot of ``z_s[P - 1,024 + j]``, which the job reads in its clock

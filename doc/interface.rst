@@ -91,7 +91,7 @@ Bits       Field         Meaning
 37         restart       First record after the channel was (re)started
 36         skip          Timing loop skipped an interpolant before this symbol
 35         stuff         Timing loop stuffed an interpolant for this symbol
-34         overload      Derived from an input window with an ADC overload
+34         overload      Job overloaded (design description, section 9.1)
 33:32      reserved      0
 31:16      soft_q        Soft Q
 15:0       soft_i        Soft I

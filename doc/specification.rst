@@ -264,3 +264,99 @@ In a reduced build a channel may use sub-bands 0 to ``SUBBANDS - 1`` only. The
 front end and its 256-point transform are the same in every build. The formal
 build scales its time base down (a slot of 30 clocks, engine latencies and job
 lengths in the full build's ratios) and takes priming as done.
+
+9 Overload and Output Errors
+============================
+
+9.1 ADC Overload
+----------------
+
+The front end marks every PFB frame with an overload bit. Frame ``m`` of a run
+holds the accepted input samples ``128 m`` to ``128 m + 127``, counted from
+the first sample accepted after ``CTRL.RUN`` goes to 1. A sample is a hit when
+it carries ``s_axis_tuser`` or when its I or Q part is at or above
+``OVERLOAD_THRESHOLD`` or at or below ``-OVERLOAD_THRESHOLD``. Accepted
+samples are counted in consecutive windows of ``OVERLOAD_WINDOW`` samples from
+the first sample of the run (a window of 0 counts 65,536). The sample at which
+the number of hits in its window reaches ``OVERLOAD_LIMIT`` and every later
+sample of that window are overloaded samples. PFB frame ``m`` is overloaded
+when any of its samples is overloaded.
+
+A forward job that starts at PFB frame ``P`` (the frame at which its slot
+starts, as given in the Polyphase Front End and Sub-Band Buffer section,
+section 2.4) transforms the folds of PFB frames ``P - 1,024`` to ``P - 1``.
+Each fold takes the 24 PFB frames of input that end with its own frame, so
+the job depends on the input of PFB frames ``P - 1,047`` to ``P - 1``. The job
+is overloaded when any of these 1,047 frames is overloaded. Frames before the
+start of the run count as not overloaded.
+
+Every channel job issued from the job's spectrum carries the job's overload
+bit in its descriptor, and every record of the channel job carries it in the
+record field ``overload``. A record of a job whose flag is 0 therefore
+depends on no overloaded input sample through the filter bank and the
+channelizer. Its channel may still see the burst through the half-band
+histories of the previous job and through the loop state. The flag changes
+nothing else, and the AGC and the loops never see it.
+
+The front end keeps a sticky overload flag, which every overloaded sample sets.
+When the flag goes from 0 to 1, an ADC-overload event (kind 5) is posted. Its
+information field holds the number of windows that have become overloaded
+since reset, up to and including the window of the sample that set the flag,
+saturating at 65,535. ``IRQ_STATUS.ADC_OVERLOAD`` reads the flag, and a write
+of 1 to it clears the flag. When an overloaded sample and the clear meet in
+the same clock, the sample wins and no new event is posted. A clear inside an
+overloaded window is therefore followed by a new event at the next accepted
+sample of that window. A sample that is dropped at the input FIFO is not
+counted in any window.
+
+9.2 AGC Recovery
+----------------
+
+The AGC gain ``G`` (symbol engine section 4) follows the log power ``L`` of
+its input samples through a first-order loop, and ``L`` does not depend on
+``G``. Two runs of one channel that differ only by an overload burst therefore
+differ in ``G`` by an error ``e`` (log2 amplitude) that the loop removes on its
+own. With ``s = agc_shift`` each read sample reduces ``|e|`` by the factor
+``1 - 2^-s`` while ``|e|`` is below 4, and by ``8,191 * 2^(5 - s)`` units of
+2^-16 (just under 0.125 at the reset value 5) while the clamp of the error
+holds, apart from a rounding error of at most ``2^(5 - s) + 1`` units of 2^-16
+per sample.
+
+The deficit ``D`` that a burst leaves is bounded in two ways. Each sample read
+during the burst lowers ``G`` by at most ``2^(2 - s)``. A full-scale input
+gives ``L`` at most 48,128, so ``G`` never falls below
+``G_min = 32 (agc_reference - 48,128) - 1`` in units of 2^-16, which is
+-10.5 in log2 amplitude at the reset reference. ``D`` is at most the gain
+before the burst minus ``G_min``.
+
+The count starts at the first sample of the first job of the channel whose
+overload flag is 0 after the burst. The first ``B`` samples of that job may
+still carry the burst through the half-band histories, with ``B`` of 0, 11 and
+16 for 0, 1 and 2 half-band stages. From then on, ``G`` is within 1/8 in log2
+amplitude (0.75 dB, 32 units of the STATUS field ``AGC_GAIN``) of its value in
+the same run without the burst after at most
+
+``N = B + ceil(2^(s - 2) max(0, D - 4)) + ceil(ln(8 min(D, 4)) / -ln(1 - 2^-s)) + 2``
+
+read samples. The bound holds for ``agc_shift`` from 1 to 8 and a channel
+input of constant envelope, such as a tone, on which the AGC has settled
+before the burst. The last term of 2 covers the rounding and the clamp step
+that falls just short of ``2^(2 - s)``.
+
+A channel with ``rate_step`` ``r`` reads ``2 / r`` samples per symbol, so the
+bound in symbols is ``ceil(N r / 2) + 1``. The table gives ``N`` at the reset
+``agc_shift`` of 5.
+
+================  =========  ===================  ===========================
+Deficit ``D``     ``B``      ``N`` (samples)      Symbols at ``r`` = 1.0
+================  =========  ===================  ===========================
+1                 0          68                   35
+4                 0          112                  57
+12.5              0          180                  91
+12.5              11         191                  97
+12.5              16         196                  99
+================  =========  ===================  ===========================
+
+A top-level test compares ``AGC_GAIN`` in the STATUS of every job that ends at
+least ``N`` samples after the count starts with its value before the burst,
+for a tone in the channel.
