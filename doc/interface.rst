@@ -269,6 +269,7 @@ Bit    Field                Set by
 5      SUBBAND_OVERRUN      Sub-band overrun event
 6      EVENT_PENDING        Event queue not empty (level)
 7      EVENT_LOST           An event was dropped at a full queue
+8      LOCK_CHANGE          Lock-change event
 =====  ===================  ===================================================
 
 6.3 Counters and Overload Detection
@@ -389,7 +390,8 @@ bits 27:0. Bits of the information that are not listed are 0.
 ====  ==================  =====================================================
 Kind  Event               Information
 ====  ==================  =====================================================
-1     Lock change         Reserved, not posted by this release
+1     Lock change         10:0 channel, 12 lock (0 timing, 1 carrier), 13 new
+                          value of the flag
 2     Commit applied      7:0 frame from which the plan is active, 8 applied
                           at once (``CTRL.RUN`` 0, frame field 0)
 3     Commit rejected     3:0 reason, 14:4 channel (as ``COMMIT_STATUS``)
@@ -398,6 +400,16 @@ Kind  Event               Information
 6     Record drop         10:0 channel
 7     Sub-band overrun    7:0 sub-band, 15:8 frame
 ====  ==================  =====================================================
+
+A lock-change event is posted by the symbol engine when it stores the status
+of a channel at the end of a job. It compares the timing lock and carrier lock
+flags that it stores with the flags of the context that it loaded at the start
+of the job, or with 0 for a job that has ``restart`` set, and posts one event
+for each flag that differs. When both flags differ, the timing event comes
+first and the carrier event follows in the next clock. A flag that sets and
+clears again within one job posts nothing, and a disabled or restarted channel
+posts no event for the flags it held before. The events of one channel are
+posted in job order, and the order between channels is not specified.
 
 Events from different units that arrive in the same clock are all queued, in
 the order front end, scheduler, symbol engine, output formatter. When the queue
