@@ -107,9 +107,11 @@ The APB4 completer runs on ``clk``. Addresses are byte addresses and every
 register is 32 bits wide at an address that is a multiple of 4. A transfer to
 a direct register completes with no wait state, so ``pready`` is high in the
 first access-phase clock. A transfer to ``EVENT_DATA``, ``EVENT_STATUS``,
-``CHAN_DATA0..2``, ``STATUS_DATA0..1``, ``PROFILE_DATA`` or ``PFB_COEF_DATA``
-reaches into a unit. It has two wait states more than the unit takes to
-answer, and the unit answers when its memory has a free cycle. An engine that
+``CHAN_DATA0..2``, ``PROFILE_DATA`` or ``PFB_COEF_DATA`` reaches into a unit.
+It has two wait states more than the unit takes to answer, and the unit
+answers when its memory has a free cycle. A read of ``STATUS_DATA0`` makes two
+or more such fetches in a row (section 7.2), and ``STATUS_DATA1`` is a direct
+register. An engine that
 owns the memory can hold the answer off. The longest waits are for
 ``PFB_COEF_DATA`` just after ``CTRL.RUN`` is cleared, which waits until the
 front end has finished its last fold (up to about 800 clocks), and for
@@ -353,11 +355,19 @@ DATA2      19:0     RATE_STEP    Timing step, unsigned with 19 fraction bits
 7.2 Channel Status
 ------------------
 
-``STATUS_INDEX`` (bits 10:0) selects a channel. A read of ``STATUS_DATA0`` or
-``STATUS_DATA1`` returns one word of the channel's status as stored at the end
-of its latest completed job. The two words are fetched separately, so a job
-that ends between the two reads can make them belong to different jobs. A
-channel that is disabled in the active plan reads 0.
+``STATUS_INDEX`` (bits 10:0) selects a channel. A read of ``STATUS_DATA0``
+takes a snapshot of both words of the channel's status, as stored at the end
+of one job, and returns word 0. A read of ``STATUS_DATA1`` returns word 1 of
+the latest snapshot, whatever ``STATUS_INDEX`` holds by then, with no wait
+state and no access to the unit. Firmware therefore reads ``STATUS_DATA0``
+and then ``STATUS_DATA1``, and the two words always come from the same job.
+The snapshot is 0 after reset. A channel that is disabled in the active plan
+reads 0 in both words.
+
+The register file fetches the two words one after the other. When the status
+of the selected channel is stored, or a plan is activated or a commit rejected,
+between the two fetches, it fetches both again, so a read of ``STATUS_DATA0``
+can take up to three pairs of fetches.
 
 =========  =======  ============  ==============================================
 Word       Bits     Field         Meaning
@@ -432,8 +442,9 @@ APB access to ``PROFILE_DATA`` while bins are read    The access waits for a fre
                                                       may see old and new bins
 APB access to ``CHAN_DATA`` during a commit build     Reads wait for a free cycle. Writes
                                                       are refused
-APB read of ``STATUS_DATA`` during a status store     The read waits. The order is free, so
-                                                      it returns the old or the new status
+APB read of ``STATUS_DATA0`` during a status store    The read waits. The order is free, so
+                                                      the snapshot holds the old or the new
+                                                      status, both words from one job
 ``COMMIT`` write while a commit is pending            Refused with ``pslverr``
 Event posted in the clock that ``EVENT_DATA`` pops    Both take place. Room is judged before
                                                       the pop, so a full queue still loses
