@@ -110,8 +110,8 @@ first access-phase clock. A transfer to ``EVENT_DATA``, ``EVENT_STATUS``,
 ``CHAN_DATA0..2``, ``PROFILE_DATA`` or ``PFB_COEF_DATA`` reaches into a unit.
 It has two wait states more than the unit takes to answer, and the unit
 answers when its memory has a free cycle. A read of ``STATUS_DATA0`` makes two
-or more such fetches in a row (section 7.2), and ``STATUS_DATA1`` is a direct
-register. An engine that
+such fetches one clock apart (section 7.2), so it has five wait states more
+than the unit takes for both, and ``STATUS_DATA1`` is a direct register. An engine that
 owns the memory can hold the answer off. The longest waits are for
 ``PFB_COEF_DATA`` just after ``CTRL.RUN`` is cleared, which waits until the
 front end has finished its last fold (up to about 800 clocks), and for
