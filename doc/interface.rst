@@ -71,12 +71,40 @@ no earlier than 2 clocks after the symbol engine hands it over, and with
 ``m_axis_tready`` held high the port delivers one record per clock.
 
 Records of one channel leave in sequence order. The order between channels is
-not guaranteed. Records wait in a FIFO of 4,096 records. A record that arrives
-while 4,096 records are held is dropped, even if a record leaves in the same
-clock. Each dropped record increments the channel's dropped-symbol count (in
-STATUS) and ``RECORD_DROP_COUNT``. One record-drop event is posted for every
-channel job that lost one record or more, when the last record of that job
-arrives. The consumer can never stall the receiver.
+not guaranteed. Records wait in a FIFO of 4,096 records. The consumer can
+never stall the receiver, so records are dropped when the FIFO is full, by
+the rule of section 3.1.
+
+3.1 Record Drops
+----------------
+
+The FIFO holds every record that it has accepted and that has not yet been
+transferred on the port, including the record offered on ``m_axis_tdata``. A
+record that arrives from the symbol engine in a clock in which the FIFO holds
+4,096 records is dropped, even if a record leaves in the same clock. Any other
+record is accepted and leaves exactly once. A record is always dropped or
+kept whole, and a dropped record never reaches the port.
+
+The records of a channel that reach the port are therefore its records in
+sequence order with the dropped ones missing, and the gaps in their sequence
+numbers are the drops. While ``m_axis_tready`` is held low, the FIFO keeps the
+first 4,096 records that arrive and drops every later one, so each channel
+keeps the earliest of its records. Which channels lose records depends on the
+order of arrival between channels, which is not specified.
+
+Each dropped record is counted twice.
+
+* ``RECORD_DROP_COUNT`` counts every dropped record (32 bits, saturating,
+  cleared by a write).
+* The channel's dropped-symbol count (``STATUS_DATA1.DROP_COUNT``, 16 bits,
+  saturating) counts the dropped records of the channel since its last
+  restart. STATUS holds the count stored at the end of the channel's latest
+  job, which includes every drop of that job's records.
+
+One record-drop event (kind 6, with the channel) is posted for every channel
+job that lost one record or more, in the clock after the job's last record
+arrives, whether that record is kept or dropped. Each event sets
+``IRQ_STATUS.RECORD_DROP``. A job that lost no record posts no event.
 
 The record fields are listed below. Soft values are two's complement.
 

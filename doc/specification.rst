@@ -360,3 +360,10 @@ Deficit ``D``     ``B``      ``N`` (samples)      Symbols at ``r`` = 1.0
 A top-level test compares ``AGC_GAIN`` in the STATUS of every job that ends at
 least ``N`` samples after the count starts with its value before the burst,
 for a tone in the channel.
+
+9.3 Record Drops
+----------------
+
+The output never stalls the symbol engine. When the record FIFO is full, whole
+records are dropped, counted per channel and globally, and reported by one
+event per channel job, by the rule of the interface section, section 3.1.
