@@ -75,6 +75,25 @@ not guaranteed. Records wait in a FIFO of 4,096 records. The consumer can
 never stall the receiver, so records are dropped when the FIFO is full, by
 the rule of section 3.1.
 
+The record fields are listed below. Soft values are two's complement.
+
+=========  ============  ======================================================
+Bits       Field         Meaning
+=========  ============  ======================================================
+63         reserved      0
+62:52      channel       Channel number
+51:40      sequence      Symbol sequence number, modulo 4,096, 0 after a restart
+39         timing_lock   Timing loop locked
+38         carrier_lock  Carrier loop locked
+37         restart       First record after the channel was (re)started
+36         skip          Timing loop skipped an interpolant before this symbol
+35         stuff         Timing loop stuffed an interpolant for this symbol
+34         overload      Job overloaded (design description, section 9.1)
+33:32      reserved      0
+31:16      soft_q        Soft Q
+15:0       soft_i        Soft I
+=========  ============  ======================================================
+
 3.1 Record Drops
 ----------------
 
@@ -105,25 +124,6 @@ One record-drop event (kind 6, with the channel) is posted for every channel
 job that lost one record or more, in the clock after the job's last record
 arrives, whether that record is kept or dropped. Each event sets
 ``IRQ_STATUS.RECORD_DROP``. A job that lost no record posts no event.
-
-The record fields are listed below. Soft values are two's complement.
-
-=========  ============  ======================================================
-Bits       Field         Meaning
-=========  ============  ======================================================
-63         reserved      0
-62:52      channel       Channel number
-51:40      sequence      Symbol sequence number, modulo 4,096, 0 after a restart
-39         timing_lock   Timing loop locked
-38         carrier_lock  Carrier loop locked
-37         restart       First record after the channel was (re)started
-36         skip          Timing loop skipped an interpolant before this symbol
-35         stuff         Timing loop stuffed an interpolant for this symbol
-34         overload      Job overloaded (design description, section 9.1)
-33:32      reserved      0
-31:16      soft_q        Soft Q
-15:0       soft_i        Soft I
-=========  ============  ======================================================
 
 4 Register Access
 =================
