@@ -49,15 +49,46 @@ Port                Direction  Width  Function
 2 Input Stream
 ==============
 
-A sample is taken in every clock in which ``s_axis_tvalid`` and
+A sample is transferred in every clock in which ``s_axis_tvalid`` and
 ``s_axis_tready`` are both high. Samples are two's complement, 16 bits each
-for I and Q. ``s_axis_tready`` is held high whenever ``rst_n`` is high, so the
-source is never stalled. A sample that finds the front end's input FIFO full is
-dropped. It increments ``INPUT_OVERFLOW_COUNT`` and sets the front end's
-sticky overflow flag (``IRQ_STATUS.INPUT_OVERFLOW``). An input-overflow event
-is posted when the flag goes from 0 to 1. While ``CTRL.RUN`` is 0 samples are
-accepted and discarded. The nominal rate is one
-sample per 7.5 clocks, and frame timing is counted in samples, never in clocks.
+for I and Q, and ``s_axis_tuser`` marks an ADC over-range of the sample.
+``s_axis_tready`` is high whenever ``rst_n`` is high, so the source is never
+stalled. The nominal rate is one sample per 7.5 clocks.
+
+``s_axis_tvalid`` may stay low for any number of clocks between samples.
+Such gaps take nothing and count for nothing, because all frame timing is
+counted in samples, never in clocks, so a gap only delays the PFB frames that
+follow it.
+
+While the front end is stopped (after reset and after ``CTRL.RUN`` is
+cleared), every transferred sample is discarded, and it is neither counted nor
+examined for overload. While it runs, every transferred sample is accepted
+into an input FIFO of 4 samples, and a sample that finds the FIFO full is
+dropped. A sample is taken while running when ``CTRL.RUN`` is 1 in the clock
+of its transfer, as the Polyphase Front End and Sub-Band Buffer section,
+section 1.6, gives.
+
+No sample is dropped while the source sends at most one sample in every two
+clocks and every 130 consecutive samples span at least 780 clocks, which the
+nominal rate meets with room to spare and with gaps anywhere. A faster source
+can lose samples, and which ones depends on the fold timing. The transaction
+model does not predict the records of a run after a drop.
+
+Each dropped sample increments ``INPUT_OVERFLOW_COUNT`` (16 bits, saturating
+at 65,535) and sets the sticky overflow flag, which ``IRQ_STATUS.INPUT_OVERFLOW``
+reads. An input-overflow event (kind 4) is posted when the flag goes from 0 to
+1, with the count including that sample. A write of 1 to
+``IRQ_STATUS.INPUT_OVERFLOW``, or any write to ``INPUT_OVERFLOW_COUNT``,
+clears the flag and the count. A drop in the clock in which the clear reaches
+the front end wins, so the flag stays set, the count is 1 afterwards and no
+new event is posted. A dropped sample is not numbered, so the following
+samples keep the sample and frame numbers of section 9.1 of the design
+description in the order in which they are accepted. A dropped sample is not
+examined for overload.
+
+The over-range bit of an accepted sample is a hit of the overload detection
+whatever its I and Q values, by the rule of the design description, section
+9.1. It has no other effect, and the sample itself is processed as usual.
 
 3 Output Stream and Records
 ===========================
