@@ -80,8 +80,8 @@ reads. An input-overflow event (kind 4) is posted when the flag goes from 0 to
 1, with the count including that sample. A write of 1 to
 ``IRQ_STATUS.INPUT_OVERFLOW``, or any write to ``INPUT_OVERFLOW_COUNT``,
 clears the flag and the count. A drop in the clock in which the clear reaches
-the front end wins, so the flag stays set, the count is 1 afterwards and no
-new event is posted. A dropped sample is not numbered, so the following
+the front end wins, so the clear is lost, the flag stays set, the count
+increments and no new event is posted. A dropped sample is not numbered, so the following
 samples keep the sample and frame numbers of section 9.1 of the design
 description in the order in which they are accepted. A dropped sample is not
 examined for overload.
