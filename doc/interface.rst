@@ -212,6 +212,10 @@ Access to ``PFB_COEF_DATA`` while ``CTRL.RUN`` is 1         The coefficient and 
 Access that the unit behind it refuses                      The unit's memory and the index register
 ==========================================================  ========================================
 
+A transfer is decoded from ``paddr``, ``pwrite``, ``pwdata`` and ``pstrb`` as
+they stand in its setup phase. ``pprot`` has no effect on any transfer, so a
+non-secure, unprivileged or instruction access is served like any other.
+
 4.4 Reset
 ---------
 
@@ -298,6 +302,16 @@ Bit    Field       Meaning
 while the next one is pending. ``COMMIT_STATUS`` describes the last finished
 commit. It reads 0 after reset and after a commit that was applied.
 
+Field ranges are checked when a commit is built, never when a channel word is
+written. Only enabled channels are checked. A channel fails when its
+``SUBBAND`` is ``SUBBANDS`` or more (reason 1), its ``PROFILE`` is 8 or more
+(reason 2, which the 3-bit field cannot reach), its ``HALFBANDS`` is 3
+(reason 3), or its ``MOD`` is 5 to 7 (reason 4), and the first of these in
+that order gives the reason. The commit is rejected for the lowest-numbered
+failing channel, whose number goes to ``INDEX``. A commit-rejected event
+carries the same reason and channel, and sets ``IRQ_STATUS.COMMIT_REJECTED``.
+The active plan and the shadow table are left as they are.
+
 =======  ==========  ==========================================================
 Bits     Field       Meaning
 =======  ==========  ==========================================================
@@ -317,7 +331,11 @@ the front end's sticky flags. A write of 1 clears the flag in the front end, and
 clearing ``INPUT_OVERFLOW`` also clears ``INPUT_OVERFLOW_COUNT``. Because the
 front end posts its event only when a flag rises, a new event of these kinds
 follows only after the flag is cleared. ``EVENT_PENDING`` is 1 while the event
-queue holds an event, and writes to it are ignored.
+queue holds an event, and writes to it are ignored, so it is cleared only by
+reading the queue empty. ``EVENT_LOST`` is set when an event is dropped at a
+full queue. Every bit is raised by its source whatever ``IRQ_ENABLE`` holds,
+and the enable only masks it from ``irq``. Writes to bits 31:9 are ignored,
+and they read 0 in both registers.
 
 =====  ===================  ===================================================
 Bit    Field                Set by
