@@ -116,6 +116,9 @@ package gdc_pkg;
   localparam int SUB_QUEUE_DEPTH = 2;
   localparam int FIRST_PRIMED_PFB_FRAME = PRIME_DELAY_FRAMES + PRIME_SUBBAND_FRAMES;
 
+  // PFB frames of input behind one forward job, which its overload bit covers
+  localparam int JOB_INPUT_PFB_FRAMES = SUB_DEPTH + PRIME_DELAY_FRAMES - 1;
+
   // Spectrum bins, forward transform scaled by 1/32
   localparam int SPEC_W      = 23;
   localparam int SPEC_SHIFT  = 0;

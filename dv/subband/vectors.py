@@ -16,7 +16,7 @@ from gdc_model.params import build
 ISSUED = {"full": (0, 1, 2, 3, 5, 16, 17, 128, 255),
           "reduced": (0, 1, 2, 3, 5, 16, 17, 30, 31)}
 
-# PFB frames whose fold tag carries the overload bit, at both window edges
+# PFB frames whose fold tag carries the overload bit
 OVERLOADED = (40, 151, 1300)
 
 
@@ -74,7 +74,7 @@ def main():
     with open(out / "subband_jobs.hex", "w") as handle, \
             open(out / "subband_expected.hex", "w") as samples:
         for end, s, n in jobs:
-            flagged = int(overload[end - P.SUB_DEPTH:end].any())
+            flagged = int(overload[max(0, end - P.JOB_INPUT_PFB_FRAMES):end].any())
             handle.write(f"{end:08x} {s:02x} {n % (1 << P.FRAME_NUMBER_W):02x} {flagged:x}\n")
             re, im = job_samples(sub, s, n, P)
             for value_re, value_im in zip(re, im):

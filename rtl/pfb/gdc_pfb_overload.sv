@@ -110,9 +110,10 @@ module gdc_pfb_overload
         end
       end
 
-      if (hit_valid && over && !flag) begin
+      // An overloaded sample wins over a clear in the same clock
+      if (hit_valid && over) begin
         flag        <= 1'b1;
-        event_valid <= 1'b1;
+        event_valid <= !flag;
       end else if (clear) begin
         flag <= 1'b0;
       end

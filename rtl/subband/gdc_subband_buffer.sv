@@ -165,7 +165,7 @@ module gdc_subband_buffer
     if (timer_start) begin
       offer_tag.subband  <= timer_subband;
       offer_tag.frame    <= timer_frame;
-      offer_tag.overload <= overload_age < AGE_W'(SUB_DEPTH);
+      offer_tag.overload <= overload_age < AGE_W'(JOB_INPUT_PFB_FRAMES);
       offer_ring         <= ring;
     end
   end
