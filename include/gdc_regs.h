@@ -98,7 +98,8 @@
 #define GDC_IRQ_SUBBAND_OVERRUN            (1u << 5)
 #define GDC_IRQ_EVENT_PENDING              (1u << 6)
 #define GDC_IRQ_EVENT_LOST                 (1u << 7)
-#define GDC_IRQ_ALL                        0x000000FFu
+#define GDC_IRQ_LOCK_CHANGE                (1u << 8)
+#define GDC_IRQ_ALL                        0x000001FFu
 
 /* ============================================================================
  * Counters and overload detection
@@ -158,9 +159,15 @@
 #define GDC_EVENT_RECORD_DROP              6u
 #define GDC_EVENT_SUBBAND_OVERRUN          7u
 
-/* Info of record-drop events */
+/* Info of lock-change and record-drop events */
 #define GDC_EVENT_CHANNEL_SHIFT            0
 #define GDC_EVENT_CHANNEL_MASK             0x000007FFu
+
+/* Info of lock-change events */
+#define GDC_EVENT_LOCK_CARRIER_SHIFT       12
+#define GDC_EVENT_LOCK_CARRIER_MASK        0x00001000u
+#define GDC_EVENT_LOCK_VALUE_SHIFT         13
+#define GDC_EVENT_LOCK_VALUE_MASK          0x00002000u
 
 /* Info of commit events */
 #define GDC_EVENT_APPLIED_FRAME_SHIFT      0

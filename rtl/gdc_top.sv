@@ -89,10 +89,6 @@ module gdc_top
   logic                        event_lost;
   logic                        unused_front_stopped;
 
-  // The symbol engine posts no lock-change events in this release
-  assign engine_event.valid = 1'b0;
-  assign engine_event.entry = '0;
-
   // ===========================================================================
   // Front half
   // ===========================================================================
@@ -207,7 +203,8 @@ module gdc_top
     .symbol_context (sym_ctx_link),
     .status         (status_ctx_link),
     .credit         (credit_link),
-    .records        (record_link)
+    .records        (record_link),
+    .events         (engine_event)
   );
 
   gdc_output u_output (
@@ -287,6 +284,7 @@ module gdc_top
     .scheduler_event (scheduler_event),
     .engine_event    (engine_event),
     .drop_event      (drop_event),
+    .status_store    (status_ctx_link),
     .chan_access     (chan_access),
     .status_access   (status_access),
     .profile_access  (profile_access),

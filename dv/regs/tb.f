@@ -1,6 +1,7 @@
 rtl/gdc_pkg.sv
 rtl/if/gdc_event_if.sv
 rtl/if/gdc_access_if.sv
+rtl/if/gdc_ctx_if.sv
 rtl/regs/gdc_regs.sv
 rtl/regs/gdc_regs_checker.sv
 rtl/regs/gdc_regs_bind.sv

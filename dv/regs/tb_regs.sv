@@ -78,6 +78,7 @@ module tb_regs;
   gdc_event_if scheduler_event (.clk(clk));
   gdc_event_if engine_event (.clk(clk));
   gdc_event_if drop_event (.clk(clk));
+  gdc_ctx_if   status_store (.clk(clk));
 
   gdc_access_if #(.INDEX_W(CHAN_INDEX_W),     .DATA_W(REG_W)) chan_access (.clk(clk));
   gdc_access_if #(.INDEX_W(STATUS_INDEX_W),   .DATA_W(REG_W)) status_access (.clk(clk));
@@ -120,6 +121,7 @@ module tb_regs;
     .scheduler_event (scheduler_event),
     .engine_event    (engine_event),
     .drop_event      (drop_event),
+    .status_store    (status_store),
     .chan_access     (chan_access),
     .status_access   (status_access),
     .profile_access  (profile_access),
@@ -257,7 +259,7 @@ module tb_regs;
 
   function automatic void build_map();
     rw_regs.push_back('{CTRL,               32'h0000_0001, 32'h0000_0000, 0});
-    rw_regs.push_back('{IRQ_ENABLE,         32'h0000_00FF, 32'h0000_0000, 0});
+    rw_regs.push_back('{IRQ_ENABLE,         32'h0000_01FF, 32'h0000_0000, 0});
     rw_regs.push_back('{OVERLOAD_THRESHOLD, 32'h0000_FFFF, 32'h0000_7000, 0});
     rw_regs.push_back('{OVERLOAD_WINDOW,    32'h0000_FFFF, 32'h0000_0400, 0});
     rw_regs.push_back('{OVERLOAD_LIMIT,     32'h0000_FFFF, 32'h0000_0010, 0});
@@ -556,13 +558,21 @@ module tb_regs;
     end
 
     for (int round = 0; round < 20; round++) begin
+      int latency_before;
+      int accesses_before;
       channel = $urandom_range(CHANNELS - 1);
       u_status.memory[channel * 2]     = $urandom;
       u_status.memory[channel * 2 + 1] = $urandom;
       write_reg(STATUS_INDEX, channel);
+      latency_before  = u_status.total_latency;
+      accesses_before = u_status.accesses;
       expect_read(STATUS_DATA0, u_status.memory[channel * 2]);
-      expect_waits(u_status.last_latency + 2);
+      expect_waits(u_status.total_latency - latency_before + 5);
       expect_read(STATUS_DATA0 + 16'h4, u_status.memory[channel * 2 + 1]);
+      expect_waits(0);
+      if (u_status.accesses != accesses_before + 2) begin
+        fail($sformatf("STATUS read pair made %0d fetches", u_status.accesses - accesses_before));
+      end
     end
 
     // Profiles: the last two bins, then across the wrap to bin 0
@@ -667,6 +677,17 @@ module tb_regs;
     end
     post(2, EVENT_LOCK_CHANGE, 28'h1);
     @(negedge clk);
+    expect_read(IRQ_STATUS, 32'h100);
+    write_reg(IRQ_ENABLE, 32'h100);
+    @(negedge clk);
+    if (!irq) begin
+      fail("irq low with the lock-change bit enabled");
+    end
+    write_reg(IRQ_STATUS, 32'h100);
+    @(negedge clk);
+    if (irq) begin
+      fail("irq high after clearing the lock-change bit");
+    end
     expect_read(IRQ_STATUS, 32'h0);
 
     // Front-end flags
@@ -851,6 +872,88 @@ module tb_regs;
     check_all_rw();
   endtask
 
+  // STATUS snapshot: word 1 from the latest word-0 read, fetched again when
+  // the channel's status is stored or a commit ends between the fetches
+  task automatic store_pulse(input int channel);
+    status_store.store_valid   <= 1'b1;
+    status_store.store_ready   <= 1'b1;
+    status_store.store_channel <= CHANNEL_W'(channel);
+    @(posedge clk);
+    status_store.store_valid <= 1'b0;
+  endtask
+
+  task automatic status_case(input int channel, input int disturb, input int fetches);
+    int accesses_before;
+    logic [31:0] new_words [2];
+    u_status.memory[channel * 2]     = $urandom;
+    u_status.memory[channel * 2 + 1] = $urandom;
+    new_words[0] = $urandom;
+    new_words[1] = $urandom;
+    write_reg(STATUS_INDEX, channel);
+    accesses_before = u_status.accesses;
+    fork
+      apb(1'b0, STATUS_DATA0, '0, '0);
+      begin
+        // Between the two fetches of the first pair
+        wait (u_status.accesses == accesses_before + 1);
+        @(posedge clk);
+        if (disturb != 2) begin
+          u_status.memory[channel * 2]     = new_words[0];
+          u_status.memory[channel * 2 + 1] = new_words[1];
+        end
+        case (disturb)
+          1: store_pulse(channel);
+          2: store_pulse((channel + 1) % CHANNELS);
+          3: begin
+            commit_pending <= 1'b0;
+            @(posedge clk);
+          end
+          default: begin
+          end
+        endcase
+      end
+    join
+    if (u_status.accesses - accesses_before != fetches) begin
+      fail($sformatf("STATUS read with disturbance %0d made %0d fetches, expected %0d", disturb,
+                     u_status.accesses - accesses_before, fetches));
+    end
+    if (fetches == 4 && last_rdata !== new_words[0]) begin
+      fail($sformatf("STATUS_DATA0 %h after a store, expected %h", last_rdata, new_words[0]));
+    end
+    if (fetches == 4) begin
+      expect_read(STATUS_DATA0 + 16'h4, new_words[1]);
+    end else begin
+      expect_read(STATUS_DATA0 + 16'h4, u_status.memory[channel * 2 + 1]);
+    end
+  endtask
+
+  task automatic test_status_snapshot();
+    int channel;
+    u_status.max_latency = 6;
+    commit_pending       = 1'b1;
+
+    // Word 1 comes from the snapshot, not from the memory or the new index
+    channel = 3;
+    u_status.memory[channel * 2]     = 32'h1111_0001;
+    u_status.memory[channel * 2 + 1] = 32'h2222_0002;
+    write_reg(STATUS_INDEX, channel);
+    expect_read(STATUS_DATA0, 32'h1111_0001);
+    u_status.memory[channel * 2 + 1] = 32'h3333_0003;
+    write_reg(STATUS_INDEX, channel + 1);
+    expect_read(STATUS_DATA0 + 16'h4, 32'h2222_0002);
+    expect_waits(0);
+
+    for (int round = 0; round < 8; round++) begin
+      channel = $urandom_range(CHANNELS - 2);
+      status_case(channel, 1, 4);
+      status_case(channel, 2, 2);
+      commit_pending = 1'b1;
+      status_case(channel, 3, 4);
+      commit_pending = 1'b1;
+      @(negedge clk);
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "readwrite";
@@ -863,6 +966,9 @@ module tb_regs;
     scheduler_event.valid = 1'b0;
     engine_event.valid    = 1'b0;
     drop_event.valid      = 1'b0;
+    status_store.store_valid   = 1'b0;
+    status_store.store_ready   = 1'b1;
+    status_store.store_channel = '0;
     build_map();
     reset_shadow();
     repeat (3) @(negedge clk);
@@ -879,6 +985,7 @@ module tb_regs;
       "irq":         test_irq();
       "commit":      test_commit();
       "reset_mid":   test_reset_mid();
+      "status_snapshot": test_status_snapshot();
       default:       $fatal(1, "unknown test %s", test_name);
     endcase
 

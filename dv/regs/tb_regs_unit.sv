@@ -13,6 +13,7 @@ module tb_regs_unit #(
   int          max_latency = 0;
   int          latency = 0;
   int          last_latency = 0;
+  int          total_latency = 0;
   bit          refuse = 1'b0;
   int          accesses = 0;
   int          last_index = -1;
@@ -56,6 +57,7 @@ module tb_regs_unit #(
       end else if (access.req && !access.done) begin
         latency      = $urandom_range(max_latency);
         last_latency = latency;
+        total_latency += latency;
         if (latency == 0) begin
           respond(int'(access.index));
         end else begin

@@ -26,6 +26,7 @@ module tb_symbol;
   gdc_ctx_if    status         (.clk(clk));
   gdc_credit_if credit         (.clk(clk));
   gdc_record_if records        (.clk(clk));
+  gdc_event_if  lock_events    (.clk(clk));
 
   gdc_symbol_engine u_dut (
     .clk            (clk),
@@ -35,7 +36,8 @@ module tb_symbol;
     .symbol_context (symbol_context),
     .status         (status),
     .credit         (credit),
-    .records        (records)
+    .records        (records),
+    .events         (lock_events)
   );
 
   // ===========================================================================

@@ -46,6 +46,8 @@ module gdc_regs
   gdc_event_if.monitor                engine_event,
   gdc_event_if.monitor                drop_event,
 
+  gdc_ctx_if.monitor                  status_store,
+
   gdc_access_if.requester             chan_access,
   gdc_access_if.requester             status_access,
   gdc_access_if.requester             profile_access,
@@ -109,7 +111,7 @@ module gdc_regs
     carrier_lock_threshold : 16'h0500
   };
 
-  localparam int IRQ_BITS      = 8;
+  localparam int IRQ_BITS      = 9;
   localparam int IRQ_APPLIED   = 0;
   localparam int IRQ_REJECTED  = 1;
   localparam int IRQ_OVERFLOW  = 2;
@@ -118,6 +120,7 @@ module gdc_regs
   localparam int IRQ_OVERRUN   = 5;
   localparam int IRQ_PENDING   = 6;
   localparam int IRQ_LOST      = 7;
+  localparam int IRQ_LOCK      = 8;
 
   localparam int COUNTERS      = 2;
   localparam int COUNT_DROP    = 0;
@@ -155,6 +158,10 @@ module gdc_regs
 
   logic [CHAN_WORD_W-1:0]      chan_word;
   logic [STATUS_WORD_W-1:0]    status_word;
+  logic [REG_W-1:0]            status_first;
+  logic [REG_W-1:0]            status_snapshot;
+  logic                        status_dirty;
+  logic                        status_gap;
 
   logic [IRQ_BITS-1:0]         irq_status;
   logic [IRQ_BITS-1:0]         irq_enable;
@@ -291,10 +298,13 @@ module gdc_regs
           decode_rdata = REG_W'(status_index);
           decode_error = pwrite && (pwdata >= REG_W'(CHANNELS));
         end
-        ADDR_STATUS_DATA0, ADDR_STATUS_DATA1: begin
+        ADDR_STATUS_DATA0: begin
           decode_error  = pwrite;
           decode_target = pwrite ? TARGET_NONE : TARGET_STATUS;
-          decode_word   = 2'((paddr - ADDR_STATUS_DATA0) >> 2);
+        end
+        ADDR_STATUS_DATA1: begin
+          decode_rdata = status_snapshot;
+          decode_error = pwrite;
         end
         ADDR_PROFILE_INDEX: begin
           decode_rdata = REG_W'(profile_index);
@@ -331,7 +341,7 @@ module gdc_regs
   assign chan_access.index   = {chan_index, chan_word};
   assign chan_access.wdata   = write_word;
 
-  assign status_access.req   = (state == APB_WAIT) && (target == TARGET_STATUS);
+  assign status_access.req   = (state == APB_WAIT) && (target == TARGET_STATUS) && !status_gap;
   assign status_access.write = 1'b0;
   assign status_access.index = {status_index, status_word};
   assign status_access.wdata = '0;
@@ -391,8 +401,32 @@ module gdc_regs
   // ===========================================================================
 
   logic finish;
+  logic status_fetch;
+  logic status_change;
+  logic status_again;
+  logic pending_seen;
 
   assign finish = (state == APB_WAIT) && access_done;
+
+  // A STATUS_DATA0 read fetches word 0 and then word 1. A status store of the
+  // channel, or the end of a pending commit, between the two fetches may give
+  // words of two jobs, so both are fetched again.
+  assign status_fetch  = (state == APB_WAIT) && (target == TARGET_STATUS);
+  assign status_change = (status_store.store_valid && status_store.store_ready
+                          && (status_store.store_channel == status_index))
+                      || (pending_seen && !commit_pending);
+  assign status_again  = !access_error && ((status_word == '0) || status_dirty || status_change);
+
+  // The request drops for one clock after each fetch, as every access ends
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_seen <= 1'b0;
+      status_gap   <= 1'b0;
+    end else begin
+      pending_seen <= commit_pending;
+      status_gap   <= status_fetch && access_done && status_again;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -402,6 +436,9 @@ module gdc_regs
       target_event_index <= '0;
       chan_word          <= '0;
       status_word        <= '0;
+      status_dirty       <= 1'b0;
+      status_first       <= '0;
+      status_snapshot    <= '0;
       write_word         <= '0;
       read_word          <= '0;
       error_flag         <= 1'b0;
@@ -413,7 +450,8 @@ module gdc_regs
             target_write       <= pwrite;
             target_event_index <= EVENT_INDEX_W'(decode_event_index);
             chan_word          <= CHAN_WORD_W'(decode_word);
-            status_word        <= STATUS_WORD_W'(decode_word);
+            status_word        <= '0;
+            status_dirty       <= status_change;
             write_word         <= pwdata;
             read_word          <= (decode_error || pwrite) ? '0 : decode_rdata;
             error_flag         <= decode_error;
@@ -422,10 +460,25 @@ module gdc_regs
           end
         end
         APB_WAIT: begin
-          if (access_done) begin
+          if (status_fetch && access_done && status_again) begin
+            if (status_word == '0) begin
+              status_word  <= STATUS_WORD_W'(1);
+              status_first <= access_rdata;
+              status_dirty <= status_dirty || status_change;
+            end else begin
+              status_word  <= '0;
+              status_dirty <= status_change;
+            end
+          end else if (access_done) begin
             read_word  <= (access_error || target_write) ? '0 : access_rdata;
             error_flag <= access_error;
             state      <= APB_RESPOND;
+            if (status_fetch && !access_error) begin
+              read_word       <= status_first;
+              status_snapshot <= access_rdata;
+            end
+          end else if (status_fetch && status_change) begin
+            status_dirty <= 1'b1;
           end
         end
         APB_RESPOND: begin
@@ -572,6 +625,7 @@ module gdc_regs
   assign irq_set[IRQ_OVERRUN]  = kind_seen[EVENT_SUBBAND_OVERRUN];
   assign irq_set[IRQ_PENDING]  = 1'b0;
   assign irq_set[IRQ_LOST]     = event_lost;
+  assign irq_set[IRQ_LOCK]     = kind_seen[EVENT_LOCK_CHANGE];
 
   // The front end keeps its own sticky flags, and these bits mirror them
   always_ff @(posedge clk) begin
@@ -614,7 +668,6 @@ module gdc_regs
   // Event kinds that set no status bit only go to the queue
   logic unused_inputs;
 
-  assign unused_inputs = ^{pprot, kind_seen[15:8], kind_seen[1:0], kind_seen[4:4],
-                           kind_seen[5:5]};
+  assign unused_inputs = ^{pprot, kind_seen[15:8], kind_seen[0], kind_seen[5:4]};
 
 endmodule

@@ -13,7 +13,8 @@ module gdc_symbol_engine
   gdc_ctx_if.client     symbol_context,
   gdc_ctx_if.client     status,
   gdc_credit_if.engine  credit,
-  gdc_record_if.source  records
+  gdc_record_if.source  records,
+  gdc_event_if.source   events
 );
 
   localparam int COUNT_W      = BUFFER_W + 1;
@@ -506,6 +507,53 @@ module gdc_symbol_engine
   assign status.store_channel = channel[store_slot];
   assign status.store_index   = '0;
   assign status.store_data    = status_data;
+
+  // ===========================================================================
+  // Lock-change events
+  // ===========================================================================
+
+  // The flags of the loaded context, or 0 for a restart, are compared with the
+  // stored ones. Stores are at least nine clocks apart, so the two events of
+  // one store always leave before the next.
+  logic [1:0]           start_lock [ENGINE_SLOTS];
+  logic [1:0]           end_lock;
+  logic [1:0]           lock_pending;
+  logic [1:0]           lock_value;
+  logic [CHANNEL_W-1:0] lock_channel;
+  logic                 lock_carrier;
+
+  assign end_lock = {store_carrier.carrier_lock, store_carrier.timing_lock};
+
+  always_ff @(posedge clk) begin
+    if (state_load) begin
+      start_lock[state_slot] <= {load_carrier.carrier_lock, load_carrier.timing_lock};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lock_pending <= '0;
+    end else if (store_status_done) begin
+      lock_pending <= end_lock ^ start_lock[store_slot];
+    end else if (lock_pending[0]) begin
+      lock_pending[0] <= 1'b0;
+    end else begin
+      lock_pending[1] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store_status_done) begin
+      lock_value   <= end_lock;
+      lock_channel <= channel[store_slot];
+    end
+  end
+
+  assign lock_carrier        = !lock_pending[0];
+  assign events.valid        = |lock_pending;
+  assign events.entry.kind   = EVENT_LOCK_CHANGE;
+  assign events.entry.info   = {14'd0, lock_value[lock_carrier], lock_carrier, 1'b0,
+                                CHANNEL_FIELD_W'(lock_channel)};
 
   // ===========================================================================
   // Slot phases and per-slot counters

@@ -45,7 +45,10 @@ module gdc_syn_symbol
   output logic                         record_valid,
   output logic [$bits(record_t)-1:0]   record_data,
   output logic                         record_job_end,
-  input  logic                         record_dropped
+  input  logic                         record_dropped,
+
+  output logic                         event_valid,
+  output logic [$bits(event_t)-1:0]    event_entry
 );
 
   gdc_stream_if #(.W(COND_W), .INDEX_W(6), .TAG_W(JOB_DESC_W)) sample_link (.clk(clk));
@@ -53,6 +56,7 @@ module gdc_syn_symbol
   gdc_ctx_if                                                   status_link (.clk(clk));
   gdc_credit_if                                                credit_link (.clk(clk));
   gdc_record_if                                                record_link (.clk(clk));
+  gdc_event_if                                                 event_link (.clk(clk));
 
   // ===========================================================================
   // Port mapping
@@ -96,6 +100,9 @@ module gdc_syn_symbol
   assign record_job_end      = record_link.job_end;
   assign record_link.dropped = record_dropped;
 
+  assign event_valid = event_link.valid;
+  assign event_entry = event_link.entry;
+
   gdc_symbol_engine u_symbol (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -104,7 +111,8 @@ module gdc_syn_symbol
     .symbol_context (symbol_link.client),
     .status         (status_link.client),
     .credit         (credit_link.engine),
-    .records        (record_link.source)
+    .records        (record_link.source),
+    .events         (event_link.source)
   );
 
 endmodule
