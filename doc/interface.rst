@@ -18,8 +18,13 @@ numbers that are accepted.
 =======
 
 The top level ``gdc_top`` has the ports below. Every output is driven from a
-register, and ``m_axis_tvalid`` and ``pready`` are also gated low while
-``rst_n`` is low.
+register, with three exceptions that follow ``rst_n`` in the same clock.
+``s_axis_tready`` is ``rst_n`` itself, and ``m_axis_tvalid`` and ``pready``
+are registers gated low while ``rst_n`` is low. A registered ready could
+either take a transfer in the first clock of reset or refuse one in the first
+clock after it, so these three paths from ``rst_n`` stay combinational and
+the constraints give them their own budget. They are the only paths from an
+input to an output.
 
 ==================  =========  =====  =============================================
 Port                Direction  Width  Function
@@ -219,7 +224,11 @@ non-secure, unprivileged or instruction access is served like any other.
 4.4 Reset
 ---------
 
-``pready`` is low while ``rst_n`` is low, and no transfer is taken in reset. A
+No port takes a transfer while the logic behind it is in reset.
+``s_axis_tready``, ``pready`` and ``m_axis_tvalid`` are low in every clock in
+which ``rst_n`` is low, and ``s_axis_tready`` is high from the first clock
+after reset, in which a sample is transferred (and discarded, because
+``CTRL.RUN`` is 0). ``pready`` is low while ``rst_n`` is low, and no transfer is taken in reset. A
 transfer whose setup phase starts in reset is taken in the first clock after
 reset and has one wait state more than section 4.1 gives. A transfer that starts in the first
 clock after reset is served normally, with the wait states of section 4.1 if it
