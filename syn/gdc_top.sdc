@@ -21,4 +21,10 @@ set_input_delay  -clock clk -min 50   $inputs
 set_output_delay -clock clk -max 1040 $outputs
 set_output_delay -clock clk -min 50   $outputs
 
+# rst_n reaches s_axis_tready, pready and m_axis_tvalid through one gate each,
+# because a registered ready would take a transfer in the first reset clock or
+# refuse one in the first clock after reset. The reset source must arrive early
+# to leave these paths 900 ps, which also eases the reset tree.
+set_input_delay  -clock clk -max 600 [get_ports rst_n]
+
 set_load 2 $outputs
