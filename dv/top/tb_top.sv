@@ -112,6 +112,15 @@ module tb_top;
 
   entry_t entries[$];
 
+  // Sample flags: over-range, back to back, long gap before
+  localparam int FLAG_TUSER = 1;
+  localparam int FLAG_BURST = 2;
+  localparam int FLAG_GAP   = 4;
+  localparam int LONG_GAP   = 64;
+
+  int unsigned sample_flags[int];
+  string       script[$];
+
   function automatic int cfg(string key);
     if (!config_value.exists(key)) $fatal(1, "config.txt lacks %s", key);
     return config_value[key];
@@ -131,6 +140,22 @@ module tb_top;
     fd = tb_top_pkg::open_vector("samples.txt");
     while ($fscanf(fd, "%h", word) == 1) input_words.push_back(word);
     $fclose(fd);
+
+    fd = $fopen(tb_top_pkg::vector_path("sample_flags.txt"), "r");
+    if (fd != 0) begin
+      int index;
+      while ($fscanf(fd, "%d %h", index, word) == 2) sample_flags[index] = word;
+      $fclose(fd);
+    end
+
+    fd = $fopen(tb_top_pkg::vector_path("script.txt"), "r");
+    if (fd != 0) begin
+      string line;
+      while ($fgets(line, fd) != 0) begin
+        if (line.len() > 1) script.push_back(line);
+      end
+      $fclose(fd);
+    end
 
     fd = tb_top_pkg::open_vector("coef.txt");
     while ($fscanf(fd, "%d", value) == 1) coefficients.push_back(value);
@@ -180,7 +205,13 @@ module tb_top;
         adc_gap <= adc_gap - 1;
       end else begin
         // Gaps of 7 and 8 clocks, kept within 2 clocks of 7.5 on average
-        if (adc_excess >= 3) begin
+        if (adc_mode == ADC_PLAY && sample_flags.exists(adc_next + 1)
+            && (sample_flags[adc_next + 1] & FLAG_BURST) != 0) begin
+          adc_gap <= 1;
+        end else if (adc_mode == ADC_PLAY && sample_flags.exists(adc_next + 1)
+                     && (sample_flags[adc_next + 1] & FLAG_GAP) != 0) begin
+          adc_gap <= LONG_GAP;
+        end else if (adc_excess >= 3) begin
           adc_gap    <= 7;
           adc_excess <= adc_excess - 1;
         end else if (adc_excess <= -3 || $urandom_range(1) != 0) begin
@@ -198,10 +229,19 @@ module tb_top;
         end else if (adc_next < adc_limit) begin
           s_axis_tvalid <= 1'b1;
           s_axis_tdata  <= input_words[adc_next];
-          s_axis_tuser  <= 1'b0;
+          s_axis_tuser  <= sample_flags.exists(adc_next) && (sample_flags[adc_next] & FLAG_TUSER) != 0;
           adc_next      <= adc_next + 1;
         end
       end
+    end
+  end
+
+  // Over-range and full scale on the data lines in a long gap, which must not count
+  always @(negedge clk) begin
+    if (adc_mode == ADC_PLAY && adc_gap > 2 && sample_flags.exists(adc_next)
+        && (sample_flags[adc_next] & FLAG_GAP) != 0) begin
+      s_axis_tdata <= 32'h7FFF_7FFF;
+      s_axis_tuser <= 1'b1;
     end
   end
 
@@ -231,16 +271,19 @@ module tb_top;
     #(PERIOD / 8);
   endtask
 
-  task automatic apb(input bit write, input int unsigned address, input int unsigned data,
-                     output int unsigned rdata, output bit error);
+  bit random_prot;
+  int apb_waits;
+
+  task automatic apb_strobed(input bit write, input int unsigned address, input int unsigned data,
+                             input bit [3:0] strobes, output int unsigned rdata, output bit error);
     int waited = 0;
     psel    = 1'b1;
     penable = 1'b0;
     pwrite  = write;
     paddr   = 16'(address);
     pwdata  = data;
-    pstrb   = 4'hF;
-    pprot   = 3'b000;
+    pstrb   = write || !random_prot ? strobes : 4'($urandom);
+    pprot   = random_prot ? 3'($urandom) : 3'b000;
     tick();
     penable = 1'b1;
     while (!pready) begin
@@ -248,11 +291,17 @@ module tb_top;
       waited++;
       if (waited > APB_TIMEOUT) $fatal(1, "APB transfer to 0x%04h not completed", address);
     end
-    rdata = prdata;
-    error = pslverr;
+    rdata     = prdata;
+    error     = pslverr;
+    apb_waits = waited;
     tick();
     psel    = 1'b0;
     penable = 1'b0;
+  endtask
+
+  task automatic apb(input bit write, input int unsigned address, input int unsigned data,
+                     output int unsigned rdata, output bit error);
+    apb_strobed(write, address, data, 4'hF, rdata, error);
   endtask
 
   task automatic write_reg(string name, int unsigned data);
@@ -445,6 +494,162 @@ module tb_top;
   endtask
 
   // ===========================================================================
+  // Scripted register traffic
+  // ===========================================================================
+
+  // A script line is "<when> <action> <arguments>", where <when> is pre (before
+  // RUN is set), an input sample number, or end (after the drain)
+  bit agc_recovered;
+  int script_errors;
+
+  function automatic void split(string line, ref string words[$]);
+    string word = "";
+    words.delete();
+    for (int i = 0; i < line.len(); i++) begin
+      byte character = line[i];
+      if (character == " " || character == "\t" || character == "\n" || character == "\r") begin
+        if (word.len() != 0) words.push_back(word);
+        word = "";
+      end else begin
+        word = $sformatf("%s%c", word, character);
+      end
+    end
+    if (word.len() != 0) words.push_back(word);
+  endfunction
+
+  function automatic void script_error(string line, string message);
+    $error("script line \"%s\": %s", line.substr(0, line.len() - 2), message);
+    script_errors++;
+  endfunction
+
+  task automatic script_status(string line, string words[$]);
+    int          channel = words[2].atoi();
+    int          repeats = words[3].atoi();
+    string       tag = words[4];
+    int          choices = words[5].atoi();
+    int unsigned word0;
+    int unsigned word1;
+    bit          error0;
+    bit          error1;
+    bit          found;
+
+    if (words.size() != 6 + 2 * choices) script_error(line, "malformed status action");
+    write_reg("STATUS_INDEX", channel);
+    for (int r = 0; r < repeats; r++) begin
+      apb(1'b0, reg_of("STATUS_DATA0"), 0, word0, error0);
+      apb(1'b0, reg_of("STATUS_DATA1"), 0, word1, error1);
+      found = 1'b0;
+      for (int c = 0; c < choices; c++) begin
+        if (word0 == words[6+2*c].atohex() && word1 == words[7+2*c].atohex()) found = 1'b1;
+      end
+      if (error0 || error1 || !found) begin
+        script_error(line, $sformatf("channel %0d read STATUS 0x%08h 0x%08h (errors %0d %0d) in read %0d",
+                                     channel, word0, word1, error0, error1, r));
+        break;
+      end
+    end
+    if (found && tag == "recovery") agc_recovered = 1'b1;
+  endtask
+
+  task automatic script_events(string line, string words[$]);
+    int          count = words[2].atoi();
+    int unsigned mask = words[3].atohex();
+    int unsigned wanted[$];
+    int unsigned data;
+    bit          error;
+
+    for (int i = 0; i < count; i++) wanted.push_back(words[4+i].atohex() & mask);
+    for (int i = 0; i < count; i++) begin
+      int where[$];
+      apb(1'b0, reg_of("EVENT_DATA"), 0, data, error);
+      where = wanted.find_first_index(value) with (value == (data & mask));
+      if (error || where.size() == 0) begin
+        script_error(line, $sformatf("event %0d read 0x%08h (error %0d), not expected", i, data, error));
+      end else begin
+        wanted.delete(where[0]);
+      end
+    end
+  endtask
+
+  task automatic script_action(string line);
+    string       words[$];
+    int unsigned data;
+    bit          error;
+
+    split(line, words);
+    case (words[1])
+      "write", "strobe": begin
+        bit [3:0] strobes = words[1] == "strobe" ? 4'(words[4].atohex()) : 4'hF;
+        int       wanted = words[words.size()-1].atoi();
+        apb_strobed(1'b1, words[2].atohex(), words[3].atohex(), strobes, data, error);
+        if (error != wanted) script_error(line, $sformatf("PSLVERR %0d", error));
+      end
+      "read": begin
+        int unsigned mask = words[4].atohex();
+        apb(1'b0, words[2].atohex(), 0, data, error);
+        if (error != words[5].atoi() || (data & mask) != (words[3].atohex() & mask))
+          script_error(line, $sformatf("read 0x%08h PSLVERR %0d", data, error));
+      end
+      "poll": begin
+        int unsigned mask = words[3].atohex();
+        int          waited = 0;
+        do begin
+          apb(1'b0, words[2].atohex(), 0, data, error);
+          waited += 4;
+        end while ((data & mask) != (words[4].atohex() & mask) && waited < words[5].atoi());
+        if ((data & mask) != (words[4].atohex() & mask))
+          script_error(line, $sformatf("last read 0x%08h", data));
+      end
+      "range": begin
+        int unsigned mask = words[3].atohex();
+        apb(1'b0, words[2].atohex(), 0, data, error);
+        if (error || (data & mask) < words[4].atoi() || (data & mask) > words[5].atoi())
+          script_error(line, $sformatf("read 0x%08h PSLVERR %0d", data, error));
+      end
+      "irqen": begin
+        int unsigned mask = words[2].atohex();
+        if (mask != 0) irq_allowed = 1'b1;
+        write_reg("IRQ_ENABLE", mask);
+        if (mask == 0) begin
+          repeat (2) tick();
+          irq_allowed = 1'b0;
+        end
+      end
+      "irq": begin
+        if (irq != 1'(words[2].atoi())) script_error(line, $sformatf("irq is %0d", irq));
+      end
+      "waitirq": begin
+        int waited = 0;
+        while (irq != 1'(words[2].atoi()) && waited < words[3].atoi()) begin
+          tick();
+          waited++;
+        end
+        if (irq != 1'(words[2].atoi())) script_error(line, "irq did not change");
+      end
+      "ready": ready_percent = words[2].atoi();
+      "prot": random_prot = words[2].atoi() != 0;
+      "clocks": repeat (words[2].atoi()) tick();
+      "status": script_status(line, words);
+      "events": script_events(line, words);
+      default: $fatal(1, "unknown script action in \"%s\"", line);
+    endcase
+  endtask
+
+  task automatic run_script(string section);
+    foreach (script[i]) begin
+      string words[$];
+      split(script[i], words);
+      if (section == "run" && words[0] != "pre" && words[0] != "end") begin
+        wait (adc_next >= words[0].atoi());
+        tick();
+        script_action(script[i]);
+      end else if (words[0] == section) begin
+        script_action(script[i]);
+      end
+    end
+  endtask
+
+  // ===========================================================================
   // Phases
   // ===========================================================================
 
@@ -464,6 +669,7 @@ module tb_top;
     load_tables();
     write_channels();
     if (commit_sample < 0) commit(-1);
+    run_script("pre");
     set_run();
     adc_start(ADC_PLAY, samples);
 
@@ -474,6 +680,7 @@ module tb_top;
       commit(1);
     end
 
+    run_script("run");
     wait (adc_next >= samples);
     tick();
     if (cfg("phases") > 1 && phase == 0) return;
@@ -485,6 +692,7 @@ module tb_top;
     end
     repeat (QUIET_CLOCKS) tick();
     adc_mode = ADC_IDLE;
+    run_script("end");
     final_checks(phase);
   endtask
 
@@ -678,6 +886,17 @@ module tb_top;
     rst_n && psel && penable && pready && !pwrite |-> !$isunknown(prdata);
   endproperty
 
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+
+  localparam int RECORD_OVERLOAD_BIT = 34;
+
+  c_adc_overload_burst : cover property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid && m_axis_tready && m_axis_tdata[RECORD_OVERLOAD_BIT]);
+
+  c_agc_recovery : cover property (@(posedge clk) disable iff (!rst_n) $rose(agc_recovered));
+
   assert property (stable_record) else $error("record changed or withdrawn before its transfer");
   assert property (input_ready) else $error("s_axis_tready low out of reset");
   assert property (idle_in_reset) else $error("a port accepts or offers a transfer in reset");
@@ -755,10 +974,12 @@ module tb_top;
         run_phase(1);
       end
 
-      if (record_errors == 0 && tb_top_pkg::stream_errors[0] == 0 && tb_top_pkg::stream_errors[1] == 0)
+      if (record_errors == 0 && tb_top_pkg::stream_errors[0] == 0 && tb_top_pkg::stream_errors[1] == 0
+          && script_errors == 0)
         $display("TEST PASSED %s", test_name);
-      else $fatal(1, "TEST FAILED %s: %0d record errors, %0d matched-filter and %0d conditioned-sample errors",
-                  test_name, record_errors, tb_top_pkg::stream_errors[0], tb_top_pkg::stream_errors[1]);
+      else $fatal(1, "TEST FAILED %s: %0d record errors, %0d matched-filter and %0d conditioned-sample errors, %0d script errors",
+                  test_name, record_errors, tb_top_pkg::stream_errors[0], tb_top_pkg::stream_errors[1],
+                  script_errors);
     end
     $finish;
   end

@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import re
 import sys
 from dataclasses import dataclass, field
 from pathlib import Path
@@ -146,6 +147,37 @@ def psk_signal(count, baud, frequency, rng):
     return shaped * np.exp(1j * phase)
 
 
+def rrc_pulse(per_symbol, rolloff, span=8):
+    t = (np.arange(-span * per_symbol, span * per_symbol + 1) / per_symbol).astype(float)
+    pulse = np.empty_like(t)
+    for index, value in enumerate(t):
+        if abs(value) < 1e-12:
+            pulse[index] = 1.0 - rolloff + 4 * rolloff / np.pi
+        elif abs(abs(4 * rolloff * value) - 1.0) < 1e-9:
+            pulse[index] = rolloff / np.sqrt(2) * ((1 + 2 / np.pi) * np.sin(np.pi / (4 * rolloff))
+                                                  + (1 - 2 / np.pi) * np.cos(np.pi / (4 * rolloff)))
+        else:
+            pulse[index] = ((np.sin(np.pi * value * (1 - rolloff))
+                             + 4 * rolloff * value * np.cos(np.pi * value * (1 + rolloff)))
+                            / (np.pi * value * (1 - (4 * rolloff * value) ** 2)))
+    return pulse
+
+
+def rrc_signal(count, baud, frequency, rng, rolloff=0.25):
+    """QPSK with a root-raised-cosine pulse, at the input rate and unit power."""
+    per_symbol = int(round(INPUT_RATE / baud))
+    symbols = count // per_symbol + 20
+    data = np.exp(1j * (np.pi / 4 + np.pi / 2 * rng.integers(0, 4, symbols)))
+    impulses = np.zeros(symbols * per_symbol, dtype=complex)
+    impulses[::per_symbol] = data
+    pulse = rrc_pulse(per_symbol, rolloff)
+    start = int(rng.integers(0, per_symbol)) + len(pulse) // 2
+    shaped = signal.fftconvolve(impulses, pulse)[start:start + count]
+    shaped /= max(1e-9, np.sqrt(np.mean(np.abs(shaped) ** 2)))
+    phase = 2 * np.pi * frequency / INPUT_RATE * np.arange(count) + rng.uniform(0, 2 * np.pi)
+    return shaped * np.exp(1j * phase)
+
+
 def stimulus(test, count):
     rng = np.random.default_rng(test.seed)
     total = np.zeros(count, dtype=complex)
@@ -227,6 +259,12 @@ def write_test(test, out, p):
         config["samples_0"] = count
         config["records_0"], config["jobs_0"] = write_phase(directory, 0, result)
 
+    # Lock changes of the run that reaches the end
+    script = Script()
+    script.at("end")
+    drain_events(script, lock_events(second.jobs if test.reset else result.jobs))
+    (directory / "script.txt").write_text(script.text())
+
     with open(directory / "samples.txt", "w") as handle:
         words = ((x_im & 0xFFFF) << 16) | (x_re & 0xFFFF)
         handle.write("\n".join(f"{int(w):08x}" for w in words) + "\n")
@@ -242,11 +280,822 @@ def write_test(test, out, p):
     return config
 
 
+# -----------------------------------------------------------------------------
+# Scripted tests
+# -----------------------------------------------------------------------------
+
+def header_values():
+    """Plain numeric defines of the register header, without the GDC_ prefix."""
+    text = (ROOT / "include" / "gdc_regs.h").read_text()
+    values = {}
+    for name, value in re.findall(r"#define\s+GDC_(\w+)\s+(0x[0-9a-fA-F]+|\d+)u?\b", text):
+        values[name] = int(value, 0)
+    return values
+
+
+REG = header_values()
+
+# Interrupt bits and event kinds of the interface section
+IRQ_COMMIT_APPLIED  = 1 << 0
+IRQ_COMMIT_REJECTED = 1 << 1
+IRQ_INPUT_OVERFLOW  = 1 << 2
+IRQ_ADC_OVERLOAD    = 1 << 3
+IRQ_RECORD_DROP     = 1 << 4
+IRQ_EVENT_PENDING   = 1 << 6
+IRQ_EVENT_LOST      = 1 << 7
+IRQ_LOCK_CHANGE     = 1 << 8
+
+EVENT_LOCK_CHANGE     = 1
+EVENT_COMMIT_APPLIED  = 2
+EVENT_COMMIT_REJECTED = 3
+EVENT_INPUT_OVERFLOW  = 4
+EVENT_ADC_OVERLOAD    = 5
+EVENT_RECORD_DROP     = 6
+
+COMMIT_PENDING  = 1
+COMMIT_APPLIED  = 2
+COMMIT_REJECTED = 4
+
+FLAG_TUSER = 1
+FLAG_BURST = 2
+FLAG_GAP   = 4
+
+ALL = 0xFFFFFFFF
+
+
+def event(kind, info):
+    return kind << 28 | info
+
+
+class Script:
+    """Register traffic of a test, keyed by the input sample that releases it."""
+
+    def __init__(self):
+        self.lines = []
+        self.when = "pre"
+
+    def at(self, when):
+        self.when = when
+        return self
+
+    def add(self, action, *args):
+        self.lines.append((self.when, " ".join([action] + [str(a) for a in args])))
+
+    @staticmethod
+    def address(register):
+        return f"{REG[register] if isinstance(register, str) else register:04x}"
+
+    def write(self, register, data, error=0):
+        self.add("write", self.address(register), f"{data & ALL:08x}", error)
+
+    def strobe(self, register, data, strobes, error):
+        self.add("strobe", self.address(register), f"{data & ALL:08x}", f"{strobes:x}", error)
+
+    def read(self, register, value, mask=ALL, error=0):
+        self.add("read", self.address(register), f"{value & ALL:08x}", f"{mask:08x}", error)
+
+    def within(self, register, mask, low, high):
+        self.add("range", self.address(register), f"{mask:08x}", low, high)
+
+    def poll(self, register, mask, value, clocks):
+        self.add("poll", self.address(register), f"{mask:08x}", f"{value:08x}", clocks)
+
+    def irq_enable(self, mask):
+        self.add("irqen", f"{mask:08x}")
+
+    def irq(self, level):
+        self.add("irq", int(level))
+
+    def wait_irq(self, level, clocks):
+        self.add("waitirq", int(level), clocks)
+
+    def ready(self, percent):
+        self.add("ready", percent)
+
+    def clocks(self, count):
+        self.add("clocks", count)
+
+    def prot(self, on):
+        self.add("prot", int(on))
+
+    def status(self, channel, choices, repeat=1, tag="-"):
+        pairs = sorted(set(choices))
+        self.add("status", channel, repeat, tag, len(pairs),
+                 *[f"{w0:08x} {w1:08x}" for w0, w1 in pairs])
+
+    def events(self, values, mask=ALL):
+        self.add("events", len(values), f"{mask:08x}", *[f"{v & ALL:08x}" for v in values])
+
+    def entry(self, entry, error=0):
+        self.write("CHAN_INDEX", entry.channel)
+        for word, value in enumerate(entry.words()):
+            self.write(f"CHAN_DATA{word}", value, error)
+
+    def text(self):
+        def order(item):
+            when = item[0]
+            return (0, 0) if when == "pre" else (2, 0) if when == "end" else (1, int(when))
+        return "".join(f"{when} {line}\n" for when, line in sorted(self.lines, key=order))
+
+
+@dataclass
+class Case:
+    name: str
+    entries: list                 # plan committed before RUN
+    x_re: np.ndarray
+    x_im: np.ndarray
+    result: object
+    script: Script
+    flags: dict = field(default_factory=dict)
+    ready_percent: int = 50
+    frames: int = 0
+
+
+def pfb_sample(pfb_frame, p):
+    return p.PFB_DECIMATION * pfb_frame
+
+
+def slot_sample(frame, slot, p):
+    """First input sample of a slot of frame n."""
+    return pfb_sample(front.first_frame(p) + p.FRAME_PFB_FRAMES * frame + slot * p.SLOT_PFB_FRAMES, p)
+
+
+# A channel job has stored its status this many PFB frames after its slot starts
+JOB_DONE_PFB_FRAMES = 40
+
+
+def job_start(job, p):
+    return pfb_sample(front.job_end(job.entry.subband, job.frame, p), p)
+
+
+def job_done(job, p):
+    return job_start(job, p) + pfb_sample(JOB_DONE_PFB_FRAMES, p)
+
+
+def status_choices(result, channel, sample, p):
+    """STATUS words that a read at an input sample may return."""
+    done = [job for job in result.jobs if job.channel == channel and job_done(job, p) <= sample]
+    running = [job for job in result.jobs
+               if job.channel == channel and job_start(job, p) <= sample < job_done(job, p)]
+    choices = [done[-1].status if done else (0, 0)]
+    choices += [job.status for job in running]
+    return choices
+
+
+def lock_events(jobs):
+    """Lock-change events of the given channel jobs, in job order."""
+    events = []
+    for job in jobs:
+        (timing_before, carrier_before), (timing_after, carrier_after) = job.locks
+        if timing_before != timing_after:
+            events.append(event(EVENT_LOCK_CHANGE, job.channel | timing_after << 13))
+        if carrier_before != carrier_after:
+            events.append(event(EVENT_LOCK_CHANGE, job.channel | 1 << 12 | carrier_after << 13))
+    return events
+
+
+def drain_events(script, events, depth=REG["EVENT_QUEUE_DEPTH"]):
+    """Read the queue at a quiet time, expecting the given events in any order."""
+    if len(events) <= depth:
+        script.read("EVENT_STATUS", len(events))
+        script.events(events)
+    else:
+        script.read("EVENT_STATUS", depth | 1 << 31)
+        script.events([event(EVENT_LOCK_CHANGE, 0)] * depth, 0xF000_0000)
+        script.write("EVENT_STATUS", 1 << 31)
+    script.read("EVENT_STATUS", 0)
+
+
+def noise(count, rms, rng):
+    return rms / np.sqrt(2) * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+
+
+def quantize(total):
+    x_re = np.clip(np.round(total.real), -32768, 32767).astype(np.int64)
+    x_im = np.clip(np.round(total.imag), -32768, 32767).astype(np.int64)
+    return x_re, x_im
+
+
+def psk_sum(specs, count, rng, shape=psk_signal):
+    total = np.zeros(count, dtype=complex)
+    for entry, baud in specs:
+        total += AMPLITUDE * shape(count, baud, channel_frequency(entry), rng)
+    return total
+
+
+def final_status(result):
+    return {ch: result.status[ch] for ch in result.status}
+
+
+def write_case(case, out, p):
+    directory = out / case.name
+    directory.mkdir(parents=True, exist_ok=True)
+    coef = filters.load_prototype(p)
+    profiles = filters.load_profiles(p)
+    config = {"subbands": p.SUBBANDS, "frames": case.frames, "ready_percent": case.ready_percent,
+              "random_state": 0, "phases": 1, "f0": front.first_frame(p)}
+    config.update(loop_registers(LoopConfig()))
+    config["commit_sample_0"] = -1
+    config["samples_0"] = len(case.x_re)
+    config["records_0"], config["jobs_0"] = write_phase(directory, 0, case.result)
+
+    with open(directory / "samples.txt", "w") as handle:
+        words = ((case.x_im & 0xFFFF) << 16) | (case.x_re & 0xFFFF)
+        handle.write("\n".join(f"{int(w):08x}" for w in words) + "\n")
+    with open(directory / "sample_flags.txt", "w") as handle:
+        for index in sorted(case.flags):
+            handle.write(f"{index} {case.flags[index]:x}\n")
+    with open(directory / "channels.txt", "w") as handle:
+        for entry in case.entries:
+            handle.write(f"{entry.channel} {int(entry.enable)} {entry.mod} {entry.subband} "
+                         f"{entry.bin_offset} {entry.fine_freq} {entry.profile} "
+                         f"{entry.halfbands} {entry.rate_step}\n")
+    (directory / "script.txt").write_text(case.script.text())
+    (directory / "coef.txt").write_text("\n".join(str(int(v)) for v in coef) + "\n")
+    (directory / "profiles.txt").write_text(
+        "\n".join(str(int(v)) for v in np.asarray(profiles).reshape(-1)) + "\n")
+    (directory / "config.txt").write_text("".join(f"{k} {v}\n" for k, v in config.items()))
+    return config
+
+
+def no_jobs(p):
+    return records(np.zeros(0, np.int64), np.zeros(0, np.int64), [Epoch(0, {})], 0, None, None, p=p)
+
+
+def low_noise(count, rng):
+    x_re = rng.integers(-0x3FF, 0x400, count)
+    x_im = rng.integers(-0x3FF, 0x400, count)
+    return x_re.astype(np.int64), x_im.astype(np.int64)
+
+
+def registers_case(p, coef, profiles):
+    """Refused accesses, commit rejection, interrupts and the event queue."""
+    rng = np.random.default_rng(11)
+    s = Script()
+    s.prot(1)
+
+    # Unmapped and unaligned addresses
+    for address in (0x0018, 0x001C, 0x002C, 0x003C, 0x0058, 0x005C, 0x007C, 0x0090,
+                    0x00FC, 0x0100, 0x8000, 0xFFFC, 0x0005, 0x0016, 0x0063):
+        s.read(address, 0, ALL, 1)
+        s.write(address, 0xFFFF_FFFF, 1)
+    s.read("CTRL", 0)
+    s.read("IRQ_ENABLE", 0)
+
+    # Read-only registers
+    for register in ("ID", "COMMIT_STATUS", "STATUS_DATA0", "STATUS_DATA1", "EVENT_DATA"):
+        s.write(register, 0x5A5A_5A5A, 1)
+    s.read("ID", REG["ID_VALUE"])
+    s.read("EVENT_STATUS", 0)
+
+    # Strobes
+    s.write("OVERLOAD_THRESHOLD", 0x1234)
+    for strobes in (0x0, 0x1, 0x7, 0xE, 0x8):
+        s.strobe("OVERLOAD_THRESHOLD", 0x5555, strobes, 1)
+    s.read("OVERLOAD_THRESHOLD", 0x1234)
+    s.write("OVERLOAD_THRESHOLD", 0x7000)
+    s.write("PROFILE_INDEX", 5)
+    s.strobe("PROFILE_DATA", 0x0777, 0xE, 1)
+    s.read("PROFILE_INDEX", 5)
+    s.read("PROFILE_DATA", int(np.asarray(profiles).reshape(-1)[5]) & REG["PROFILE_DATA_MASK"])
+    s.read("PROFILE_INDEX", 6)
+    s.strobe("CHAN_INDEX", 7, 0x3, 1)
+    s.read("CHAN_INDEX", 0)
+
+    # Index ranges and wrap
+    s.write("CHAN_INDEX", 5)
+    s.write("CHAN_INDEX", p.CHANNELS, 1)
+    s.read("CHAN_INDEX", 5)
+    s.write("STATUS_INDEX", 9)
+    s.write("STATUS_INDEX", p.CHANNELS, 1)
+    s.read("STATUS_INDEX", 9)
+    s.write("PROFILE_INDEX", 1024, 1)
+    s.read("PROFILE_INDEX", 6)
+    s.write("PFB_COEF_INDEX", 3072, 1)
+    s.write("PFB_COEF_INDEX", 3071)
+    s.read("PFB_COEF_DATA", int(coef[3071]) & REG["PFB_COEF_DATA_MASK"])
+    s.read("PFB_COEF_INDEX", 0)
+    s.write("PROFILE_INDEX", 1023)
+    s.read("PROFILE_DATA", int(np.asarray(profiles).reshape(-1)[1023]) & REG["PROFILE_DATA_MASK"])
+    s.read("PROFILE_INDEX", 0)
+
+    # COMMIT with bit 0 clear does nothing
+    s.write("COMMIT", 0)
+    s.read("COMMIT", COMMIT_APPLIED)
+
+    # Rejected commits, one bad field each, and the first offending channel
+    def bad(channel, **fields):
+        values = dict(enable=True, mod=MOD_QPSK, subband=5, bin_offset=3, profile=1, halfbands=1,
+                      rate_step=rate_step(12500, 1, p))
+        values.update(fields)
+        return Entry(channel=channel, **values)
+
+    def reject(entries, reason, channel, clear_after=()):
+        for entry in entries:
+            s.entry(entry)
+        s.write("COMMIT", 1)
+        s.write("COMMIT", 1, 1)
+        s.write("CHAN_DATA0", 0, 1)
+        s.read("COMMIT", COMMIT_PENDING, COMMIT_PENDING)
+        s.poll("COMMIT", COMMIT_PENDING, 0, 20000)
+        s.read("COMMIT", COMMIT_REJECTED)
+        s.read("COMMIT_STATUS", reason | channel << 16)
+        s.read("IRQ_STATUS", IRQ_COMMIT_REJECTED, IRQ_COMMIT_REJECTED)
+        s.events([event(EVENT_COMMIT_REJECTED, reason | channel << 4)])
+        for entry in clear_after:
+            s.entry(Entry(channel=entry, enable=False, mod=0, subband=0, bin_offset=0, fine_freq=0,
+                          profile=0, halfbands=0, rate_step=0))
+
+    reject([bad(300, halfbands=3)], 3, 300, clear_after=[300])
+    reject([bad(700, mod=5)], 4, 700, clear_after=[700])
+    reject([bad(900, halfbands=3), bad(150, mod=7)], 4, 150, clear_after=[900, 150])
+    reject([bad(p.CHANNELS - 1, mod=6)], 4, p.CHANNELS - 1, clear_after=[p.CHANNELS - 1])
+
+    # The rejections left the index where the last entry was written
+    s.write("CHAN_INDEX", 300)
+    s.read("CHAN_DATA0", 0)
+
+    # Rejected and applied interrupts, masked and cleared
+    s.irq_enable(IRQ_COMMIT_REJECTED)
+    s.clocks(2)
+    s.irq(1)
+    s.irq_enable(0)
+    s.irq(0)
+    s.irq_enable(IRQ_COMMIT_REJECTED)
+    s.write("IRQ_STATUS", IRQ_COMMIT_REJECTED)
+    s.clocks(2)
+    s.irq(0)
+    s.read("IRQ_STATUS", 0, IRQ_COMMIT_REJECTED)
+    s.irq_enable(0)
+
+    s.write("COMMIT", 1)
+    s.poll("COMMIT", COMMIT_PENDING, 0, 20000)
+    s.read("COMMIT", COMMIT_APPLIED)
+    s.read("COMMIT_STATUS", 0)
+    s.read("IRQ_STATUS", IRQ_COMMIT_APPLIED | IRQ_EVENT_PENDING, ALL)
+    s.irq_enable(IRQ_COMMIT_APPLIED)
+    s.clocks(2)
+    s.irq(1)
+    s.write("IRQ_STATUS", IRQ_COMMIT_APPLIED)
+    s.clocks(2)
+    s.irq(0)
+    s.irq_enable(IRQ_EVENT_PENDING)
+    s.clocks(2)
+    s.irq(1)
+    s.write("IRQ_STATUS", IRQ_EVENT_PENDING)
+    s.read("IRQ_STATUS", IRQ_EVENT_PENDING, IRQ_EVENT_PENDING)
+    s.events([event(EVENT_COMMIT_APPLIED, REG["EVENT_APPLIED_AT_ONCE_MASK"])])
+    s.clocks(2)
+    s.irq(0)
+    s.read("IRQ_STATUS", 0)
+    s.read("EVENT_DATA", 0)
+    s.irq_enable(0)
+
+    # Event queue overflow: 65 rejected commits
+    depth = REG["EVENT_QUEUE_DEPTH"]
+    s.entry(bad(40, halfbands=3))
+    for _ in range(depth + 1):
+        s.write("COMMIT", 1)
+        s.poll("COMMIT", COMMIT_PENDING, 0, 20000)
+    s.read("EVENT_STATUS", depth | 1 << 31)
+    s.read("IRQ_STATUS", IRQ_COMMIT_REJECTED | IRQ_EVENT_PENDING | IRQ_EVENT_LOST)
+    s.irq_enable(IRQ_EVENT_LOST)
+    s.clocks(2)
+    s.irq(1)
+    s.write("EVENT_STATUS", 1 << 31)
+    s.read("EVENT_STATUS", depth)
+    s.read("IRQ_STATUS", IRQ_EVENT_LOST, IRQ_EVENT_LOST)
+    s.write("IRQ_STATUS", IRQ_EVENT_LOST | IRQ_COMMIT_REJECTED)
+    s.clocks(2)
+    s.irq(0)
+    s.irq_enable(0)
+    s.events([event(EVENT_COMMIT_REJECTED, 3 | 40 << 4)] * depth)
+    s.read("EVENT_STATUS", 0)
+    s.entry(Entry(channel=40, enable=False, mod=0, subband=0, bin_offset=0, fine_freq=0,
+                  profile=0, halfbands=0, rate_step=0))
+
+    # Prototype access refused while running, index kept
+    s.write("PFB_COEF_INDEX", 100)
+    s.at(256)
+    s.read("CTRL", REG["CTRL_RUN_MASK"])
+    s.write("PFB_COEF_DATA", 0x0123, 1)
+    s.read("PFB_COEF_DATA", 0, ALL, 1)
+    s.read("PFB_COEF_INDEX", 100)
+    s.write("PFB_COEF_INDEX", 101)
+    s.read("PFB_COEF_INDEX", 101)
+    s.prot(0)
+
+    x_re, x_im = low_noise(4096, rng)
+    return Case("registers", [], x_re, x_im, no_jobs(p), s)
+
+
+def input_case(p, coef, profiles):
+    """Over-range, overload windows, input gaps and input overflow."""
+    rng = np.random.default_rng(12)
+    count = 8192
+    x_re, x_im = low_noise(count, rng)
+    tuser = np.zeros(count, dtype=bool)
+    flags = {}
+    window, limit = 64, 4
+
+    # Three hits in window 2, values just below the threshold are no hits
+    tuser[[130, 150]] = True
+    x_re[170] = 0x7000
+    x_re[171] = 0x6FFF
+    x_im[172] = -0x6FFF
+
+    # Long gaps with over-range and full scale on the lines, none taken
+    for index in (200, 260, 300, 330, 1500, 1600):
+        flags[index] = FLAG_GAP
+
+    # Four hits in window 6, and another overloaded window while the flag is set
+    x_im[390] = -0x7000
+    x_re[400] = -0x7FFF
+    tuser[410] = True
+    x_re[420] = 0x7000
+    tuser[520:524] = True
+
+    # After the clear, window 16
+    tuser[1030:1034] = True
+
+    for index in np.nonzero(tuser)[0]:
+        flags[int(index)] = flags.get(int(index), 0) | FLAG_TUSER
+
+    detected = front.overload(x_re, x_im, tuser, window=window, limit=limit, clears=[700], p=p)
+    assert [count for _, count in detected.events] == [1, 3], detected.events
+
+    s = Script()
+    s.write("OVERLOAD_WINDOW", window)
+    s.write("OVERLOAD_LIMIT", limit)
+    s.read("OVERLOAD_THRESHOLD", 0x7000)
+
+    s.at(700)
+    s.read("IRQ_STATUS", IRQ_ADC_OVERLOAD | IRQ_EVENT_PENDING)
+    s.irq_enable(IRQ_ADC_OVERLOAD)
+    s.clocks(2)
+    s.irq(1)
+    s.events([event(EVENT_ADC_OVERLOAD, detected.events[0][1])])
+    s.write("IRQ_STATUS", IRQ_ADC_OVERLOAD)
+    s.read("IRQ_STATUS", 0)
+    s.clocks(2)
+    s.irq(0)
+    s.irq_enable(0)
+
+    s.at(1300)
+    s.read("IRQ_STATUS", IRQ_ADC_OVERLOAD | IRQ_EVENT_PENDING)
+    s.events([event(EVENT_ADC_OVERLOAD, detected.events[1][1])])
+    s.write("IRQ_STATUS", IRQ_ADC_OVERLOAD)
+    s.read("INPUT_OVERFLOW_COUNT", 0)
+    s.read("IRQ_STATUS", 0)
+
+    # Two back-to-back bursts, cleared through IRQ_STATUS and through the counter
+    for first, clear in ((2000, "IRQ_STATUS"), (5000, "INPUT_OVERFLOW_COUNT")):
+        for index in range(first, first + 2000):
+            flags[index] = flags.get(index, 0) | FLAG_BURST
+        s.at(first + 2500)
+        s.read("IRQ_STATUS", IRQ_INPUT_OVERFLOW | IRQ_EVENT_PENDING)
+        s.within("INPUT_OVERFLOW_COUNT", 0xFFFF, 1, 2000)
+        s.irq_enable(IRQ_INPUT_OVERFLOW)
+        s.clocks(2)
+        s.irq(1)
+        s.events([event(EVENT_INPUT_OVERFLOW, 1)])
+        s.write(clear, IRQ_INPUT_OVERFLOW)
+        s.read("INPUT_OVERFLOW_COUNT", 0)
+        s.read("IRQ_STATUS", 0)
+        s.clocks(2)
+        s.irq(0)
+        s.irq_enable(0)
+
+    return Case("input", [], x_re, x_im, no_jobs(p), s, flags=flags)
+
+
+def locked_by(result, channel, frame):
+    jobs = [job for job in result.jobs if job.channel == channel and job.frame == frame]
+    return bool(jobs) and jobs[-1].locks[1] == (1, 1)
+
+
+def event_reads(script, result, frames, slots, p, extra=None):
+    """Drain the events at slots of every frame at which no channel job runs."""
+    taken = 0
+    jobs = sorted(result.jobs, key=lambda job: job_done(job, p))
+    for frame in range(frames):
+        for slot in slots:
+            when = slot_sample(frame, slot, p)
+            busy = [job.channel for job in result.jobs if job_start(job, p) <= when < job_done(job, p)]
+            assert not busy, f"slot {slot} of frame {frame} is not quiet: {busy}"
+            done = [job for job in jobs if job_done(job, p) <= when]
+            events = lock_events(done[taken:]) + (extra or {}).get((frame, slot), [])
+            taken = len(done)
+            script.at(when)
+            drain_events(script, events)
+    script.at("end")
+    drain_events(script, lock_events(jobs[taken:]))
+
+
+def subband_of_slot(slot, p):
+    return front.slot_of(slot, p)
+
+
+def retune_case(p, coef, profiles):
+    """Commit of the firmware example, a move, a disable and a late change under traffic."""
+    assert p.SUBBANDS == 256, "the retune test needs the full build"
+    rng = np.random.default_rng(21)
+    commit_frame = 4
+    frames = commit_frame + 2
+
+    # Sub-band 255 is served in the last slot, so its jobs of frame n issue after the boundary
+    running = [channel(1, 0, -200, 25000, 0), channel(2, 0, 150, 25000, 0, fine_freq=0x0080),
+               channel(30, 42, 200, 25000, 0)]
+    running += [channel(3 + k, 255, -250 + 64 * k, 25000, 0, fine_freq=0x0030 * k) for k in range(8)]
+    number = 40
+    for slot in (1, 2, 3, 5, 8, 13, 19, 25, 48, 56, 64, 75, 110, 120, 132, 140):
+        subband = subband_of_slot(slot, p)
+        running.append(channel(number, subband, -150 + 7 * (slot % 9), 25000, 0,
+                               fine_freq=0x0020 * (slot % 5)))
+        running.append(channel(number + 1, subband, 110 - 5 * (slot % 7), 25000, 0))
+        number += 2
+    quiet_slots = (46, 106, 180)
+
+    example = channel(117, 42, -37, 12500, 1, fine_freq=0x01A2, profile=3)
+    moved = channel(10, 0, 40, 25000, 0)
+    late = channel(9, 255, 136, 25000, 0, fine_freq=0x0100)
+    disabled_channel = number - 1
+    disabled = Entry(channel=disabled_channel, enable=False, mod=0, subband=0, bin_offset=0,
+                     fine_freq=0, profile=0, halfbands=0, rate_step=0)
+
+    before = {entry.channel: entry for entry, _ in running}
+    after = dict(before)
+    for entry in (example[0], moved[0], late[0], disabled):
+        after[entry.channel] = entry
+    epochs = [Epoch(0, before), Epoch(commit_frame + 1, after)]
+
+    count = input_samples(frames, p)
+    total = psk_sum(running + [example, moved, late], count, rng) + noise(count, NOISE_RMS, rng)
+    x_re, x_im = quantize(total)
+    result = records(x_re, x_im, epochs, frames, coef, profiles, p=p)
+
+    # Changed channels restart once at the boundary, the others never after frame 0
+    for ch, out in result.records.items():
+        restarts = [r.sequence for r in out if r.restart]
+        assert len(restarts) == (2 if ch in (9, 10) else 1), (ch, restarts)
+    locked = [entry.channel for entry, _ in running
+              if locked_by(result, entry.channel, commit_frame - 1)]
+    assert len(locked) >= 16, f"only {len(locked)} channels locked before the commit: {locked}"
+
+    s = Script()
+
+    # Locks read back before the commit
+    check = slot_sample(commit_frame, 60, p)
+    s.at(check)
+    for ch in locked[:6] + [9, 10]:
+        s.status(ch, status_choices(result, ch, check, p))
+
+    # The commit, a second commit and a shadow write while it is pending
+    commit_slot = 150
+    s.at(slot_sample(commit_frame, commit_slot, p))
+    for entry in (example[0], moved[0], disabled, late[0]):
+        s.entry(entry)
+    s.irq_enable(IRQ_COMMIT_APPLIED)
+    s.write("COMMIT", 1)
+    s.write("COMMIT", 1, 1)
+    s.write("CHAN_DATA1", 0, 1)
+    s.read("COMMIT", COMMIT_PENDING | COMMIT_APPLIED)
+    s.irq(0)
+
+    # Applied at the next boundary
+    boundary = slot_sample(commit_frame + 1, 0, p)
+    s.at(boundary + pfb_sample(1, p))
+    s.wait_irq(1, p.PFB_FRAME_CLOCKS)
+    s.read("COMMIT", COMMIT_APPLIED)
+    s.read("COMMIT_STATUS", 0)
+    s.write("IRQ_STATUS", IRQ_COMMIT_APPLIED)
+    s.clocks(2)
+    s.irq(0)
+    s.irq_enable(0)
+    s.write("CHAN_INDEX", 9)
+    for word, value in enumerate(late[0].words()):
+        s.read(f"CHAN_DATA{word}", value)
+
+    # Status of the disabled channel, and of changed ones before their first new job
+    s.status(disabled_channel, [(0, 0)])
+    s.status(117, [(0, 0)])
+
+    event_reads(s, result, frames, quiet_slots, p,
+                extra={(commit_frame + 1, quiet_slots[0]):
+                       [event(EVENT_COMMIT_APPLIED, (commit_frame + 1) & 0xFF)]})
+    return Case("retune", [entry for entry, _ in running], x_re, x_im, result, s,
+                frames=frames)
+
+
+NO_LOCK = LoopConfig(timing_lock_threshold=0, carrier_lock_threshold=0)
+
+
+def drop_case(p, coef, profiles):
+    """Record FIFO filled with ready held low, drops counted, records resumed."""
+    assert p.SUBBANDS == 256, "the drop test needs the full build"
+    depth = REG["RECORD_FIFO_DEPTH"]
+    rng = np.random.default_rng(31)
+    frames = 2
+
+    # Groups of channels on even slots, far enough apart that the records of
+    # one group have all arrived before the next group's first record
+    layout = [(8, 25000)] * 15 + [(1, 12500)] + [(1, 25000)] * 9 + [(8, 25000)] * 3
+    specs = []
+    groups = []
+    number = 0
+    for index, (size, baud) in enumerate(layout):
+        slot = 2 * index
+        subband = subband_of_slot(slot, p)
+        members = []
+        for k in range(size):
+            halfbands = 0 if baud == 25000 else 1
+            spec = channel(number, subband, -224 + 64 * k, baud, halfbands)
+            specs.append(spec)
+            members.append(number)
+            number += 1
+        groups.append((slot, members))
+    plan = {entry.channel: entry for entry, _ in specs}
+
+    count = input_samples(frames, p)
+    x_re, x_im = quantize(psk_sum(specs, count, rng) + noise(count, NOISE_RMS, rng))
+    result = records(x_re, x_im, [Epoch(0, plan)], frames, coef, profiles, NO_LOCK, p=p)
+
+    # Records of frame 0 in arrival order, group by group
+    by_job = {(job.channel, job.frame): job for job in result.jobs}
+    held = 0
+    dropped = {}
+    drop_jobs = []
+    crossing = None
+    for slot, members in groups:
+        jobs = [by_job[(ch, 0)] for ch in members]
+        total = sum(len(job.records) for job in jobs)
+        if held + total <= depth:
+            held += total
+            continue
+        if held < depth:
+            assert len(jobs) == 1, f"the FIFO fills inside group of slot {slot} with {len(jobs)} jobs"
+            keep = depth - held
+            assert 0 < keep < total, "the FIFO fills at a job boundary"
+            crossing = (jobs[0].channel, keep)
+            held = depth
+        for job in jobs:
+            keep = crossing[1] if job.channel == crossing[0] else 0
+            lost = job.records[keep:]
+            dropped[job.channel] = dropped.get(job.channel, 0) + len(lost)
+            drop_jobs.append(job.channel)
+            for record in lost:
+                result.records[job.channel].remove(record)
+    assert crossing is not None, "the FIFO never fills"
+    for ch, lost in dropped.items():
+        word0, word1 = result.status[ch]
+        result.status[ch] = (word0, word1 | min(lost, 0xFFFF) << 16)
+    total_dropped = sum(dropped.values())
+
+    s = Script()
+    s.write("LOCK_THRESHOLD", 0)
+    s.irq_enable(IRQ_RECORD_DROP)
+
+    # Ready returns once the last group of frame 0 has finished
+    resume = slot_sample(0, groups[-1][0] + 20, p)
+    s.at(resume)
+    s.irq(1)
+    s.read("RECORD_DROP_COUNT", total_dropped)
+    s.read("IRQ_STATUS", IRQ_RECORD_DROP | IRQ_EVENT_PENDING)
+    s.read("EVENT_STATUS", len(drop_jobs))
+    s.events([event(EVENT_RECORD_DROP, ch) for ch in drop_jobs])
+    s.ready(50)
+    s.write("IRQ_STATUS", IRQ_RECORD_DROP)
+    s.clocks(2)
+    s.irq(0)
+    s.irq_enable(0)
+    s.write("RECORD_DROP_COUNT", 0)
+    s.read("RECORD_DROP_COUNT", 0)
+    s.read("IRQ_STATUS", 0)
+    return Case("drop", list(plan.values()), x_re, x_im, result, s, ready_percent=0,
+                frames=frames)
+
+
+def gain_track(jobs, cfg=LoopConfig()):
+    """AGC gain after every read sample of one channel's jobs, and the job of each sample."""
+    from gdc_model.symbol import agc_update
+    gain = 0
+    track = []
+    owner = []
+    for index, job in enumerate(jobs):
+        if job.restart:
+            gain = 0
+        for re_part, im_part in zip(job.cond_re, job.cond_im):
+            gain = agc_update((int(re_part), int(im_part)), gain, cfg)
+            track.append(gain)
+            owner.append(index)
+    return np.array(track), np.array(owner)
+
+
+def recovery_bound(deficit, halfbands, cfg=LoopConfig()):
+    """Read samples after which the gain is back within 1/8, design description 9.2."""
+    shift = cfg.agc_shift
+    extra = {0: 0, 1: 11, 2: 16}[halfbands]
+    slope = int(np.ceil(2 ** (shift - 2) * max(0.0, deficit - 4)))
+    decay = int(np.ceil(np.log(8 * min(deficit, 4)) / -np.log(1 - 2.0 ** -shift))) if deficit > 0.125 else 0
+    return extra + slope + decay + 2
+
+
+def overload_case(p, coef, profiles):
+    """Full-scale clipping burst into a channel's band, flagged records, AGC recovery."""
+    rng = np.random.default_rng(41)
+    target_subband = subband_of_slot(3, p)
+    target = channel(200, target_subband, 60, 25000, 0)
+    others = [channel(201, target_subband, -180, 25000, 0),
+              channel(202, subband_of_slot(40, p), 30, 12500, 1),
+              channel(203, subband_of_slot(120, p), -90, 25000, 0)]
+    plan = {entry.channel: entry for entry, _ in [target] + others}
+    slot = 3
+
+    frames = 6
+    count = input_samples(frames, p)
+    frequency = channel_frequency(target[0]) + 1000.0
+    time = np.arange(count)
+    tone = AMPLITUDE * np.exp(2j * np.pi * frequency / INPUT_RATE * time)
+    clean = tone + psk_sum(others, count, rng) + noise(count, NOISE_RMS, rng)
+
+    # Burst after the input of the target's job of frame 1
+    first = front.job_end(target_subband, 1, p) + 10
+    length = 80
+    burst = clean.copy()
+    where = slice(pfb_sample(first, p), pfb_sample(first + length, p))
+    burst[where] += 1.6 * 32767 * np.exp(2j * np.pi * frequency / INPUT_RATE * time[where])
+    x_re, x_im = quantize(burst)
+    clean_re, clean_im = quantize(clean)
+
+    detected = front.overload(x_re, x_im, p=p)
+    assert len(detected.events) == 1, detected.events
+    flag = lambda job: front.job_overloaded(detected.frames, job.entry.subband, job.frame, p)
+    result = records(x_re, x_im, [Epoch(0, plan)], frames, coef, profiles, NO_LOCK, p=p,
+                     overload=flag)
+    reference = records(clean_re, clean_im, [Epoch(0, plan)], frames, coef, profiles, NO_LOCK, p=p)
+
+    # Recovery of the target by the rule of the design description, on the model
+    jobs = [job for job in result.jobs if job.channel == 200]
+    flags = [job.overload for job in jobs]
+    assert flags[:2] == [False, False] and flags[2], flags
+    restart = flags.index(False, 2)
+    track, owner = gain_track(jobs)
+    track_clean, _ = gain_track([job for job in reference.jobs if job.channel == 200])
+    deficit = float(np.max(track_clean - track)) / 65536
+    bound = recovery_bound(deficit, 0)
+    start = int(np.nonzero(owner == restart)[0][0])
+    assert np.all(np.abs(track[start + bound:] - track_clean[start + bound:]) <= 8192), "model misses 9.2"
+    ends = [int(np.nonzero(owner == k)[0][-1]) + 1 for k in range(len(jobs))]
+    recovered = [k for k in range(restart, len(jobs)) if ends[k] - start >= bound]
+    assert recovered, f"no job ends {bound} samples after the count starts"
+
+    def gain_field(job):
+        value = job.status[0] >> 16
+        return value - (1 << 16) if value & 0x8000 else value
+
+    steady = gain_field(jobs[1])
+    assert gain_field(jobs[2]) < steady - 32, "the burst does not pull the gain down"
+    for k in recovered:
+        assert abs(gain_field(jobs[k]) - steady) <= 32, (k, gain_field(jobs[k]), steady)
+
+    s = Script()
+    s.write("LOCK_THRESHOLD", 0)
+    s.irq_enable(IRQ_ADC_OVERLOAD)
+    for k, job in enumerate(jobs):
+        when = slot_sample(job.frame, slot + 30, p)
+        s.at(when)
+        s.status(200, status_choices(result, 200, when, p), tag="recovery" if k in recovered else "-")
+
+    # Flag, event and interrupt after the burst
+    after = pfb_sample(first + length + 8, p)
+    s.at(after)
+    s.irq(1)
+    s.read("IRQ_STATUS", IRQ_ADC_OVERLOAD | IRQ_EVENT_PENDING)
+    s.events([event(EVENT_ADC_OVERLOAD, detected.events[0][1])])
+    s.write("IRQ_STATUS", IRQ_ADC_OVERLOAD)
+    s.read("IRQ_STATUS", 0)
+    s.clocks(2)
+    s.irq(0)
+    s.irq_enable(0)
+    print(f"overload: deficit {deficit:.2f}, bound {bound} samples, recovered jobs {recovered}, "
+          f"flagged {sum(job.overload for job in result.jobs)} of {len(result.jobs)} jobs")
+    return Case("overload", list(plan.values()), x_re, x_im, result, s, frames=frames)
+
+
 def build_of_testbench():
     text = (ROOT / "dv" / "top" / "tb.f").read_text()
     if "+define+GDC_REDUCED" in text or "gdc_reduced.f" in text:
         return "reduced"
     return "full"
+
+
+SCENARIOS = {
+    "registers": registers_case,
+    "input": input_case,
+    "retune": retune_case,
+    "drop": drop_case,
+    "overload": overload_case,
+}
 
 
 def main():
@@ -258,11 +1107,15 @@ def main():
 
     p = params.build(args.build or build_of_testbench())
     table = tests(p)
-    names = args.test or sorted(table)
+    names = args.test or sorted(set(table) | set(SCENARIOS))
     for name in names:
-        if name not in table:
+        if name in SCENARIOS:
+            case = SCENARIOS[name](p, filters.load_prototype(p), filters.load_profiles(p))
+            config = write_case(case, args.out, p)
+        elif name in table:
+            config = write_test(table[name], args.out, p)
+        else:
             parser.error(f"unknown test {name}")
-        config = write_test(table[name], args.out, p)
         print(f"{name}: {config['samples_0']} samples, "
               f"{config.get('records_1', config['records_0'])} records")
     return 0

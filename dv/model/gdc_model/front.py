@@ -297,3 +297,64 @@ def mf_stream(jobs, channel):
     """Continuous complex matched-filter stream of one channel, in package units."""
     parts = [job.mf_re + 1j * job.mf_im for job in jobs if job.channel == channel]
     return np.concatenate(parts) if parts else np.zeros(0, dtype=complex)
+
+
+# -----------------------------------------------------------------------------
+# ADC overload
+# -----------------------------------------------------------------------------
+
+OVERLOAD_SPAN = 1047
+
+
+@dataclass
+class Overload:
+    frames: np.ndarray   # overload bit of every PFB frame of the run
+    events: list         # (sample, windows counted) of every rise of the sticky flag
+
+
+def overload(x_re, x_im, tuser=None, threshold=0x7000, window=0x400, limit=0x10,
+             clears=(), p=FULL):
+    """Overload bits of the PFB frames and the events of the sticky flag.
+
+    clears holds the sample numbers before which firmware clears the flag.
+    """
+    x_re = np.asarray(x_re, dtype=np.int64)
+    x_im = np.asarray(x_im, dtype=np.int64)
+    hit = ((x_re >= threshold) | (x_re <= -threshold)
+           | (x_im >= threshold) | (x_im <= -threshold))
+    if tuser is not None:
+        hit |= np.asarray(tuser, dtype=bool)
+    length = window if window != 0 else 1 << 16
+
+    overloaded = np.zeros(len(hit), dtype=bool)
+    starts = []
+    for first in range(0, len(hit), length):
+        hits = np.cumsum(hit[first:first + length])
+        where = np.nonzero(hits >= limit)[0] if limit > 0 else np.array([0])
+        if len(where):
+            overloaded[first + where[0]:first + length] = True
+            starts.append(first + where[0])
+
+    frames = np.zeros((len(hit) + p.PFB_DECIMATION - 1) // p.PFB_DECIMATION, dtype=bool)
+    for index in np.nonzero(overloaded)[0]:
+        frames[index // p.PFB_DECIMATION] = True
+
+    # Sticky flag over the overloaded samples, with the clears between them
+    events = []
+    flag = False
+    pending_clears = sorted(clears)
+    for index in np.nonzero(overloaded)[0]:
+        while pending_clears and pending_clears[0] <= index:
+            pending_clears.pop(0)
+            flag = False
+        if not flag:
+            count = sum(1 for start in starts if start <= index)
+            events.append((int(index), min(count, 65535)))
+            flag = True
+    return Overload(frames, events)
+
+
+def job_overloaded(bits, subband, frame, p=FULL):
+    """Overload bit of the forward job of a sub-band frame."""
+    end = job_end(subband, frame, p)
+    return bool(np.any(bits[max(0, end - OVERLOAD_SPAN):min(end, len(bits))]))

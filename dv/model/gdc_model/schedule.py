@@ -165,7 +165,12 @@ def matched_filter(x_re, x_im, jobs, coef, profiles, p=FULL):
 
 def records(x_re, x_im, epochs, frames, coef, profiles, cfg=LoopConfig(), p=FULL,
             overload=False):
-    """Per-channel records of frames 0 .. frames-1 of a run, from its input samples."""
+    """Per-channel records of frames 0 .. frames-1 of a run, from its input samples.
+
+    overload is the flag of every job, or a function of the scheduled job that
+    gives it. Every job keeps its flag, its status words and its lock flags
+    before and after.
+    """
     jobs = schedule(epochs, frames, p)
     matched_filter(x_re, x_im, jobs, coef, profiles, p)
 
@@ -180,8 +185,13 @@ def records(x_re, x_im, epochs, frames, coef, profiles, cfg=LoopConfig(), p=FULL
                                    entry.halfbands, job.restart, p)
         job.cond_re, job.cond_im = v_re, v_im
         samples = list(zip((int(v) for v in v_re), (int(v) for v in v_im)))
-        out = symbol_job(loop, samples, job.channel, entry.rate_step, overload,
+        job.overload = bool(overload(job) if callable(overload) else overload)
+        before = (0, 0) if job.restart else (loop.timing_lock, loop.carrier_lock)
+        out = symbol_job(loop, samples, job.channel, entry.rate_step, job.overload,
                          job.restart, cfg, p, entry.mod)
+        job.records = out
+        job.status = loop.status_words()
+        job.locks = (before, (loop.timing_lock, loop.carrier_lock))
         result.setdefault(job.channel, []).extend(out)
     status = {ch: loops[ch].status_words() for ch in loops}
     return Result(jobs, result, status)
