@@ -414,7 +414,23 @@ module tb_pfb;
 
     load_coef();
     run <= 1'b1;
-    send(0, SAMPLES);
+    fork
+      send(0, SAMPLES);
+      begin
+        // A clear that meets an overloaded sample is lost, so no second event
+        @(posedge overload_flag);
+        do begin
+          @(negedge clk);
+        end while (!(dut.u_overload.hit_valid && dut.u_overload.over));
+        overload_clear = 1'b1;
+        @(negedge clk);
+        overload_clear = 1'b0;
+        if (!overload_flag) begin
+          $error("overload flag cleared in the clock of an overloaded sample");
+          errors++;
+        end
+      end
+    join
     finish_run();
     check_folds(0, FRAMES, 1'b1, 1'b1, expected);
     if (!overload_flag || count_events(EVENT_ADC_OVERLOAD) != 1 || posted[0].info != 28'd1) begin
