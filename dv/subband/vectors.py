@@ -16,8 +16,9 @@ from gdc_model.params import build
 ISSUED = {"full": (0, 1, 2, 3, 5, 16, 17, 128, 255),
           "reduced": (0, 1, 2, 3, 5, 16, 17, 30, 31)}
 
-# PFB frames whose fold tag carries the overload bit
-OVERLOADED = (40, 151, 1300)
+# PFB frames whose fold tag carries the overload bit. The jobs at PFB frames
+# 1064, 1176 and 1304 see them at the edges of their 1,047 frames of input
+OVERLOADED = (17, 128, 1303)
 
 
 def main():
