@@ -84,6 +84,26 @@ Test                   Stimulus and check
 ``throughput``         All 2,048 channels at 25 kbaud with random ready on half
                        the cycles, four frames after fill, no sample dropped and
                        no record lost
+``registers``          Every ``PSLVERR`` case of the interface section that the
+                       full build can reach, strobes, ``pprot``, commit
+                       rejection with reason and channel, the interrupt sources
+                       of commits and of the event queue, and a queue overflow
+``input``              Over-range and threshold hits in overload windows, gaps
+                       in ``s_axis_tvalid``, input overflow bursts, their counts,
+                       flags, events and interrupts
+``retune``             The firmware example committed under traffic together
+                       with a move from an odd to an even sub-band, a disable
+                       and a change of a channel whose old job is in flight at
+                       the boundary, with refused writes while it is pending
+``drop``               Record FIFO overflow with ready held low, drops counted
+                       per channel and globally, drop events, records resumed
+``overload``           ADC overload burst, flagged records, overload event and
+                       interrupt, AGC gain falling and recovering within the
+                       bound of the design description
+``lock``               Lock-set and lock-clear events and their interrupt
+``reset_ports``        Reset with a commit pending and in a commit build, a
+                       transfer set up in reset, and an access on every port in
+                       the first clock after reset
 =====================  =========================================================
 
 4 Target Measurements
@@ -126,7 +146,7 @@ Retried channel                      scheduler checker
 Restart job after a change           scheduler checker
 Pool buffer overrun                  spectrum select checker
 Profile access held off by a window  spectrum select checker
-ADC overload burst, AGC recovery     front end checker, symbol engine testbench
+ADC overload burst, AGC recovery     top-level testbench (``overload``)
 Record FIFO full                     output checker
 Event queue full                     output checker
 ===================================  ===========================================

@@ -847,6 +847,85 @@ module tb_top;
   endtask
 
   // ===========================================================================
+  // Reset in mid-operation and the first clock after it
+  // ===========================================================================
+
+  function automatic void reset_error(string message);
+    $error("reset: %s", message);
+    script_errors++;
+  endfunction
+
+  // Write whose setup phase is in the last clock of reset, with a sample and a
+  // ready record consumer on the same clocks
+  task automatic reset_with_setup(int unsigned address, int unsigned data);
+    int waited = 0;
+    rst_n = 1'b0;
+    repeat (RESET_CLOCKS - 1) tick();
+    ready_percent = 100;
+    s_axis_tvalid = 1'b1;
+    s_axis_tdata  = 32'h0101_0202;
+    psel          = 1'b1;
+    penable       = 1'b0;
+    pwrite        = 1'b1;
+    paddr         = 16'(address);
+    pwdata        = data;
+    pstrb         = 4'hF;
+    tick();
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    tick();
+    s_axis_tvalid = 1'b0;
+    while (!pready && waited < APB_TIMEOUT) begin
+      tick();
+      waited++;
+    end
+    if (pslverr || waited != 1)
+      reset_error($sformatf("write set up in reset took %0d wait states, PSLVERR %0d", waited, pslverr));
+    tick();
+    psel          = 1'b0;
+    penable       = 1'b0;
+    ready_percent = 50;
+  endtask
+
+  task automatic reset_ports();
+    int unsigned data;
+    bit          error;
+
+    // Pending commit, a queued event, a running front end and input overflow
+    write_reg("COMMIT", reg_of("COMMIT_START_MASK"));
+    repeat (20000) tick();
+    write_reg("CTRL", reg_of("CTRL_RUN_MASK"));
+    write_reg("COMMIT", reg_of("COMMIT_START_MASK"));
+    expect_reg("COMMIT", reg_of("COMMIT_PENDING_MASK"), reg_of("COMMIT_PENDING_MASK"));
+    adc_start(ADC_NOISE, 0);
+    repeat (2000) tick();
+    reset_with_setup(reg_of("OVERLOAD_WINDOW"), 32'h0000_0123);
+    expect_reg("OVERLOAD_WINDOW", 32'h0000_0123);
+    expect_reg("CTRL", 0);
+    expect_reg("COMMIT", 0);
+    expect_reg("EVENT_STATUS", 0);
+    expect_reg("IRQ_STATUS", 0);
+    write_reg("COMMIT", reg_of("COMMIT_START_MASK"));
+    expect_reg("COMMIT", reg_of("COMMIT_PENDING_MASK"), reg_of("COMMIT_PENDING_MASK"));
+
+    // Reset while the commit builds, then an indirect read in the first clock after it
+    repeat (500) tick();
+    rst_n = 1'b0;
+    repeat (RESET_CLOCKS) tick();
+    rst_n = 1'b1;
+    apb(1'b0, reg_of("CHAN_DATA0"), 0, data, error);
+    if (error || data != 0) reset_error($sformatf("CHAN_DATA0 read 0x%08h PSLVERR %0d after reset", data, error));
+    expect_reg("COMMIT", 0);
+    expect_reg("OVERLOAD_WINDOW", 32'h0000_0400);
+
+    // A record consumer that was ready throughout sees no record
+    adc_mode = ADC_IDLE;
+    repeat (2000) tick();
+    if (records_received != 0 || record_errors != 0)
+      reset_error($sformatf("%0d records after reset with no plan", records_received));
+  endtask
+
+  // ===========================================================================
   // Protocol assertions
   // ===========================================================================
 
@@ -939,9 +1018,11 @@ module tb_top;
     consumer_on   = 1'b0;
     irq_allowed   = 1'b0;
 
-    if (test_name == "reset_x") begin
+    if (test_name == "reset_x" || test_name == "reset_ports") begin
       ready_percent = 50;
       reset_from_x();
+      if (test_name == "reset_ports") reset_ports();
+      if (script_errors != 0) $fatal(1, "TEST FAILED %s: %0d errors", test_name, script_errors);
       $display("TEST PASSED %s", test_name);
     end else begin
       read_vectors();

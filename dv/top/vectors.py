@@ -542,6 +542,12 @@ def registers_case(p, coef, profiles):
     s.read("CTRL", 0)
     s.read("IRQ_ENABLE", 0)
 
+    # Interrupt bits 31:9 do not exist
+    s.write("IRQ_ENABLE", 0xFFFF_FE00)
+    s.read("IRQ_ENABLE", 0)
+    s.write("IRQ_STATUS", 0xFFFF_FE00)
+    s.read("IRQ_STATUS", 0)
+
     # Read-only registers
     for register in ("ID", "COMMIT_STATUS", "STATUS_DATA0", "STATUS_DATA1", "EVENT_DATA"):
         s.write(register, 0x5A5A_5A5A, 1)
@@ -1082,6 +1088,82 @@ def overload_case(p, coef, profiles):
     return Case("overload", list(plan.values()), x_re, x_im, result, s, frames=frames)
 
 
+def lock_case(p, coef, profiles):
+    """Lock-set events of opened channels and lock-clear events of a removed signal."""
+    rng = np.random.default_rng(51)
+    frames = 6
+    specs = []
+    for index, slot in enumerate((0, 2, 5, 8, 13, 19, 25)):
+        subband = subband_of_slot(slot, p)
+        specs.append(channel(300 + 2 * index, subband, -120 + 11 * index, 25000, 0))
+        specs.append(channel(301 + 2 * index, subband, 100 - 13 * index, 25000, 0,
+                             fine_freq=0x0040 * index))
+    plan = {entry.channel: entry for entry, _ in specs}
+    count = input_samples(frames, p)
+
+    # Signals of their own, so that removing one leaves the others as they were
+    signals = {entry.channel: AMPLITUDE * psk_signal(count, baud, channel_frequency(entry),
+                                                     np.random.default_rng(1000 + entry.channel))
+               for entry, baud in specs}
+    background = noise(count, NOISE_RMS, rng)
+    x_re, x_im = quantize(sum(signals.values()) + background)
+    first = records(x_re, x_im, [Epoch(0, plan)], 1, coef, profiles, p=p)
+
+    # Channels locked by the end of frame 0 lose their signal at the start of frame 1
+    removed = [ch for ch in sorted(plan) if locked_by(first, ch, 0)][:2]
+    assert removed, "no channel locked by the end of frame 0"
+    stop = slot_sample(1, 0, p)
+    for ch in removed:
+        signals[ch][stop:] = 0
+    x_re, x_im = quantize(sum(signals.values()) + background)
+    result = records(x_re, x_im, [Epoch(0, plan)], frames, coef, profiles, p=p)
+
+    events = lock_events(result.jobs)
+    clears = [e for e in events if not e >> 13 & 1]
+    sets = [e for e in events if e >> 13 & 1]
+    assert sets and any(e & 0x7FF in removed for e in clears), "no lock clear after the removal"
+
+    s = Script()
+    s.irq_enable(IRQ_LOCK_CHANGE)
+
+    # STATUS read back to back while the jobs of a channel end, both words from one job
+    def differs(ch, frame):
+        when = slot_sample(frame, front.slot_of(plan[ch].subband, p), p)
+        choices = status_choices(result, ch, when, p)
+        return len({w0 for w0, _ in choices}) == 2 and len({w1 for _, w1 in choices}) == 2
+
+    watched = max(sorted(plan), key=lambda ch: sum(differs(ch, f) for f in range(1, frames)))
+    slot = front.slot_of(plan[watched].subband, p)
+    for frame in range(1, frames):
+        when = slot_sample(frame, slot, p)
+        s.at(when)
+        s.status(watched, status_choices(result, watched, when, p), repeat=400)
+    print(f"lock: STATUS of channel {watched} watched, both words change in "
+          f"{sum(differs(watched, f) for f in range(1, frames))} of {frames - 1} frames")
+
+    taken = 0
+    jobs = sorted(result.jobs, key=lambda job: job_done(job, p))
+    for frame in range(frames):
+        when = slot_sample(frame, 46, p)
+        done = [job for job in jobs if job_done(job, p) <= when]
+        news = lock_events(done[taken:])
+        taken = len(done)
+        s.at(when)
+        if news:
+            s.irq(1)
+            s.read("IRQ_STATUS", IRQ_LOCK_CHANGE | IRQ_EVENT_PENDING)
+            drain_events(s, news)
+            s.write("IRQ_STATUS", IRQ_LOCK_CHANGE)
+            s.clocks(2)
+            s.irq(0)
+        s.read("IRQ_STATUS", 0)
+    s.at("end")
+    s.irq_enable(0)
+    drain_events(s, lock_events(jobs[taken:]))
+    print(f"lock: {len(sets)} set and {len(clears)} clear events")
+    return Case("lock", list(plan.values()), x_re, x_im, result, s, frames=frames)
+
+
 def build_of_testbench():
     text = (ROOT / "dv" / "top" / "tb.f").read_text()
     if "+define+GDC_REDUCED" in text or "gdc_reduced.f" in text:
@@ -1095,6 +1177,7 @@ SCENARIOS = {
     "retune": retune_case,
     "drop": drop_case,
     "overload": overload_case,
+    "lock": lock_case,
 }
 
 
