@@ -873,12 +873,12 @@ module tb_top;
     tick();
     rst_n   = 1'b1;
     penable = 1'b1;
-    tick();
-    s_axis_tvalid = 1'b0;
     while (!pready && waited < APB_TIMEOUT) begin
       tick();
+      s_axis_tvalid = 1'b0;
       waited++;
     end
+    s_axis_tvalid = 1'b0;
     if (pslverr || waited != 1)
       reset_error($sformatf("write set up in reset took %0d wait states, PSLVERR %0d", waited, pslverr));
     tick();
@@ -891,7 +891,9 @@ module tb_top;
     int unsigned data;
     bit          error;
 
-    // Pending commit, a queued event, a running front end and input overflow
+    cycle_limit = cycles + 64'd200_000;
+
+    // Pending commit, a queued event and a running front end
     write_reg("COMMIT", reg_of("COMMIT_START_MASK"));
     repeat (20000) tick();
     write_reg("CTRL", reg_of("CTRL_RUN_MASK"));

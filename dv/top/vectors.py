@@ -409,6 +409,7 @@ class Case:
     flags: dict = field(default_factory=dict)
     ready_percent: int = 50
     frames: int = 0
+    overload: bool = False
 
 
 def pfb_sample(pfb_frame, p):
@@ -488,6 +489,8 @@ def final_status(result):
 
 
 def write_case(case, out, p):
+    if not case.overload:
+        assert not np.any(front.overload(case.x_re, case.x_im, p=p).frames), "input would flag overload"
     directory = out / case.name
     directory.mkdir(parents=True, exist_ok=True)
     coef = filters.load_prototype(p)
@@ -772,7 +775,7 @@ def input_case(p, coef, profiles):
         s.irq(0)
         s.irq_enable(0)
 
-    return Case("input", [], x_re, x_im, no_jobs(p), s, flags=flags)
+    return Case("input", [], x_re, x_im, no_jobs(p), s, flags=flags, overload=True)
 
 
 def locked_by(result, channel, frame):
@@ -923,7 +926,8 @@ def drop_case(p, coef, profiles):
     plan = {entry.channel: entry for entry, _ in specs}
 
     count = input_samples(frames, p)
-    x_re, x_im = quantize(psk_sum(specs, count, rng) + noise(count, NOISE_RMS, rng))
+    # Scaled so that the sum of 154 channels stays below the overload threshold
+    x_re, x_im = quantize(0.25 * psk_sum(specs, count, rng) + noise(count, NOISE_RMS, rng))
     result = records(x_re, x_im, [Epoch(0, plan)], frames, coef, profiles, NO_LOCK, p=p)
 
     # Records of frame 0 in arrival order, group by group
@@ -1085,7 +1089,8 @@ def overload_case(p, coef, profiles):
     s.irq_enable(0)
     print(f"overload: deficit {deficit:.2f}, bound {bound} samples, recovered jobs {recovered}, "
           f"flagged {sum(job.overload for job in result.jobs)} of {len(result.jobs)} jobs")
-    return Case("overload", list(plan.values()), x_re, x_im, result, s, frames=frames)
+    return Case("overload", list(plan.values()), x_re, x_im, result, s, frames=frames,
+                overload=True)
 
 
 def lock_case(p, coef, profiles):

@@ -194,6 +194,13 @@ def records(x_re, x_im, epochs, frames, coef, profiles, cfg=LoopConfig(), p=FULL
         job.locks = (before, (loop.timing_lock, loop.carrier_lock))
         result.setdefault(job.channel, []).extend(out)
     status = {ch: loops[ch].status_words() for ch in loops}
+
+    # A channel disabled in the plan of the last frame reads 0
+    last = epoch_of(epochs, frames - 1)
+    enabled = {entry.channel for entry in last.enabled()} if last is not None else set()
+    for ch in status:
+        if ch not in enabled:
+            status[ch] = (0, 0)
     return Result(jobs, result, status)
 
 
