@@ -325,7 +325,7 @@ per sample.
 The deficit ``D`` that a burst leaves is bounded in two ways. Each sample read
 during the burst lowers ``G`` by at most ``2^(2 - s)``. A full-scale input
 gives ``L`` at most 48,128, so ``G`` never falls below
-``G_min = 32 (agc_reference - 48,128) - 1`` in units of 2^-16, which is
+``G_min = 32 (agc_reference - 48,128) - 16`` in units of 2^-16, which is
 -10.5 in log2 amplitude at the reset reference. ``D`` is at most the gain
 before the burst minus ``G_min``.
 
