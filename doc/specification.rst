@@ -336,12 +336,13 @@ still carry the burst through the half-band histories, with ``B`` of 0, 11 and
 amplitude (0.75 dB, 32 units of the STATUS field ``AGC_GAIN``) of its value in
 the same run without the burst after at most
 
-``N = B + ceil(2^(s - 2) max(0, D - 4)) + ceil(ln(8 min(D, 4)) / -ln(1 - 2^-s)) + 2``
+``N = B + ceil(2^(s - 2) max(0, D - 4)) + ceil(ln(8 min(D, 4)) / -ln(1 - 2^-s)) + max(2, 2^(s - 2))``
 
 read samples. The bound holds for ``agc_shift`` from 1 to 8 and a channel
 input of constant envelope, such as a tone, on which the AGC has settled
-before the burst. The last term of 2 covers the rounding and the clamp step
-that falls just short of ``2^(2 - s)``.
+before the burst, with ``D`` of 1/8 or more. The last term covers the
+rounding, the clamp step that falls just short of ``2^(2 - s)`` and the
+ripple of Mitchell's logarithm on a tone.
 
 A channel with ``rate_step`` ``r`` reads ``2 / r`` samples per symbol, so the
 bound in symbols is ``ceil(N r / 2) + 1``. The table gives ``N`` at the reset
@@ -350,11 +351,11 @@ bound in symbols is ``ceil(N r / 2) + 1``. The table gives ``N`` at the reset
 ================  =========  ===================  ===========================
 Deficit ``D``     ``B``      ``N`` (samples)      Symbols at ``r`` = 1.0
 ================  =========  ===================  ===========================
-1                 0          68                   35
-4                 0          112                  57
-12.5              0          180                  91
-12.5              11         191                  97
-12.5              16         196                  99
+1                 0          74                   38
+4                 0          118                  60
+12.5              0          186                  94
+12.5              11         197                  100
+12.5              16         202                  102
 ================  =========  ===================  ===========================
 
 A top-level test compares ``AGC_GAIN`` in the STATUS of every job that ends at
