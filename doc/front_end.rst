@@ -387,7 +387,8 @@ Test                    Stimulus and check
 ``overflow_burst``      Burst of 400 back-to-back samples during a fold. Flag, count,
                         one event, clear, and a bit-exact run after a restart
 ``overload``            Tone peaks and ``tuser`` hits against a reference detector in the
-                        testbench. Overload bit of every fold, flag, event, window count
+                        testbench. Overload bit of every fold, flag, event, window count,
+                        and a clear in the clock of an overloaded sample, which is lost
 ``run_restart``         Stop inside PFB frame 7 gives folds 0 to 6 only, input while
                         stopped is ignored, and a restart is bit-exact from frame 0
 ``coef_refused``        Write and read refused while running, with no effect on the folds,
@@ -401,8 +402,8 @@ Test                    Stimulus and check
                         (sub-band buffer)
 ``forward_jobs``        Random sub-band samples (with the most negative code in odd
                         frames), stub scheduler issuing nine sub-bands. Every slot start,
-                        job contents bit-exact, overload at both window edges, start
-                        delay at most one PFB frame
+                        job contents bit-exact, overload at both edges of a job's 1,047
+                        PFB frames of input, start delay at most one PFB frame
 ``stream_gaps``         As above with idle clocks in the input and varying frame spacing
 ``min_spacing``         As above at the shortest frame spacing that the slot allows
 ``run_stop``            Stop during the fourth job, which completes, no start while
