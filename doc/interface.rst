@@ -508,7 +508,10 @@ for each flag that differs. When both flags differ, the timing event comes
 first and the carrier event follows in the next clock. A flag that sets and
 clears again within one job posts nothing, and a disabled or restarted channel
 posts no event for the flags it held before. The events of one channel are
-posted in job order, and the order between channels is not specified.
+posted in job order, and the order between channels is not specified. When
+many channels lock at about the same time, for example after a commit that
+restarts hundreds of channels, their events can fill the queue and set
+``EVENT_STATUS.LOST``, and the lock flags in STATUS stay the reference.
 
 Events from different units that arrive in the same clock are all queued, in
 the order front end, scheduler, symbol engine, output formatter. When the queue
