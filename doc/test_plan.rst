@@ -100,7 +100,10 @@ Test                   Stimulus and check
 ``overload``           ADC overload burst, flagged records, overload event and
                        interrupt, AGC gain falling and recovering within the
                        bound of the design description
-``lock``               Lock-set and lock-clear events and their interrupt
+``lock``               Lock-set and lock-clear events and their interrupt, and
+                       STATUS read back to back while a channel's jobs end
+``overrun``            A forward job skipped because every pool buffer is held,
+                       with its count, events and interrupt
 ``reset_ports``        Reset with a commit pending and in a commit build, a
                        transfer set up in reset, and an access on every port in
                        the first clock after reset

@@ -301,6 +301,7 @@ IRQ_COMMIT_REJECTED = 1 << 1
 IRQ_INPUT_OVERFLOW  = 1 << 2
 IRQ_ADC_OVERLOAD    = 1 << 3
 IRQ_RECORD_DROP     = 1 << 4
+IRQ_SUBBAND_OVERRUN = 1 << 5
 IRQ_EVENT_PENDING   = 1 << 6
 IRQ_EVENT_LOST      = 1 << 7
 IRQ_LOCK_CHANGE     = 1 << 8
@@ -311,6 +312,7 @@ EVENT_COMMIT_REJECTED = 3
 EVENT_INPUT_OVERFLOW  = 4
 EVENT_ADC_OVERLOAD    = 5
 EVENT_RECORD_DROP     = 6
+EVENT_SUBBAND_OVERRUN = 7
 
 COMMIT_PENDING  = 1
 COMMIT_APPLIED  = 2
@@ -1169,6 +1171,48 @@ def lock_case(p, coef, profiles):
     return Case("lock", list(plan.values()), x_re, x_im, result, s, frames=frames)
 
 
+def overrun_case(p, coef, profiles):
+    """A sub-band whose forward job finds every pool buffer held."""
+    rng = np.random.default_rng(61)
+    frames = 2
+
+    # 64 channel jobs on the spectrum of slot 0 keep its buffer for about 64 x 128
+    # clocks, the jobs of slots 1 to 3 wait behind them, so slot 4 finds no buffer
+    specs = [channel(k, subband_of_slot(0, p), -256 + 8 * k, 25000, 0) for k in range(64)]
+    specs += [channel(100 + slot, subband_of_slot(slot, p), 20 * slot, 25000, 0)
+              for slot in (1, 2, 3, 4)]
+    plan = {entry.channel: entry for entry, _ in specs}
+    skipped = subband_of_slot(4, p)
+    served = {ch: entry for ch, entry in plan.items() if entry.subband != skipped}
+
+    count = input_samples(frames, p)
+    x_re, x_im = quantize(0.25 * psk_sum(specs, count, rng) + noise(count, NOISE_RMS, rng))
+    result = records(x_re, x_im, [Epoch(0, served)], frames, coef, profiles, NO_LOCK, p=p)
+
+    s = Script()
+    s.write("LOCK_THRESHOLD", 0)
+    s.at("end")
+    s.read("SUBBAND_OVERRUN_COUNT", frames)
+    s.read("IRQ_STATUS", IRQ_SUBBAND_OVERRUN | IRQ_EVENT_PENDING)
+    s.irq_enable(IRQ_SUBBAND_OVERRUN)
+    s.clocks(2)
+    s.irq(1)
+    s.irq_enable(0)
+    s.irq(0)
+    s.irq_enable(IRQ_SUBBAND_OVERRUN)
+    s.write("IRQ_STATUS", IRQ_SUBBAND_OVERRUN)
+    s.clocks(2)
+    s.irq(0)
+    s.irq_enable(0)
+    s.read("EVENT_STATUS", frames)
+    s.events([event(EVENT_SUBBAND_OVERRUN, skipped | frame << 8) for frame in range(frames)])
+    s.write("SUBBAND_OVERRUN_COUNT", 0)
+    s.read("SUBBAND_OVERRUN_COUNT", 0)
+    s.read("IRQ_STATUS", 0)
+    s.status(104, [(0, 0)])
+    return Case("overrun", list(plan.values()), x_re, x_im, result, s, frames=frames)
+
+
 def build_of_testbench():
     text = (ROOT / "dv" / "top" / "tb.f").read_text()
     if "+define+GDC_REDUCED" in text or "gdc_reduced.f" in text:
@@ -1183,6 +1227,7 @@ SCENARIOS = {
     "drop": drop_case,
     "overload": overload_case,
     "lock": lock_case,
+    "overrun": overrun_case,
 }
 
 
