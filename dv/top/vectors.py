@@ -1009,7 +1009,7 @@ def recovery_bound(deficit, halfbands, cfg=LoopConfig()):
     extra = {0: 0, 1: 11, 2: 16}[halfbands]
     slope = int(np.ceil(2 ** (shift - 2) * max(0.0, deficit - 4)))
     decay = int(np.ceil(np.log(8 * min(deficit, 4)) / -np.log(1 - 2.0 ** -shift))) if deficit > 0.125 else 0
-    return extra + slope + decay + 2
+    return extra + slope + decay + max(2, 2 ** (shift - 2))
 
 
 def overload_case(p, coef, profiles):
