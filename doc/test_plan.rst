@@ -91,6 +91,8 @@ Test                   Stimulus and check
 ``input``              Over-range and threshold hits in overload windows, gaps
                        in ``s_axis_tvalid``, input overflow bursts, their counts,
                        flags, events and interrupts
+``input_rate``         The fastest input that the interface section allows,
+                       with no drop and every record checked
 ``retune``             The firmware example committed under traffic together
                        with a move from an odd to an even sub-band, a disable
                        and a change of a channel whose old job is in flight at

@@ -112,11 +112,14 @@ module tb_top;
 
   entry_t entries[$];
 
-  // Sample flags: over-range, back to back, long gap before
+  // Sample flags: over-range, back to back, long gap, two clocks, pause before
   localparam int FLAG_TUSER = 1;
   localparam int FLAG_BURST = 2;
   localparam int FLAG_GAP   = 4;
+  localparam int FLAG_PAIR  = 8;
+  localparam int FLAG_PAUSE = 16;
   localparam int LONG_GAP   = 64;
+  localparam int PAUSE      = 600;
 
   int unsigned sample_flags[int];
   string       script[$];
@@ -211,6 +214,12 @@ module tb_top;
         end else if (adc_mode == ADC_PLAY && sample_flags.exists(adc_next + 1)
                      && (sample_flags[adc_next + 1] & FLAG_GAP) != 0) begin
           adc_gap <= LONG_GAP;
+        end else if (adc_mode == ADC_PLAY && sample_flags.exists(adc_next + 1)
+                     && (sample_flags[adc_next + 1] & FLAG_PAIR) != 0) begin
+          adc_gap <= 2;
+        end else if (adc_mode == ADC_PLAY && sample_flags.exists(adc_next + 1)
+                     && (sample_flags[adc_next + 1] & FLAG_PAUSE) != 0) begin
+          adc_gap <= PAUSE;
         end else if (adc_excess >= 3) begin
           adc_gap    <= 7;
           adc_excess <= adc_excess - 1;

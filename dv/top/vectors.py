@@ -321,6 +321,8 @@ COMMIT_REJECTED = 4
 FLAG_TUSER = 1
 FLAG_BURST = 2
 FLAG_GAP   = 4
+FLAG_PAIR  = 8
+FLAG_PAUSE = 16
 
 ALL = 0xFFFFFFFF
 
@@ -1213,6 +1215,39 @@ def overrun_case(p, coef, profiles):
     return Case("overrun", list(plan.values()), x_re, x_im, result, s, frames=frames)
 
 
+def input_rate_case(p, coef, profiles):
+    """Input at the fastest rate that the interface section allows, with no drop."""
+    rng = np.random.default_rng(71)
+    frames = 2
+    specs = [channel(117, 42 if p.SUBBANDS == 256 else 10, -37, 12500, 1, fine_freq=0x01A2, profile=3),
+             channel(5, 21, 40, 25000, 0),
+             channel(6, 18, -7, 6250, 2, fine_freq=0x0040)]
+    plan = {entry.channel: entry for entry, _ in specs}
+    count = input_samples(frames, p)
+    x_re, x_im = quantize(psk_sum(specs, count, rng) + noise(count, NOISE_RMS, rng))
+    result = records(x_re, x_im, [Epoch(0, plan)], frames, coef, profiles, p=p)
+
+    # Groups of 65 samples two clocks apart and a pause of 600 clocks, so that any
+    # 130 consecutive samples span at least 780 clocks, over 100 slots of frame 0
+    # and over the priming
+    flags = {}
+    for first, stop in ((pfb_sample(100, p), pfb_sample(400, p)),
+                        (slot_sample(0, 100, p), slot_sample(0, 200, p))):
+        for group in range(first, stop, 65):
+            flags[group] = FLAG_PAUSE
+            for index in range(group + 1, min(group + 65, stop)):
+                flags[index] = FLAG_PAIR
+
+    s = Script()
+    s.at(slot_sample(0, 200, p))
+    s.read("INPUT_OVERFLOW_COUNT", 0)
+    s.read("IRQ_STATUS", 0, IRQ_INPUT_OVERFLOW)
+    s.at("end")
+    drain_events(s, lock_events(result.jobs))
+    return Case("input_rate", list(plan.values()), x_re, x_im, result, s, flags=flags,
+                frames=frames)
+
+
 def build_of_testbench():
     text = (ROOT / "dv" / "top" / "tb.f").read_text()
     if "+define+GDC_REDUCED" in text or "gdc_reduced.f" in text:
@@ -1228,6 +1263,7 @@ SCENARIOS = {
     "overload": overload_case,
     "lock": lock_case,
     "overrun": overrun_case,
+    "input_rate": input_rate_case,
 }
 
 
