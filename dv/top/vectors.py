@@ -6,7 +6,7 @@
 import argparse
 import re
 import sys
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 from pathlib import Path
 
 import numpy as np
@@ -787,12 +787,14 @@ def locked_by(result, channel, frame):
     return bool(jobs) and jobs[-1].locks[1] == (1, 1)
 
 
-def event_reads(script, result, frames, slots, p, extra=None):
+def event_reads(script, result, frames, slots, p, extra=None, skip=()):
     """Drain the events at slots of every frame at which no channel job runs."""
     taken = 0
     jobs = sorted(result.jobs, key=lambda job: job_done(job, p))
     for frame in range(frames):
         for slot in slots:
+            if (frame, slot) in skip:
+                continue
             when = slot_sample(frame, slot, p)
             busy = [job.channel for job in result.jobs if job_start(job, p) <= when < job_done(job, p)]
             assert not busy, f"slot {slot} of frame {frame} is not quiet: {busy}"
@@ -863,6 +865,21 @@ def retune_case(p, coef, profiles):
     for ch in locked[:6] + [9, 10]:
         s.status(ch, status_choices(result, ch, check, p))
 
+    # A rejected commit leaves the active plan as it is
+    bad = Entry(channel=500, enable=True, mod=6, subband=5, bin_offset=0, fine_freq=0,
+                profile=0, halfbands=0, rate_step=rate_step(25000, 0, p))
+    s.at(slot_sample(1, 150, p))
+    s.entry(bad)
+    s.write("COMMIT", 1)
+    s.write("COMMIT", 1, 1)
+    s.write("CHAN_DATA0", 0, 1)
+    s.poll("COMMIT", COMMIT_PENDING, 0, 3 * p.FRAME_PFB_FRAMES * p.PFB_FRAME_CLOCKS)
+    s.read("COMMIT", COMMIT_REJECTED)
+    s.read("COMMIT_STATUS", 4 | 500 << 16)
+    s.read("IRQ_STATUS", IRQ_COMMIT_REJECTED, IRQ_COMMIT_REJECTED)
+    s.write("IRQ_STATUS", IRQ_COMMIT_REJECTED)
+    s.entry(replace(bad, enable=False, mod=0, rate_step=0))
+
     # The commit, a second commit and a shadow write while it is pending
     commit_slot = 150
     s.at(slot_sample(commit_frame, commit_slot, p))
@@ -893,9 +910,19 @@ def retune_case(p, coef, profiles):
     s.status(disabled_channel, [(0, 0)])
     s.status(117, [(0, 0)])
 
+    # The old-plan jobs of channels 9 and 10 store status after the boundary, which
+    # must not show. Channel 10 may have stored its first new job by this read.
+    s.at(boundary + pfb_sample(4, p))
+    new_job = [job for job in result.jobs if job.channel == 10 and job.frame == commit_frame + 1]
+    s.status(10, [(0, 0), new_job[0].status])
+    s.at(slot_sample(commit_frame + 1, 30, p))
+    s.status(9, [(0, 0)])
+
     event_reads(s, result, frames, quiet_slots, p,
                 extra={(commit_frame + 1, quiet_slots[0]):
-                       [event(EVENT_COMMIT_APPLIED, (commit_frame + 1) & 0xFF)]})
+                       [event(EVENT_COMMIT_APPLIED, (commit_frame + 1) & 0xFF)],
+                       (2, quiet_slots[0]): [event(EVENT_COMMIT_REJECTED, 4 | 500 << 4)]},
+                skip={(1, quiet_slots[-1])})
     return Case("retune", [entry for entry, _ in running], x_re, x_im, result, s,
                 frames=frames)
 
