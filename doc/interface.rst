@@ -18,8 +18,13 @@ numbers that are accepted.
 =======
 
 The top level ``gdc_top`` has the ports below. Every output is driven from a
-register, and ``m_axis_tvalid`` and ``pready`` are also gated low while
-``rst_n`` is low.
+register, with three exceptions that follow ``rst_n`` in the same clock.
+``s_axis_tready`` is ``rst_n`` itself, and ``m_axis_tvalid`` and ``pready``
+are registers gated low while ``rst_n`` is low. A registered ready could
+either take a transfer in the first clock of reset or refuse one in the first
+clock after it, so these three paths from ``rst_n`` stay combinational and
+the constraints give them their own budget. They are the only paths from an
+input to an output.
 
 ==================  =========  =====  =============================================
 Port                Direction  Width  Function
@@ -49,15 +54,46 @@ Port                Direction  Width  Function
 2 Input Stream
 ==============
 
-A sample is taken in every clock in which ``s_axis_tvalid`` and
+A sample is transferred in every clock in which ``s_axis_tvalid`` and
 ``s_axis_tready`` are both high. Samples are two's complement, 16 bits each
-for I and Q. ``s_axis_tready`` is held high whenever ``rst_n`` is high, so the
-source is never stalled. A sample that finds the front end's input FIFO full is
-dropped. It increments ``INPUT_OVERFLOW_COUNT`` and sets the front end's
-sticky overflow flag (``IRQ_STATUS.INPUT_OVERFLOW``). An input-overflow event
-is posted when the flag goes from 0 to 1. While ``CTRL.RUN`` is 0 samples are
-accepted and discarded. The nominal rate is one
-sample per 7.5 clocks, and frame timing is counted in samples, never in clocks.
+for I and Q, and ``s_axis_tuser`` marks an ADC over-range of the sample.
+``s_axis_tready`` is high whenever ``rst_n`` is high, so the source is never
+stalled. The nominal rate is one sample per 7.5 clocks.
+
+``s_axis_tvalid`` may stay low for any number of clocks between samples.
+Such gaps take nothing and count for nothing, because all frame timing is
+counted in samples, never in clocks, so a gap only delays the PFB frames that
+follow it.
+
+While the front end is stopped (after reset and after ``CTRL.RUN`` is
+cleared), every transferred sample is discarded, and it is neither counted nor
+examined for overload. While it runs, every transferred sample is accepted
+into an input FIFO of 4 samples, and a sample that finds the FIFO full is
+dropped. A sample is taken while running when ``CTRL.RUN`` is 1 in the clock
+of its transfer, as the Polyphase Front End and Sub-Band Buffer section,
+section 1.6, gives.
+
+No sample is dropped while the source sends at most one sample in every two
+clocks and every 130 consecutive samples span at least 780 clocks, which the
+nominal rate meets with room to spare and with gaps anywhere. A faster source
+can lose samples, and which ones depends on the fold timing. The transaction
+model does not predict the records of a run after a drop.
+
+Each dropped sample increments ``INPUT_OVERFLOW_COUNT`` (16 bits, saturating
+at 65,535) and sets the sticky overflow flag, which ``IRQ_STATUS.INPUT_OVERFLOW``
+reads. An input-overflow event (kind 4) is posted when the flag goes from 0 to
+1, with the count including that sample. A write of 1 to
+``IRQ_STATUS.INPUT_OVERFLOW``, or any write to ``INPUT_OVERFLOW_COUNT``,
+clears the flag and the count. A drop in the clock in which the clear reaches
+the front end wins, so the clear is lost, the flag stays set, the count
+increments and no new event is posted. A dropped sample is not numbered, so the following
+samples keep the sample and frame numbers of section 9.1 of the design
+description in the order in which they are accepted. A dropped sample is not
+examined for overload.
+
+The over-range bit of an accepted sample is a hit of the overload detection
+whatever its I and Q values, by the rule of the design description, section
+9.1. It has no other effect, and the sample itself is processed as usual.
 
 3 Output Stream and Records
 ===========================
@@ -71,12 +107,9 @@ no earlier than 2 clocks after the symbol engine hands it over, and with
 ``m_axis_tready`` held high the port delivers one record per clock.
 
 Records of one channel leave in sequence order. The order between channels is
-not guaranteed. Records wait in a FIFO of 4,096 records. A record that arrives
-while 4,096 records are held is dropped, even if a record leaves in the same
-clock. Each dropped record increments the channel's dropped-symbol count (in
-STATUS) and ``RECORD_DROP_COUNT``. One record-drop event is posted for every
-channel job that lost one record or more, when the last record of that job
-arrives. The consumer can never stall the receiver.
+not guaranteed. Records wait in a FIFO of 4,096 records. The consumer can
+never stall the receiver, so records are dropped when the FIFO is full, by
+the rule of section 3.1.
 
 The record fields are listed below. Soft values are two's complement.
 
@@ -91,11 +124,42 @@ Bits       Field         Meaning
 37         restart       First record after the channel was (re)started
 36         skip          Timing loop skipped an interpolant before this symbol
 35         stuff         Timing loop stuffed an interpolant for this symbol
-34         overload      Derived from an input window with an ADC overload
+34         overload      Job overloaded (design description, section 9.1)
 33:32      reserved      0
 31:16      soft_q        Soft Q
 15:0       soft_i        Soft I
 =========  ============  ======================================================
+
+3.1 Record Drops
+----------------
+
+The FIFO holds every record that it has accepted and that has not yet been
+transferred on the port, including the record offered on ``m_axis_tdata``. A
+record that arrives from the symbol engine in a clock in which the FIFO holds
+4,096 records is dropped, even if a record leaves in the same clock. Any other
+record is accepted and leaves exactly once. A record is always dropped or
+kept whole, and a dropped record never reaches the port.
+
+The records of a channel that reach the port are therefore its records in
+sequence order with the dropped ones missing, and the gaps in their sequence
+numbers are the drops. While ``m_axis_tready`` is held low, the FIFO keeps the
+first 4,096 records that arrive and drops every later one, so each channel
+keeps the earliest of its records. Which channels lose records depends on the
+order of arrival between channels, which is not specified.
+
+Each dropped record is counted twice.
+
+* ``RECORD_DROP_COUNT`` counts every dropped record (32 bits, saturating,
+  cleared by a write).
+* The channel's dropped-symbol count (``STATUS_DATA1.DROP_COUNT``, 16 bits,
+  saturating) counts the dropped records of the channel since its last
+  restart. STATUS holds the count stored at the end of the channel's latest
+  job, which includes every drop of that job's records.
+
+One record-drop event (kind 6, with the channel) is posted for every channel
+job that lost one record or more, in the clock after the job's last record
+arrives, whether that record is kept or dropped. Each event sets
+``IRQ_STATUS.RECORD_DROP``. A job that lost no record posts no event.
 
 4 Register Access
 =================
@@ -107,9 +171,11 @@ The APB4 completer runs on ``clk``. Addresses are byte addresses and every
 register is 32 bits wide at an address that is a multiple of 4. A transfer to
 a direct register completes with no wait state, so ``pready`` is high in the
 first access-phase clock. A transfer to ``EVENT_DATA``, ``EVENT_STATUS``,
-``CHAN_DATA0..2``, ``STATUS_DATA0..1``, ``PROFILE_DATA`` or ``PFB_COEF_DATA``
-reaches into a unit. It has two wait states more than the unit takes to
-answer, and the unit answers when its memory has a free cycle. An engine that
+``CHAN_DATA0..2``, ``PROFILE_DATA`` or ``PFB_COEF_DATA`` reaches into a unit.
+It has two wait states more than the unit takes to answer, and the unit
+answers when its memory has a free cycle. A read of ``STATUS_DATA0`` makes two
+such fetches one clock apart (section 7.2), so it has five wait states more
+than the unit takes for both, and ``STATUS_DATA1`` is a direct register. An engine that
 owns the memory can hold the answer off. The longest waits are for
 ``PFB_COEF_DATA`` just after ``CTRL.RUN`` is cleared, which waits until the
 front end has finished its last fold (up to about 800 clocks), and for
@@ -151,12 +217,23 @@ Access to ``PFB_COEF_DATA`` while ``CTRL.RUN`` is 1         The coefficient and 
 Access that the unit behind it refuses                      The unit's memory and the index register
 ==========================================================  ========================================
 
+A transfer is decoded from ``paddr``, ``pwrite``, ``pwdata`` and ``pstrb`` as
+they stand in its setup phase. ``pprot`` has no effect on any transfer, so a
+non-secure, unprivileged or instruction access is served like any other.
+
 4.4 Reset
 ---------
 
-``pready`` is low while ``rst_n`` is low, and no transfer is taken in reset. A
+No port takes a transfer while the logic behind it is in reset.
+``s_axis_tready``, ``pready`` and ``m_axis_tvalid`` are low in every clock in
+which ``rst_n`` is low, and ``s_axis_tready`` is high from the first clock
+after reset, in which a sample is transferred (and discarded, because
+``CTRL.RUN`` is 0). ``pready`` is low while ``rst_n`` is low, and no transfer is taken in reset. A
 transfer whose setup phase starts in reset is taken in the first clock after
-reset and has one wait state more than section 4.1 gives. A transfer that starts in the first
+reset and has one wait state more than section 4.1 gives. For example, a write
+to a direct register whose setup phase is the last clock of reset, with
+``penable`` high from the first clock after it, sees ``pready`` high in its
+second access-phase clock. A transfer that starts in the first
 clock after reset is served normally, with the wait states of section 4.1 if it
 reaches into a unit. Reset sets every register to its reset value, empties the
 event queue and the record FIFO, and cancels a pending commit. After reset
@@ -237,6 +314,16 @@ Bit    Field       Meaning
 while the next one is pending. ``COMMIT_STATUS`` describes the last finished
 commit. It reads 0 after reset and after a commit that was applied.
 
+Field ranges are checked when a commit is built, never when a channel word is
+written. Only enabled channels are checked. A channel fails when its
+``SUBBAND`` is ``SUBBANDS`` or more (reason 1), its ``PROFILE`` is 8 or more
+(reason 2, which the 3-bit field cannot reach), its ``HALFBANDS`` is 3
+(reason 3), or its ``MOD`` is 5 to 7 (reason 4), and the first of these in
+that order gives the reason. The commit is rejected for the lowest-numbered
+failing channel, whose number goes to ``INDEX``. A commit-rejected event
+carries the same reason and channel, and sets ``IRQ_STATUS.COMMIT_REJECTED``.
+The active plan and the shadow table are left as they are.
+
 =======  ==========  ==========================================================
 Bits     Field       Meaning
 =======  ==========  ==========================================================
@@ -256,7 +343,11 @@ the front end's sticky flags. A write of 1 clears the flag in the front end, and
 clearing ``INPUT_OVERFLOW`` also clears ``INPUT_OVERFLOW_COUNT``. Because the
 front end posts its event only when a flag rises, a new event of these kinds
 follows only after the flag is cleared. ``EVENT_PENDING`` is 1 while the event
-queue holds an event, and writes to it are ignored.
+queue holds an event, and writes to it are ignored, so it is cleared only by
+reading the queue empty. ``EVENT_LOST`` is set when an event is dropped at a
+full queue. Every bit is raised by its source whatever ``IRQ_ENABLE`` holds,
+and the enable only masks it from ``irq``. Writes to bits 31:9 are ignored,
+and they read 0 in both registers.
 
 =====  ===================  ===================================================
 Bit    Field                Set by
@@ -269,6 +360,7 @@ Bit    Field                Set by
 5      SUBBAND_OVERRUN      Sub-band overrun event
 6      EVENT_PENDING        Event queue not empty (level)
 7      EVENT_LOST           An event was dropped at a full queue
+8      LOCK_CHANGE          Lock-change event
 =====  ===================  ===================================================
 
 6.3 Counters and Overload Detection
@@ -352,11 +444,19 @@ DATA2      19:0     RATE_STEP    Timing step, unsigned with 19 fraction bits
 7.2 Channel Status
 ------------------
 
-``STATUS_INDEX`` (bits 10:0) selects a channel. A read of ``STATUS_DATA0`` or
-``STATUS_DATA1`` returns one word of the channel's status as stored at the end
-of its latest completed job. The two words are fetched separately, so a job
-that ends between the two reads can make them belong to different jobs. A
-channel that is disabled in the active plan reads 0.
+``STATUS_INDEX`` (bits 10:0) selects a channel. A read of ``STATUS_DATA0``
+takes a snapshot of both words of the channel's status, as stored at the end
+of one job, and returns word 0. A read of ``STATUS_DATA1`` returns word 1 of
+the latest snapshot, whatever ``STATUS_INDEX`` holds by then, with no wait
+state and no access to the unit. Firmware therefore reads ``STATUS_DATA0``
+and then ``STATUS_DATA1``, and the two words always come from the same job.
+The snapshot is 0 after reset. A channel that is disabled in the active plan
+reads 0 in both words.
+
+The register file fetches the two words one after the other. When the status
+of the selected channel is stored, or a plan is activated or a commit rejected,
+between the two fetches, it fetches both again, so a read of ``STATUS_DATA0``
+can take up to three pairs of fetches.
 
 =========  =======  ============  ==============================================
 Word       Bits     Field         Meaning
@@ -389,7 +489,8 @@ bits 27:0. Bits of the information that are not listed are 0.
 ====  ==================  =====================================================
 Kind  Event               Information
 ====  ==================  =====================================================
-1     Lock change         Reserved, not posted by this release
+1     Lock change         10:0 channel, 12 lock (0 timing, 1 carrier), 13 new
+                          value of the flag
 2     Commit applied      7:0 frame from which the plan is active, 8 applied
                           at once (``CTRL.RUN`` 0, frame field 0)
 3     Commit rejected     3:0 reason, 14:4 channel (as ``COMMIT_STATUS``)
@@ -398,6 +499,19 @@ Kind  Event               Information
 6     Record drop         10:0 channel
 7     Sub-band overrun    7:0 sub-band, 15:8 frame
 ====  ==================  =====================================================
+
+A lock-change event is posted by the symbol engine when it stores the status
+of a channel at the end of a job. It compares the timing lock and carrier lock
+flags that it stores with the flags of the context that it loaded at the start
+of the job, or with 0 for a job that has ``restart`` set, and posts one event
+for each flag that differs. When both flags differ, the timing event comes
+first and the carrier event follows in the next clock. A flag that sets and
+clears again within one job posts nothing, and a disabled or restarted channel
+posts no event for the flags it held before. The events of one channel are
+posted in job order, and the order between channels is not specified. When
+many channels lock at about the same time, for example after a commit that
+restarts hundreds of channels, their events can fill the queue and set
+``EVENT_STATUS.LOST``, and the lock flags in STATUS stay the reference.
 
 Events from different units that arrive in the same clock are all queued, in
 the order front end, scheduler, symbol engine, output formatter. When the queue
@@ -420,8 +534,9 @@ APB access to ``PROFILE_DATA`` while bins are read    The access waits for a fre
                                                       may see old and new bins
 APB access to ``CHAN_DATA`` during a commit build     Reads wait for a free cycle. Writes
                                                       are refused
-APB read of ``STATUS_DATA`` during a status store     The read waits. The order is free, so
-                                                      it returns the old or the new status
+APB read of ``STATUS_DATA0`` during a status store    The read waits. The order is free, so
+                                                      the snapshot holds the old or the new
+                                                      status, both words from one job
 ``COMMIT`` write while a commit is pending            Refused with ``pslverr``
 Event posted in the clock that ``EVENT_DATA`` pops    Both take place. Room is judged before
                                                       the pop, so a full queue still loses
