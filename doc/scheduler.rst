@@ -269,8 +269,10 @@ delays a forward job.
 8.1 Memories
 ------------
 
-The table gives the context memories. Each is one ``gdc_ram_sp`` of
-``CTX_BEAT_W`` bits, and a channel's beats sit at ``channel * beats + beat``.
+The table gives the context memories. Each is ``CTX_BEAT_W`` bits wide, and a
+channel's beats sit at ``channel * beats + beat``. A memory is split into banks
+of 4,096 beats (two macro rows), each a ``gdc_ram_sp`` with request registers
+of its own, so that no address or data net drives more than one bank.
 
 ===============  ==================  ====================
 Memory           Beats per channel   Full-build depth
@@ -284,13 +286,14 @@ Status           1                   2,048
 ------------------
 
 ``store_ready`` is 1 whenever the unit is out of reset, and a store beat is
-written two clocks after it is taken. A load request is held in a one-entry
-buffer and read one beat per clock in index order. Stores take the memory
-ahead of loads, so load beats can arrive with gaps, and each beat comes with
-its ``load_index``. A client must not request a second load before the first
-has started. Because a channel has at most one job in flight and the credit
-follows the job's last store, a context is never read before its previous
-write-back.
+written three clocks after it is taken. A read reaches the banks one clock
+after it wins the memory, and its beat returns four clocks after it wins. A
+load request is held in a one-entry buffer and read one beat per clock in
+index order. Stores take the memory ahead of loads, so load beats can arrive
+with gaps, and each beat comes with its ``load_index``. A client must not
+request a second load before the first has started. Because a channel has at
+most one job in flight and the credit follows the job's last store, a context
+is never read before its previous write-back.
 
 8.3 STATUS
 ----------

@@ -27,6 +27,13 @@ module gdc_scheduler_context
   localparam int ADDRESS_W = $clog2(DEPTH);
   localparam int BEAT_W    = (BEATS > 1) ? $clog2(BEATS) : 1;
 
+  // Banks of two macro rows
+  localparam int BANK_DEPTH     = 4096;
+  localparam int BANKS          = (DEPTH + BANK_DEPTH - 1) / BANK_DEPTH;
+  localparam int BANK_W         = (BANKS > 1) ? $clog2(BANKS) : 1;
+  localparam int BANK_ADDRESS_W = $clog2(BANK_DEPTH);
+  localparam int READ_LATENCY   = RAM_READ_LATENCY + 1;
+
   typedef enum logic [1:0] {
     LOAD_IDLE,
     LOAD_BASE,
@@ -145,55 +152,118 @@ module gdc_scheduler_context
   end
 
   // ===========================================================================
-  // Memory
+  // Request
   // ===========================================================================
 
-  logic                        ram_enable;
-  logic [ADDRESS_W-1:0]        ram_address;
-  logic [CTX_BEAT_W-1:0]       ram_read_data;
-  logic [RAM_READ_LATENCY-1:0] load_return;
-  logic [RAM_READ_LATENCY-1:0] side_return;
-  logic [BEAT_W-1:0]           beat_return [RAM_READ_LATENCY];
+  logic                 ram_enable;
+  logic [ADDRESS_W-1:0] ram_address;
 
   assign side_grant  = side_read && !store_valid && !load_read;
   assign ram_enable  = store_valid || load_read || side_grant;
   assign ram_address = store_valid ? store_address :
                        load_read   ? load_address  : ADDRESS_W'(side_channel) * ADDRESS_W'(BEATS);
 
-  gdc_ram_sp #(
-    .DEPTH (DEPTH),
-    .WIDTH (CTX_BEAT_W),
-    .MACRO ("2048x39")
-  ) u_memory (
-    .clk        (clk),
-    .enable     (ram_enable),
-    .write      (store_valid),
-    .address    (ram_address),
-    .write_data (store_data),
-    .read_data  (ram_read_data)
-  );
+  // ===========================================================================
+  // Banks
+  // ===========================================================================
+
+  // Each bank takes its request from registers of its own, loaded only when
+  // the bank is addressed, so that no net drives more than one bank of macros
+  // and synthesis cannot merge the copies. The stage adds one clock to every
+  // write and read, in the order the requests were taken.
+  logic [BANK_W-1:0]     request_bank;
+  logic [BANKS-1:0]      bank_enable;
+  logic [CTX_BEAT_W-1:0] bank_read_data [BANKS];
+
+  if (BANKS > 1) begin : g_bank_select
+    assign request_bank = ram_address[ADDRESS_W-1:BANK_ADDRESS_W];
+  end else begin : g_one_bank
+    assign request_bank = '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_enable <= '0;
+    end else begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        bank_enable[bank] <= ram_enable && (request_bank == BANK_W'(bank));
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    localparam int BANK_HERE_DEPTH = (bank < BANKS - 1) ? BANK_DEPTH : DEPTH - bank * BANK_DEPTH;
+    localparam int BANK_HERE_W     = $clog2(BANK_HERE_DEPTH);
+
+    logic                   write;
+    logic [BANK_HERE_W-1:0] address;
+    logic [CTX_BEAT_W-1:0]  write_data;
+
+    always_ff @(posedge clk) begin
+      if (ram_enable && (request_bank == BANK_W'(bank))) begin
+        write      <= store_valid;
+        address    <= BANK_HERE_W'(ram_address);
+        write_data <= store_data;
+      end
+    end
+
+    gdc_ram_sp #(
+      .DEPTH (BANK_HERE_DEPTH),
+      .WIDTH (CTX_BEAT_W),
+      .MACRO ("2048x39")
+    ) u_memory (
+      .clk        (clk),
+      .enable     (bank_enable[bank]),
+      .write      (write),
+      .address    (address),
+      .write_data (write_data),
+      .read_data  (bank_read_data[bank])
+    );
+  end
+
+  // ===========================================================================
+  // Read return
+  // ===========================================================================
+
+  logic [READ_LATENCY-1:0] load_return;
+  logic [READ_LATENCY-1:0] side_return;
+  logic [BEAT_W-1:0]       beat_return [READ_LATENCY];
+  logic [BANK_W-1:0]       bank_return [READ_LATENCY];
+  logic [CTX_BEAT_W-1:0]   read_data;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       load_return <= '0;
       side_return <= '0;
-      for (int stage = 0; stage < RAM_READ_LATENCY; stage++) begin
+      for (int stage = 0; stage < READ_LATENCY; stage++) begin
         beat_return[stage] <= '0;
+        bank_return[stage] <= '0;
       end
     end else begin
-      load_return    <= {load_return[RAM_READ_LATENCY-2:0], load_read};
-      side_return    <= {side_return[RAM_READ_LATENCY-2:0], side_grant};
+      load_return    <= {load_return[READ_LATENCY-2:0], load_read};
+      side_return    <= {side_return[READ_LATENCY-2:0], side_grant};
       beat_return[0] <= load_beat;
-      for (int stage = 1; stage < RAM_READ_LATENCY; stage++) begin
+      bank_return[0] <= request_bank;
+      for (int stage = 1; stage < READ_LATENCY; stage++) begin
         beat_return[stage] <= beat_return[stage-1];
+        bank_return[stage] <= bank_return[stage-1];
       end
     end
   end
 
-  assign ctx.load_valid = load_return[RAM_READ_LATENCY-1];
-  assign ctx.load_index = CTX_BEAT_INDEX_W'(beat_return[RAM_READ_LATENCY-1]);
-  assign ctx.load_data  = ram_read_data;
-  assign side_valid     = side_return[RAM_READ_LATENCY-1];
-  assign side_data      = ram_read_data;
+  always_comb begin
+    read_data = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (bank_return[READ_LATENCY-1] == BANK_W'(bank)) begin
+        read_data = bank_read_data[bank];
+      end
+    end
+  end
+
+  assign ctx.load_valid = load_return[READ_LATENCY-1];
+  assign ctx.load_index = CTX_BEAT_INDEX_W'(beat_return[READ_LATENCY-1]);
+  assign ctx.load_data  = read_data;
+  assign side_valid     = side_return[READ_LATENCY-1];
+  assign side_data      = read_data;
 
 endmodule
