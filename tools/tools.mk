@@ -111,7 +111,7 @@ $(addprefix synth-,$(SYN_UNITS)): synth-%:
 # Each unit of the reduced build goes through OpenROAD-flow-scripts with
 # laypnr in place of openroad and the gatesyn netlist in place of its own
 # synthesis
-PNR_DIR    := $(BUILD)/pnr
+PNR_DIR    := $(abspath $(BUILD))/pnr
 PNR_UNITS  ?= $(SYN_UNITS)
 PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
 NUM_CORES  ?= $(shell nproc)
@@ -126,8 +126,8 @@ $(addprefix pnr-,$(SYN_UNITS)): pnr-%:
 	  { echo "fail pnr $*: synthesis (see $(PNR_DIR)/$*/synth/synth.log)"; exit 1; }
 	$(call synth_check,$(PNR_DIR)/$*/synth,$*)
 	@$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) PNR_UNIT=$* \
-	  WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(NUM_CORES) \
-	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/$*/synth/$(SYN_TOP_$*).v \
+	  WORK_HOME=$(PNR_DIR)/$* OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(NUM_CORES) \
+	  SYNTH_NETLIST_FILES=$(PNR_DIR)/$*/synth/$(SYN_TOP_$*).v \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || \
 	  { echo "fail pnr $*: flow (see $(PNR_DIR)/$*/flow.log)"; exit 1; }
 	@$(PYTHON) syn/pnr/check_layout.py $(PNR_DIR)/$*/logs/asap7/gdc_$*/base $*
