@@ -17,15 +17,19 @@ set files   {}
 set defines {}
 set params  {}
 set paths   20
+set stages  ""
+set threads 8
 
 foreach {flag value} [lrange $argv 3 end] {
   switch -- $flag {
-    -f      { lappend lists $value }
-    -v      { lappend files $value }
-    -D      { lappend defines $value }
-    -G      { lappend params $value }
-    -paths  { set paths $value }
-    default { fail "unknown option $flag" }
+    -f       { lappend lists $value }
+    -v       { lappend files $value }
+    -D       { lappend defines $value }
+    -G       { lappend params $value }
+    -paths   { set paths $value }
+    -stages  { set stages $value }
+    -threads { set threads $value }
+    default  { fail "unknown option $flag" }
   }
 }
 if {$top eq "" || $out_dir eq "" || $sdc eq ""} {
@@ -73,7 +77,7 @@ set_dont_use -quiet {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 # =============================================================================
 
 set_design_rules -same_polarity
-set_thread_count 8
+set_thread_count $threads
 
 set read_options [list -top $top]
 foreach name $defines {
@@ -85,7 +89,13 @@ foreach assignment $params {
 read_rtl {*}$read_options {*}$files
 link_design $top
 read_sdc $sdc
-synthesize
+
+# Inner stages guide the equivalence checker
+if {$stages eq ""} {
+  synthesize
+} else {
+  synthesize -stages $stages
+}
 
 file mkdir $out_dir
 write_netlist $out_dir/$top.v

@@ -66,6 +66,7 @@ SYNTH_SCRIPT  := tools/synth.tcl
 SYNTH_SDC     := syn/gdc_top.sdc
 SYNTH_DIR     := $(BUILD)/synth
 SYNTH_DEFINES := -D GDC_MACROS
+SYNTH_THREADS ?= 3
 SYNTH_REPORTS := results memories estimate slack endpoints worst cells end
 
 # The run fails on an error, an SDC line that did not apply, or a report
@@ -89,7 +90,7 @@ endef
 synth:
 	@mkdir -p $(SYNTH_DIR)
 	@$(GATESYN) $(SYNTH_SCRIPT) gdc_top $(SYNTH_DIR) $(SYNTH_SDC) -f rtl/gdc_full.f \
-	  $(SYNTH_DEFINES) > $(SYNTH_DIR)/synth.log 2>&1 || \
+	  $(SYNTH_DEFINES) -threads $(SYNTH_THREADS) > $(SYNTH_DIR)/synth.log 2>&1 || \
 	  { echo "fail synth gdc_top (see $(SYNTH_DIR)/synth.log)"; exit 1; }
 	$(call synth_check,$(SYNTH_DIR),gdc_top)
 
@@ -110,24 +111,137 @@ $(addprefix synth-,$(SYN_UNITS)): synth-%:
 
 # Each unit of the reduced build goes through OpenROAD-flow-scripts with
 # laypnr in place of openroad and the gatesyn netlist in place of its own
-# synthesis
+# synthesis. A unit is then checked against its layout reports and proved
+# equal to its RTL, and both results stand in build/results/pnr-UNIT.txt.
 PNR_DIR    := $(abspath $(BUILD))/pnr
 PNR_UNITS  ?= $(SYN_UNITS)
 PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
-NUM_CORES  ?= $(shell nproc)
+NUM_CORES  ?= 3
+PNR_RESULT  = $(PNR_DIR)/$(1)/results/asap7/gdc_$(1)/base
 
-pnr: $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: equiv gate $(addprefix equiv-,$(SYN_UNITS))
 
+pnr:
+	@mkdir -p $(RESULTS)
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	done; \
+	cat $(addprefix $(RESULTS)/pnr-,$(addsuffix .txt,$(PNR_UNITS))) > $(RESULTS)/pnr.txt; \
+	exit $$status
+
+# Layout, report check and equivalence run in turn, and the unit fails if
+# any of them does
 $(addprefix pnr-,$(SYN_UNITS)): pnr-%:
-	@mkdir -p $(PNR_DIR)/$*/synth
+	@mkdir -p $(PNR_DIR)/$*/synth $(RESULTS)
+	@echo "fail pnr $*: did not finish" > $(RESULTS)/pnr-$*.txt
 	@$(GATESYN) $(SYNTH_SCRIPT) $(SYN_TOP_$*) $(PNR_DIR)/$*/synth $(SYNTH_SDC) -f rtl/gdc_reduced.f \
-	  $(addprefix -v ,$(wildcard syn/wrappers/gdc_syn_*.sv)) $(SYNTH_DEFINES) \
+	  $(addprefix -v ,$(wildcard syn/wrappers/gdc_syn_*.sv)) $(SYNTH_DEFINES) -threads $(SYNTH_THREADS) \
+	  -stages $(PNR_DIR)/$*/synth/stages \
 	  $(addprefix -G ,$(SYN_PARAMS_$*)) > $(PNR_DIR)/$*/synth/synth.log 2>&1 || \
-	  { echo "fail pnr $*: synthesis (see $(PNR_DIR)/$*/synth/synth.log)"; exit 1; }
+	  { echo "fail pnr $*: synthesis (see $(PNR_DIR)/$*/synth/synth.log)" | tee $(RESULTS)/pnr-$*.txt; exit 1; }
 	$(call synth_check,$(PNR_DIR)/$*/synth,$*)
+	@rm -rf $(PNR_DIR)/$*/results $(PNR_DIR)/$*/logs $(PNR_DIR)/$*/reports $(PNR_DIR)/$*/objects
 	@$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) PNR_UNIT=$* \
 	  WORK_HOME=$(PNR_DIR)/$* OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(NUM_CORES) \
 	  SYNTH_NETLIST_FILES=$(PNR_DIR)/$*/synth/$(SYN_TOP_$*).v \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || \
-	  { echo "fail pnr $*: flow (see $(PNR_DIR)/$*/flow.log)"; exit 1; }
-	@$(PYTHON) syn/pnr/check_layout.py $(PNR_DIR)/$*/logs/asap7/gdc_$*/base $*
+	  { echo "fail pnr $*: flow (see $(PNR_DIR)/$*/flow.log)" | tee $(RESULTS)/pnr-$*.txt; exit 1; }
+	@status=0; \
+	$(PYTHON) syn/pnr/check_layout.py $(PNR_DIR)/$* $* > $(RESULTS)/pnr-$*.txt || status=1; \
+	$(MAKE) --no-print-directory equiv-$* || status=1; \
+	cat $(RESULTS)/equiv-$*.txt >> $(RESULTS)/pnr-$*.txt; \
+	cat $(RESULTS)/pnr-$*.txt; \
+	exit $$status
+
+# =============================================================================
+# Equivalence
+# =============================================================================
+
+# The routed netlist of a unit against its RTL, with the macros as black boxes
+# compared at their pins. eqcheck refuses inputs in its working folder, so
+# they are copied one folder below it.
+EQUIV_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+EQUIV_LIBS    := $(addprefix $(EQUIV_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                 asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                 asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz) \
+                 $(sort $(wildcard $(EQUIV_LIB_DIR)/fakeram7_*.lib $(EQUIV_LIB_DIR)/fakeregfile_*.lib))
+EQUIV_WALL    ?= 3600
+EQUIV_UNITS   ?= $(PNR_UNITS)
+
+empty :=
+space := $(empty) $(empty)
+comma := ,
+EQUIV_LIB_LIST := $(subst $(space),$(comma)$(space),$(foreach lib,$(EQUIV_LIBS),'$(lib)'))
+
+equiv:
+	@mkdir -p $(RESULTS)
+	@status=0; \
+	for unit in $(EQUIV_UNITS); do $(MAKE) --no-print-directory equiv-$$unit || status=1; done; \
+	cat $(addprefix $(RESULTS)/equiv-,$(addsuffix .txt,$(EQUIV_UNITS))) > $(RESULTS)/equiv.txt; \
+	cat $(RESULTS)/equiv.txt; \
+	exit $$status
+
+$(addprefix equiv-,$(SYN_UNITS)): equiv-%:
+	@mkdir -p $(RESULTS)
+	@rm -rf $(PNR_DIR)/$*/equiv && mkdir -p $(PNR_DIR)/$*/equiv/in
+	@test -f $(call PNR_RESULT,$*)/6_final.v && test -d $(PNR_DIR)/$*/synth/stages || \
+	  { echo "fail equiv $*: no routed netlist or synthesis stages (run make pnr-$*)" \
+	    | tee $(RESULTS)/equiv-$*.txt; exit 1; }
+	@$(GATESYN) ref --top $(SYN_TOP_$*) $(addprefix --lib ,$(EQUIV_LIBS)) -D GDC_MACROS \
+	  -f rtl/gdc_reduced.f $(addprefix -v ,$(wildcard syn/wrappers/gdc_syn_*.sv)) \
+	  $(addprefix -G ,$(SYN_PARAMS_$*)) -o $(PNR_DIR)/$*/equiv/in/ref.v \
+	  --findings $(PNR_DIR)/$*/equiv/in/findings.txt > $(PNR_DIR)/$*/equiv/ref.log 2>&1 || \
+	  { echo "fail equiv $*: reference (see $(PNR_DIR)/$*/equiv/ref.log)" | tee $(RESULTS)/equiv-$*.txt; exit 1; }
+	@cp $(call PNR_RESULT,$*)/6_final.v $(PNR_DIR)/$*/equiv/in/net.v
+	@cp -r $(PNR_DIR)/$*/synth/stages $(PNR_DIR)/$*/equiv/in/stages
+	@{ echo "input_paths:"; \
+	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	   echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	   echo "verilog_design1_top: '$(SYN_TOP_$*)'"; \
+	   echo "verilog_design2_top: '$(SYN_TOP_$*)'"; \
+	   echo "liberty_files: [$(EQUIV_LIB_LIST)]"; \
+	   echo "mode: replace"; \
+	   echo "golden_x: free"; \
+	   echo "coarse_cells: true"; \
+	   echo "clock: ['clk']"; \
+	   echo "hints: ['in/stages']"; \
+	   echo "budget_wall_s: $(EQUIV_WALL)"; } > $(PNR_DIR)/$*/equiv/job.yaml
+	@cd $(PNR_DIR)/$*/equiv && eqcheck --config job.yaml > eqcheck.log 2>&1; code=$$?; \
+	verdict=$$(sed -n 's/.*Verdict: //p' eqcheck.log | tail -1 | cut -c1-160); \
+	if [ $$code -eq 0 ]; then echo "pass equiv $*: $$verdict" | tee $(RESULTS)/equiv-$*.txt; \
+	else echo "fail equiv $*: exit $$code, $${verdict:-no verdict} (see $(PNR_DIR)/$*/equiv/eqcheck.log)" \
+	  | tee $(RESULTS)/equiv-$*.txt; exit 1; fi
+
+# =============================================================================
+# Gate-level test
+# =============================================================================
+
+# The reduced top is synthesized and run in Poppy with the kit's cell models
+# and the testbench's macro models. Timing checks are off, and registers start
+# at X.
+GATE_DIR   := $(abspath $(BUILD))/gate
+GATE_CELLS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+GATE_TESTS ?= reset_x
+GATE_LIMIT ?= 1800
+
+gate:
+	@mkdir -p $(GATE_DIR)/synth $(RESULTS)
+	@: > $(RESULTS)/gate.txt
+	@$(GATESYN) $(SYNTH_SCRIPT) gdc_top $(GATE_DIR)/synth $(SYNTH_SDC) -f rtl/gdc_reduced.f \
+	  $(SYNTH_DEFINES) -threads $(SYNTH_THREADS) > $(GATE_DIR)/synth/synth.log 2>&1 || \
+	  { echo "fail gate: synthesis (see $(GATE_DIR)/synth/synth.log)" | tee $(RESULTS)/gate.txt; exit 1; }
+	$(call synth_check,$(GATE_DIR)/synth,gdc_top reduced)
+	@for test in $(GATE_TESTS); do \
+	  log=$(GATE_DIR)/$$test.log; \
+	  if [ $$test != reset_x ] && ! $(PYTHON) dv/top/vectors.py --build reduced --out $(GATE_DIR)/vectors \
+	       --test $$test > $(GATE_DIR)/vectors-$$test.log 2>&1; then \
+	    echo "fail gate top/$$test: vectors (see $(GATE_DIR)/vectors-$$test.log)" >> $(RESULTS)/gate.txt; \
+	  elif timeout $(GATE_LIMIT) $(SIM4) -f dv/top/tb_gate.f $(GATE_DIR)/synth/gdc_top.v $(GATE_CELLS) \
+	       -nospecify --top tb_top --seed 8 +test=$$test +vectors=$(GATE_DIR)/vectors > $$log 2>&1 \
+	       && grep -q "^TEST PASSED $$test" $$log; then \
+	    echo "pass gate top/$$test" >> $(RESULTS)/gate.txt; \
+	  else echo "fail gate top/$$test (see $$log)" >> $(RESULTS)/gate.txt; fi; \
+	done
+	@cat $(RESULTS)/gate.txt
+	@! grep -q '^fail' $(RESULTS)/gate.txt
