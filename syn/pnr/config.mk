@@ -61,3 +61,6 @@ export HOLD_SLACK_MARGIN = 20
 # pins only and the reset input is timed again from placement on.
 export PRE_FLOORPLAN_TCL  = $(PNR_HOME)/reset_untimed.tcl
 export POST_FLOORPLAN_TCL = $(PNR_HOME)/reset_timed.tcl
+
+# Worst slack of each corner for the sign-off check
+export POST_FINAL_REPORT_TCL = $(PNR_HOME)/signoff_report.tcl
