@@ -115,6 +115,8 @@ report_worst_slack -max
 report_tns -max
 puts "=== endpoints"
 report_checks -path_count $paths -format end
+puts "=== units"
+report_checks -path_count 1000000 -slack_max 200 -format end
 puts "=== worst path"
 report_checks -path_count 1
 puts "=== cells"

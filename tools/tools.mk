@@ -67,7 +67,7 @@ SYNTH_SDC     := syn/gdc_top.sdc
 SYNTH_DIR     := $(BUILD)/synth
 SYNTH_DEFINES := -D GDC_MACROS
 SYNTH_THREADS ?= 3
-SYNTH_REPORTS := results memories estimate slack endpoints worst cells end
+SYNTH_REPORTS := results memories estimate slack endpoints units worst cells end
 
 # The run fails on an error, an SDC line that did not apply, or a report
 # section that is missing from the log
@@ -82,6 +82,10 @@ define synth_check
 	@sed -n '/^=== results/,/^=== estimate/p;/^=== slack/,/^=== worst/p;/^=== cells/,/^=== end/p' \
 	  $(1)/synth.log | grep -v -E '^=== (estimate|worst|end)' >> $(1)/summary.txt
 	@sed -n '/^=== estimate/,/^=== slack/p;/^=== worst/,/^=== cells/p' $(1)/synth.log > $(1)/paths.txt
+	@echo "=== worst endpoint of each instance below 200 ps" >> $(1)/summary.txt
+	@sed -n '/^=== units/,/^=== worst/p' $(1)/synth.log | \
+	  awk '/^Endpoint/ {split($$2, name, "."); sub(",", "", $$4); if (!seen[name[1]]++) print name[1], $$4}' \
+	  >> $(1)/summary.txt
 	@echo "synth $(2): $$(sed -n 's/^Note: \[FLOW-040\] \(.*\), by an estimate.*/\1/p' $(1)/summary.txt)"
 endef
 
