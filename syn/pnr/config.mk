@@ -64,3 +64,6 @@ export POST_FLOORPLAN_TCL = $(PNR_HOME)/reset_timed.tcl
 
 # Worst slack of each corner for the sign-off check
 export POST_FINAL_REPORT_TCL = $(PNR_HOME)/signoff_report.tcl
+
+# Register-file pins are reached on M4 only
+export POST_MACRO_PLACE_TCL = $(PNR_HOME)/macro_pin_access.tcl
