@@ -27,4 +27,5 @@ the verification results.
    test_plan
    coverage
    formal
+   layout
    design_review
