@@ -84,7 +84,8 @@ polyphase front end ended with no answer (exit 2): 424 registers around the
 tile select of its coefficient RAM found no partner. The RAM wrapper reads
 its tile stage with a row index that can pass the last row there, which the
 RTL defines as X, and the check requires the netlist to agree for every value
-of an X. The scheduler and the symbol
+of an X. A run made by hand, in which an X of the RTL may take any value, proves
+the same netlist equal, so the failure follows from the X alone. The scheduler and the symbol
 engine are the largest units, at about 100,000 cells each with their hold
 buffers. The scheduler keeps its worst hold slack at +12.6 ps (BC) with the
 banked contexts.
