@@ -79,12 +79,12 @@ define synth_check
 	    { echo "fail synth $(2): no $$section report"; exit 1; }; \
 	done
 	@grep -h -E '^Note: \[FLOW-04[06]\]' $(1)/synth.log > $(1)/summary.txt
-	@sed -n '/^=== results/,/^=== estimate/p;/^=== slack/,/^=== worst/p;/^=== cells/,/^=== end/p' \
-	  $(1)/synth.log | grep -v -E '^=== (estimate|worst|end)' >> $(1)/summary.txt
+	@sed -n '/^=== results/,/^=== estimate/p;/^=== slack/,/^=== units/p;/^=== cells/,/^=== end/p' \
+	  $(1)/synth.log | grep -v -E '^=== (estimate|units|end)' >> $(1)/summary.txt
 	@sed -n '/^=== estimate/,/^=== slack/p;/^=== worst/,/^=== cells/p' $(1)/synth.log > $(1)/paths.txt
 	@echo "=== worst endpoint of each instance below 200 ps" >> $(1)/summary.txt
 	@sed -n '/^=== units/,/^=== worst/p' $(1)/synth.log | \
-	  awk '/^Endpoint/ {split($$2, name, "."); sub(",", "", $$4); if (!seen[name[1]]++) print name[1], $$4}' \
+	  awk '/^Endpoint/ {sub(",", "", $$2); sub(",", "", $$4); split($$2, name, "."); if (!seen[name[1]]++) print name[1], $$4}' \
 	  >> $(1)/summary.txt
 	@echo "synth $(2): $$(sed -n 's/^Note: \[FLOW-040\] \(.*\), by an estimate.*/\1/p' $(1)/summary.txt)"
 endef
