@@ -67,6 +67,7 @@ module gdc_ram_1r1w #(
     logic [PADDED_W-1:0] tile_stage [ROWS];
     logic [ROW_W-1:0]    row_stage [2];
     logic [WIDTH-1:0]    read_stage;
+    logic [PADDED_W-1:0] row_data;
 
     if (ROWS > 1) begin : g_rows
       assign write_row = write_address[ADDR_W-1 -: ROW_W];
@@ -130,10 +131,22 @@ module gdc_ram_1r1w #(
       end
     end
 
+    // Row select follows the read through the macro and tile stages. The
+    // select compares against each row that exists, so a row number past
+    // ROWS reads zero rather than an element outside the array.
+    always_comb begin
+      row_data = '0;
+      for (int r = 0; r < ROWS; r++) begin
+        if (row_stage[1] == ROW_W'(r)) begin
+          row_data = tile_stage[r];
+        end
+      end
+    end
+
     always_ff @(posedge clk) begin
       row_stage[0] <= read_row;
       row_stage[1] <= row_stage[0];
-      read_stage   <= tile_stage[row_stage[1]][WIDTH-1:0];
+      read_stage   <= row_data[WIDTH-1:0];
     end
 
     assign read_data = read_stage;
