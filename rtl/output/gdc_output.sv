@@ -2,7 +2,15 @@
 // gdc_output.sv : output formatter and event queue
 // =============================================================================
 
-module gdc_output (
+module gdc_output
+  import gdc_pkg::*;
+#(
+  parameter int RECORD_DEPTH  = RECORD_FIFO_DEPTH,
+
+  // Enough flop stages to cover the RAM read latency at one pair every other
+  // clock, so the stream runs without gaps from the RAM
+  parameter int STAGING_DEPTH = 16
+) (
   input  logic                     clk,
   input  logic                     rst_n,
 
@@ -22,14 +30,8 @@ module gdc_output (
   output logic                     event_lost
 );
 
-  import gdc_pkg::*;
-
   localparam int EVENT_SOURCES = 4;
   localparam int TRACK_W       = $clog2(ENGINE_SLOTS);
-
-  // Enough flop stages to cover the RAM read latency at one pair every other
-  // clock, so the stream runs without gaps from the RAM
-  localparam int STAGING_DEPTH = 16;
 
   // ===========================================================================
   // Record FIFO
@@ -43,7 +45,7 @@ module gdc_output (
   assign record_in.dropped = record_drop;
 
   gdc_record_fifo #(
-    .DEPTH     (RECORD_FIFO_DEPTH),
+    .DEPTH     (RECORD_DEPTH),
     .WIDTH     (RECORD_W),
     .OUT_DEPTH (STAGING_DEPTH)
   ) u_fifo (

@@ -14,6 +14,7 @@ bind gdc_record_fifo gdc_output_checker #(
   .clk        (clk),
   .rst_n      (rst_n),
   .in_valid   (in_valid),
+  .in_data    (in_data),
   .in_drop    (in_drop),
   .accept     (accept),
   .out_valid  (out_valid),

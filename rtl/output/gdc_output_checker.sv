@@ -14,6 +14,7 @@ module gdc_output_checker #(
   input logic                   clk,
   input logic                   rst_n,
   input logic                   in_valid,
+  input logic [WIDTH-1:0]       in_data,
   input logic                   in_drop,
   input logic                   accept,
   input logic                   out_valid,
@@ -73,6 +74,38 @@ module gdc_output_checker #(
 
   a_one_pair_pending : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     pair_valid |-> !(to_ram && low_valid));
+
+  // ===========================================================================
+  // Records in order, none lost or duplicated
+  // ===========================================================================
+
+  logic [WIDTH-1:0] expected [$];
+  logic             out_fire;
+  logic [WIDTH-1:0] expected_head;
+  int unsigned      expected_count;
+
+  assign out_fire       = out_valid && out_ready;
+  assign expected_count = expected.size();
+  assign expected_head  = (expected.size() != 0) ? expected[0] : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expected.delete();
+    end else begin
+      if (out_fire && (expected.size() != 0)) begin
+        void'(expected.pop_front());
+      end
+      if (accept) begin
+        expected.push_back(in_data);
+      end
+    end
+  end
+
+  a_record_count : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+    32'(held) == expected_count);
+
+  a_record_in_turn : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+    out_fire |-> (expected_count != 0) && (out_data == expected_head));
 
   c_drop : cover property (@(posedge clk) disable iff (!$sampled(rst_n)) in_drop);
 
