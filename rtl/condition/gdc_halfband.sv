@@ -61,7 +61,11 @@ module gdc_halfband
       history[slot*SAMPLE_W +: SAMPLE_W] = {line_im[slot_position(slot)], line_re[slot_position(slot)]};
     end
     history_loaded = history;
-    history_loaded[load_beat*CTX_BEAT_W +: CTX_BEAT_W] = load_data;
+    for (int beat = 0; beat < HISTORY_BEATS; beat++) begin
+      if (load_beat == $clog2(HISTORY_BEATS)'(beat)) begin
+        history_loaded[beat*CTX_BEAT_W +: CTX_BEAT_W] = load_data;
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
