@@ -122,8 +122,9 @@ module gdc_condition
 
   logic [NCO_PHASE_W-1:0] phase;
 
+  // Reset, since the sine table decodes the phase in every clock, idle or not
   always_ff @(posedge clk) begin
-    if (restart_clear) begin
+    if (!rst_n || restart_clear) begin
       phase <= '0;
     end else if (load_phase) begin
       phase <= ctx.load_data[NCO_PHASE_W-1:0];
@@ -144,6 +145,8 @@ module gdc_condition
 
   gdc_sincos u_sincos (
     .clk   (clk),
+    .rst_n (rst_n),
+    .valid (keep),
     .phase (phase),
     .sin   (sine),
     .cos   (cosine)
@@ -402,16 +405,20 @@ module gdc_condition
     end
   end
 
+  // Each beat is compared with a constant, so every slice stays inside the
+  // history for any value of store_beat
   always_comb begin
-    int beat;
-    beat           = int'(store_beat);
     ctx.store_data = '0;
-    if (beat == PHASE_BEAT) begin
+    if (store_beat == STORE_BEAT_W'(PHASE_BEAT)) begin
       ctx.store_data[NCO_PHASE_W-1:0] = store_phase;
-    end else if (beat < STAGE2_BEAT) begin
-      ctx.store_data = store_stage1[(beat - STAGE1_BEAT)*CTX_BEAT_W +: CTX_BEAT_W];
-    end else if (beat < STAGE2_BEAT + HISTORY_BEATS) begin
-      ctx.store_data = store_stage2[(beat - STAGE2_BEAT)*CTX_BEAT_W +: CTX_BEAT_W];
+    end
+    for (int beat = 0; beat < HISTORY_BEATS; beat++) begin
+      if (store_beat == STORE_BEAT_W'(STAGE1_BEAT + beat)) begin
+        ctx.store_data = store_stage1[beat*CTX_BEAT_W +: CTX_BEAT_W];
+      end
+      if (store_beat == STORE_BEAT_W'(STAGE2_BEAT + beat)) begin
+        ctx.store_data = store_stage2[beat*CTX_BEAT_W +: CTX_BEAT_W];
+      end
     end
   end
 

@@ -6,6 +6,8 @@ module gdc_sincos
   import gdc_pkg::*;
 (
   input  logic                       clk,
+  input  logic                       rst_n,
+  input  logic                       valid,
   input  logic [NCO_PHASE_W-1:0]     phase,
   output logic signed [SINCOS_W-1:0] sin,
   output logic signed [SINCOS_W-1:0] cos
@@ -29,11 +31,32 @@ module gdc_sincos
   // ===========================================================================
 
   logic [1:0]                 quadrant_1;
+  logic [1:0]                 quadrant_2;
+  logic [1:0]                 quadrant_3;
+  logic [1:0]                 quadrant_4;
+  logic [1:0]                 quadrant_5;
   logic [INDEX_W-1:0]         index_1;
   logic signed [OFFSET_W-1:0] offset_1;
 
+  // The quadrant is reset and taken only from a valid phase, since an idle
+  // phase input can be unknown and the decode below runs in every clock
   always_ff @(posedge clk) begin
-    quadrant_1 <= phase[NCO_PHASE_W-1 -: 2];
+    if (!rst_n) begin
+      quadrant_1 <= '0;
+      quadrant_2 <= '0;
+      quadrant_3 <= '0;
+      quadrant_4 <= '0;
+      quadrant_5 <= '0;
+    end else begin
+      quadrant_1 <= valid ? phase[NCO_PHASE_W-1 -: 2] : 2'd0;
+      quadrant_2 <= quadrant_1;
+      quadrant_3 <= quadrant_2;
+      quadrant_4 <= quadrant_3;
+      quadrant_5 <= quadrant_4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     index_1    <= phase[FRACTION_W +: INDEX_W];
     offset_1   <= $signed({1'b0, phase[FRACTION_W-1:0]}) - $signed(OFFSET_W'(1 << (FRACTION_W - 1)));
   end
@@ -44,7 +67,6 @@ module gdc_sincos
 
   logic [VALUE_W-1:0]         sine_lookup;
   logic [VALUE_W-1:0]         cosine_lookup;
-  logic [1:0]                 quadrant_2;
   logic [VALUE_W-1:0]         sine_2;
   logic [VALUE_W-1:0]         cosine_2;
   logic signed [SCALED_W-1:0] scaled_2;
@@ -60,7 +82,6 @@ module gdc_sincos
   );
 
   always_ff @(posedge clk) begin
-    quadrant_2 <= quadrant_1;
     sine_2     <= sine_lookup;
     cosine_2   <= cosine_lookup;
     scaled_2   <= SCALED_W'(offset_1) * $signed(SCALED_W'(SLOPE));
@@ -70,14 +91,12 @@ module gdc_sincos
   // Slope products
   // ===========================================================================
 
-  logic [1:0]                  quadrant_3;
   logic [VALUE_W-1:0]          sine_3;
   logic [VALUE_W-1:0]          cosine_3;
   logic signed [PRODUCT_W-1:0] sine_slope_3;
   logic signed [PRODUCT_W-1:0] cosine_slope_3;
 
   always_ff @(posedge clk) begin
-    quadrant_3     <= quadrant_2;
     sine_3         <= sine_2;
     cosine_3       <= cosine_2;
     sine_slope_3   <= PRODUCT_W'(scaled_2) * $signed({1'b0, cosine_2});
@@ -90,14 +109,12 @@ module gdc_sincos
 
   localparam logic signed [PRODUCT_W-1:0] HALF = PRODUCT_W'(1) <<< (SLOPE_SHIFT - 1);
 
-  logic [1:0]                     quadrant_4;
   logic [VALUE_W-1:0]             sine_4;
   logic [VALUE_W-1:0]             cosine_4;
   logic signed [CORRECTION_W-1:0] sine_correction_4;
   logic signed [CORRECTION_W-1:0] cosine_correction_4;
 
   always_ff @(posedge clk) begin
-    quadrant_4          <= quadrant_3;
     sine_4              <= sine_3;
     cosine_4            <= cosine_3;
     sine_correction_4   <= CORRECTION_W'((sine_slope_3 + HALF) >>> SLOPE_SHIFT);
@@ -108,12 +125,10 @@ module gdc_sincos
   // First-quadrant values
   // ===========================================================================
 
-  logic [1:0]                  quadrant_5;
   logic signed [SINCOS_W-1:0]  sine_5;
   logic signed [SINCOS_W-1:0]  cosine_5;
 
   always_ff @(posedge clk) begin
-    quadrant_5 <= quadrant_4;
     sine_5     <= $signed({1'b0, sine_4}) + SINCOS_W'(sine_correction_4);
     cosine_5   <= $signed({1'b0, cosine_4}) - SINCOS_W'(cosine_correction_4);
   end
@@ -123,24 +138,29 @@ module gdc_sincos
   // ===========================================================================
 
   always_ff @(posedge clk) begin
-    unique case (quadrant_5)
-      2'd0: begin
-        sin <= sine_5;
-        cos <= cosine_5;
-      end
-      2'd1: begin
-        sin <= cosine_5;
-        cos <= -sine_5;
-      end
-      2'd2: begin
-        sin <= -sine_5;
-        cos <= -cosine_5;
-      end
-      2'd3: begin
-        sin <= -cosine_5;
-        cos <= sine_5;
-      end
-    endcase
+    if (!rst_n) begin
+      sin <= '0;
+      cos <= '0;
+    end else begin
+      unique case (quadrant_5)
+        2'd0: begin
+          sin <= sine_5;
+          cos <= cosine_5;
+        end
+        2'd1: begin
+          sin <= cosine_5;
+          cos <= -sine_5;
+        end
+        2'd2: begin
+          sin <= -sine_5;
+          cos <= -cosine_5;
+        end
+        2'd3: begin
+          sin <= -cosine_5;
+          cos <= sine_5;
+        end
+      endcase
+    end
   end
 
 endmodule

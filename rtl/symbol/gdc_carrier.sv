@@ -186,6 +186,8 @@ module gdc_carrier
 
   gdc_sincos u_sincos (
     .clk   (clk),
+    .rst_n (rst_n),
+    .valid (symbol_valid),
     .phase (phase[symbol_slot]),
     .sin   (sine),
     .cos   (cosine)
