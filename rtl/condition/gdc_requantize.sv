@@ -22,13 +22,17 @@ module gdc_requantize #(
   localparam logic signed [ROUNDED_W-1:0] TOP    = ROUNDED_W'((1 << (OUT_W - 1)) - 1);
   localparam logic signed [ROUNDED_W-1:0] BOTTOM = -TOP - 1;
 
+  // One return at the end, since line coverage misses arms that return early
   function automatic logic signed [OUT_W-1:0] saturate(logic signed [ROUNDED_W-1:0] value);
+    logic signed [OUT_W-1:0] result;
     if (value > TOP) begin
-      return TOP[OUT_W-1:0];
+      result = TOP[OUT_W-1:0];
     end else if (value < BOTTOM) begin
-      return BOTTOM[OUT_W-1:0];
+      result = BOTTOM[OUT_W-1:0];
+    end else begin
+      result = value[OUT_W-1:0];
     end
-    return value[OUT_W-1:0];
+    return result;
   endfunction
 
   // One extra bit keeps the rounding increment from wrapping
