@@ -9,9 +9,11 @@ FORMAL_TIMEOUT ?= 900
 # Proof set and task of every run
 FORMAL_RUNS ?= record_fifo:prove \
                record_fifo:cover \
+               output:prove \
                issue:bmc \
                issue:reach \
                scheduler:bmc \
+               scheduler:scenario \
                scheduler:reach
 
 FORMAL_TARGETS := $(foreach run,$(FORMAL_RUNS),formal-$(subst :,-,$(run)))

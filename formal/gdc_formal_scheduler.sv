@@ -523,6 +523,55 @@ module gdc_formal_scheduler
   end
 
   // ===========================================================================
+  // Restart marks
+  // ===========================================================================
+
+  // A change owes its channel one restart. The mark of the latest activation
+  // is owed to a job of the new plan only, since a late job of the old plan
+  // still runs the old entry, and a mark left over from an earlier activation
+  // is owed to the next job of any plan. A rise of RUN may restart every
+  // enabled channel once more.
+  logic [CHANNELS-1:0] restart_old;
+  logic [CHANNELS-1:0] restart_new;
+  logic [CHANNELS-1:0] restart_run;
+  logic                job_new_plan;
+  logic                restart_owed;
+  logic                restart_allowed;
+
+  assign job_new_plan    = !from_previous(job.desc.frame);
+  assign restart_owed    = restart_old[job_channel] || (restart_new[job_channel] && job_new_plan);
+  assign restart_allowed = restart_owed || restart_run[job_channel];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restart_old <= '0;
+      restart_new <= '0;
+      restart_run <= '0;
+    end else begin
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        logic paid;
+        logic old_next;
+        logic new_next;
+        logic run_next;
+        paid     = handshake && (job_channel == CHANNEL_W'(channel));
+        old_next = restart_old[channel] && !paid;
+        new_next = restart_new[channel] && !(paid && job_new_plan);
+        run_next = restart_run[channel] && !(paid && job.desc.restart);
+        if (applied_now) begin
+          old_next = old_next || new_next;
+          new_next = (committed[channel] != active[channel]);
+        end
+        if (run && !run_seen && active[channel].enable) begin
+          run_next = 1'b1;
+        end
+        restart_old[channel] <= old_next;
+        restart_new[channel] <= new_next;
+        restart_run[channel] <= run_next;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
 
@@ -566,6 +615,12 @@ module gdc_formal_scheduler
         a_one_in_flight : assert (!flight[job_channel]);
         a_list_order_retry : assert (!retried || job_owed.blocked);
       end
+      // A change restarts its channel exactly once
+      if (handshake) begin
+        a_restart_taken : assert (!restart_owed || job.desc.restart);
+        a_restart_once : assert (!job.desc.restart || restart_allowed);
+      end
+
       // Descriptor from the plan of its own frame, checked on its signature
       if (handshake) begin
         a_job_enabled : assert (job_entry.enable);

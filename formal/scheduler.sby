@@ -4,11 +4,14 @@
 
 [tasks]
 bmc
+scenario
 reach
 
 [options]
 bmc: mode bmc
 bmc: depth 50
+scenario: mode bmc
+scenario: depth 320
 reach: mode bmc
 reach: depth 320
 reach: expect fail
@@ -18,6 +21,7 @@ abc bmc3
 
 [script]
 bmc: read_slang -D GDC_FORMAL --top gdc_formal_scheduler gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_ctx_if.sv gdc_access_if.sv gdc_event_if.sv gdc_ram_sp.sv gdc_subband_timer.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_plans.sv gdc_scheduler_issue.sv gdc_scheduler_context.sv gdc_scheduler.sv gdc_formal_pool.sv gdc_formal_scheduler.sv
+scenario: read_slang -D GDC_FORMAL -D GDC_FORMAL_SCENARIO --top gdc_formal_scheduler gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_ctx_if.sv gdc_access_if.sv gdc_event_if.sv gdc_ram_sp.sv gdc_subband_timer.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_plans.sv gdc_scheduler_issue.sv gdc_scheduler_context.sv gdc_scheduler.sv gdc_formal_pool.sv gdc_formal_scheduler.sv
 reach: read_slang -D GDC_FORMAL -D GDC_FORMAL_SCENARIO -D GDC_FORMAL_REACH --top gdc_formal_scheduler gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_ctx_if.sv gdc_access_if.sv gdc_event_if.sv gdc_ram_sp.sv gdc_subband_timer.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_plans.sv gdc_scheduler_issue.sv gdc_scheduler_context.sv gdc_scheduler.sv gdc_formal_pool.sv gdc_formal_scheduler.sv
 prep -top gdc_formal_scheduler
 memory_map
