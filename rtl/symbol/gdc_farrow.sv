@@ -29,18 +29,22 @@ module gdc_farrow
   localparam int MU_DEPTH     = 8;
   localparam int CENTRE_DEPTH = 12;
 
+  // One return at the end, since line coverage misses arms that return early
   function automatic logic signed [ROUND_W-1:0] round_saturate(
     input logic signed [WIDE_W-1:0] value,
     input int                       shift
   );
-    logic signed [WIDE_W-1:0] rounded;
+    logic signed [WIDE_W-1:0]  rounded;
+    logic signed [ROUND_W-1:0] result;
     rounded = (value + (WIDE_W'(1) <<< (shift - 1))) >>> shift;
     if (rounded > WIDE_W'((1 << (ROUND_W - 1)) - 1)) begin
-      return ROUND_W'((1 << (ROUND_W - 1)) - 1);
+      result = ROUND_W'((1 << (ROUND_W - 1)) - 1);
     end else if (rounded < -WIDE_W'(1 << (ROUND_W - 1))) begin
-      return ROUND_W'(-(1 << (ROUND_W - 1)));
+      result = ROUND_W'(-(1 << (ROUND_W - 1)));
+    end else begin
+      result = rounded[ROUND_W-1:0];
     end
-    return rounded[ROUND_W-1:0];
+    return result;
   endfunction
 
   // ===========================================================================
