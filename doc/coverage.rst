@@ -74,7 +74,7 @@ symbol      96.4% (854/886)     95.4% (227/238)
 Total       98.9% (4229/4277)   99.1% (2209/2228)
 ==========  ==================  ==================
 
-Three files miss the goal on their own, and they are listed below.
+In that run three files missed the goal on their own, and they are listed below.
 
 ======================================  ================  ================
 File                                    Lines             Branches
@@ -82,6 +82,23 @@ File                                    Lines             Branches
 ``rtl/condition/gdc_requantize.sv``     78.6% (11/14)     75.0% (3/4)
 ``rtl/symbol/gdc_carrier.sv``           89.6% (112/125)   82.8% (24/29)
 ``rtl/symbol/gdc_farrow.sv``            93.9% (46/49)     50.0% (1/2)
+======================================  ================  ================
+
+The saturation functions of ``gdc_requantize.sv`` and ``gdc_farrow.sv`` were
+then rewritten with one return at the end, because Verilator counted no hit
+on an arm that returned early, although the expected samples of the
+``condition/full_scale`` test show the mixer saturating. The two units were
+measured again alone, with ``dv/run_tests.py --coverage condition`` and
+``symbol``, and the files now read as below. The saturating arms of the
+interpolator are still not reached, and with one return they count as two
+uncovered lines instead of one untaken branch.
+
+======================================  ================  ================
+File                                    Lines             Branches
+======================================  ================  ================
+``rtl/condition/gdc_requantize.sv``     100.0% (17/17)    100.0% (2/2)
+``rtl/symbol/gdc_farrow.sv``            92.3% (48/52)     No branch points
+``rtl/symbol/gdc_carrier.sv``           89.6% (112/125)   82.8% (24/29)
 ======================================  ================  ================
 
 The case items of the sine table and the twiddle tables are branches, so the
@@ -107,10 +124,6 @@ Code                                        Stimulus that reaches it
 ``gdc_carrier.sv:72-75``, ``86-89``,        Saturation of the rounded cross product, the
 ``97-100``, ``108-111``                     soft value, the carrier and the loop error
 ``gdc_carrier.sv:122-123``                  A frequency-loop gain shift of 0
-``gdc_requantize.sv:26-29``                 An input past the output range, in any of the
-                                            three instances (mixer, half-band and window
-                                            scaler). The ``saturation`` test of the
-                                            spectrum testbench does not reach it.
 ``gdc_fft_ram_fifo.sv:67-68``               A new transform that starts while a RAM FIFO
                                             holds half a pair, which a truncated
                                             1,024-point transform gives
@@ -121,7 +134,7 @@ Code                                        Stimulus that reaches it
                                             count to reach all ones
 ``gdc_scheduler_builder.sv:142-143``        A channel entry whose sub-band is at or past
                                             ``SUBBANDS``
-``gdc_farrow.sv:38-41``                     Saturation of the interpolator output
+``gdc_farrow.sv:41``, ``43``                Saturation of the interpolator output
 ``gdc_lock.sv:328-329``, ``337-338``        Clearing the enable of either lock detector
                                             while the channel runs
 ``gdc_timing.sv:60-63``, ``73-74``          Saturation of the timing error, and a timing
