@@ -163,10 +163,10 @@ Outcome                                Mutants
 Killed by their test                   M01, M03, M04, M08, M09, M11, M12, M14,
                                        M18, M19, M21, M24, M25, M26, M29, M30,
                                        M31, M32, M33
-Proved equivalent by eqy               M16, M22, M23, M27
-Argued equivalent, not proved          M02, M06, M07, M13, M20
+Proved equivalent by eqy               M02, M07, M16, M20, M22, M23, M27
+Argued equivalent, not proved          M06, M13
 Waived with a reason                   M10, M15
 =====================================  =======================================
 
-The five argued survivors stand in the known issues until a proof or a test
+The two argued survivors stand in the known issues until a proof or a test
 settles them.

@@ -41,13 +41,14 @@ module gdc_eqy_pfb
   gdc_event_if front_event (.clk(clk));
   gdc_stream_if #(.W(FOLD_W), .INDEX_W(8), .TAG_W($bits(fold_tag_t))) fold_link (.clk(clk));
 
+  // The access interface defines error only with done, so it is observed only then
   assign coef_access.req   = coef_req;
   assign coef_access.write = coef_write;
   assign coef_access.index = coef_index;
   assign coef_access.wdata = coef_wdata;
   assign coef_done         = coef_access.done;
   assign coef_rdata        = coef_access.rdata;
-  assign coef_error        = coef_access.error;
+  assign coef_error        = coef_access.error && coef_access.done;
   assign event_valid       = front_event.valid;
   assign event_entry       = front_event.entry;
   assign fold_valid        = fold_link.valid;

@@ -1,0 +1,24 @@
+# =============================================================================
+# M20.eqy : front end against mutant M20, reset value of the access error
+# =============================================================================
+
+# The error and done registers of the coefficient port stay out of the matched
+# cut points, so that the proof sees error only together with done.
+
+[gold]
+read_slang -D GDC_MACROS --top gdc_eqy_pfb rtl/gdc_pkg.sv rtl/if/gdc_access_if.sv rtl/if/gdc_event_if.sv rtl/if/gdc_stream_if.sv rtl/ram/gdc_ram_sp.sv rtl/pfb/gdc_pfb_lane.sv rtl/pfb/gdc_pfb_coef.sv rtl/pfb/gdc_pfb_overload.sv rtl/pfb/gdc_pfb.sv dv/mutants/equivalence/gdc_eqy_macros.sv dv/mutants/equivalence/gdc_eqy_pfb.sv
+prep -top gdc_eqy_pfb
+
+[gate]
+read_slang -D GDC_MACROS --top gdc_eqy_pfb rtl/gdc_pkg.sv rtl/if/gdc_access_if.sv rtl/if/gdc_event_if.sv rtl/if/gdc_stream_if.sv rtl/ram/gdc_ram_sp.sv rtl/pfb/gdc_pfb_lane.sv build/mutants/M20/rtl/pfb/gdc_pfb_coef.sv rtl/pfb/gdc_pfb_overload.sv rtl/pfb/gdc_pfb.sv dv/mutants/equivalence/gdc_eqy_macros.sv dv/mutants/equivalence/gdc_eqy_pfb.sv
+prep -top gdc_eqy_pfb
+
+[match gdc_eqy_pfb]
+gold-nomatch *coef_access.error*
+gate-nomatch *coef_access.error*
+gold-nomatch *coef_access.done*
+gate-nomatch *coef_access.done*
+
+[strategy sat]
+use sat
+depth 5
