@@ -6,9 +6,9 @@
 Formal Proofs
 =============
 
-The scheduler, its job issue and the record FIFO are checked with SymbiYosys
-on the formal build (``+define+GDC_FORMAL``), which has 4 sub-bands and 8
-channels. Its time base is scaled down and priming is taken as done, so a
+The scheduler, its job issue and the record path of the output formatter are
+checked with SymbiYosys on the formal build (``+define+GDC_FORMAL``), which
+has 4 sub-bands and 8 channels. Its time base is scaled down and priming is taken as done, so a
 slot lasts 30 clocks and a frame 120. The datapath is left out and replaced
 by an abstract environment. Each proof set has one harness in ``formal/`` and
 one ``.sby`` file, and ``make formal`` runs them all and writes one line per
@@ -24,6 +24,8 @@ Set          Units under proof             Environment
 ===========  ============================  ===============================================
 record_fifo  ``gdc_record_fifo``           Free ``in_valid`` and ``out_ready``, one record
                                            chosen by the solver and marked
+output       ``gdc_output`` with its       Records, ``job_end`` and ``tready`` from the
+             record FIFO                   solver, one record marked, events tied off
 issue        ``gdc_scheduler_issue``,      Plan stand-in, pool stand-in, credits and
              ``gdc_subband_timer``         descriptor ready from the solver
 scheduler    ``gdc_scheduler``,            Pool stand-in, credits, descriptor ready, CHAN
@@ -31,10 +33,15 @@ scheduler    ``gdc_scheduler``,            Pool stand-in, credits, descriptor re
 ===========  ============================  ===============================================
 
 The record FIFO is proved with ``DEPTH`` of 8 records and an output buffer of
-4, in place of 4,096 and 16. The FIFO logic does not depend on these values
-beyond the pointer widths, and the smaller sizes let the RAM path, the lone
-half pair and a full FIFO all be reached. The record width is 1 bit, which is
-enough because the FIFO never looks at the data.
+4, in place of 4,096 and 16, alone and inside the output formatter, whose
+``RECORD_DEPTH`` and ``STAGING_DEPTH`` parameters are set to these values.
+The FIFO logic does not depend on these values beyond the pointer widths,
+and the smaller sizes let the RAM path, the lone half pair and a full FIFO
+all be reached. The record width is 1 bit in the
+FIFO set, which is enough because the FIFO never looks at the data. The
+output set takes full 64-bit records at the record port of the symbol engine,
+marks the chosen one in its reserved bit and finds it again in
+``m_axis_tdata``.
 
 2 Environment
 =============
@@ -67,7 +74,15 @@ that a commit can fail its range check) and the two low bits of
 shadow table to the descriptor, so these two bits stand for all of them.
 Context ports, STATUS reads and the event output are tied off.
 
-2.4 Plans in the Issue Set
+2.4 Record Port
+---------------
+
+The output set drives ``valid``, the record and ``job_end`` of the record
+port freely, in reset as well, and ``tready`` freely. The event sources and
+the event access port are tied off, since no record property depends on
+them.
+
+2.5 Plans in the Issue Set
 --------------------------
 
 ``gdc_formal_plans`` holds two plan buffers whose entries (enable, sub-band
@@ -128,42 +143,106 @@ Property                    Sets         Statement
 ``a_plan_released_1``                    clocks
 ``a_commit_progress``       scheduler    A commit is applied or rejected within 360
                                          clocks (three frames) while RUN is 1
-``a_inside_bound``          record_fifo  No more than ``DEPTH`` records are held
-``a_drop_only_full``        record_fifo  A record is dropped exactly when ``DEPTH``
-                                         records are held
-``a_mark_in_turn``          record_fifo  The marked record leaves only when every record
-                                         taken before it has left
-``a_mark_delivered``        record_fifo  The record in turn is the marked one
-``a_mark_ahead``            record_fifo  Records ahead of the marked one are held
-``a_no_output_empty``       record_fifo  No output while the FIFO is empty
-``a_output_wait``           record_fifo  A held record is offered within 8 clocks
-``a_valid_held``,           record_fifo  A stalled output keeps its valid and its data
-``a_data_held``  
+``a_restart_taken``         scheduler    The first job of a changed channel under its
+                                         new entry carries the restart mark
+``a_restart_once``          scheduler    A job carries the restart mark only for a change
+                                         or a rise of RUN that no earlier job has taken
+``a_inside_bound``          record_fifo, No more than ``DEPTH`` records are held
+                            output
+``a_drop_only_full``        record_fifo, A record is dropped, and reported to the engine,
+                            output       exactly when ``DEPTH`` records are held
+``a_mark_in_turn``          record_fifo, The marked record leaves only when every record
+                            output       taken before it has left
+``a_mark_delivered``        record_fifo, The record in turn is the marked one
+                            output
+``a_mark_ahead``            record_fifo, Records ahead of the marked one are held
+                            output
+``a_no_output_empty``       record_fifo, No output while the FIFO is empty
+                            output
+``a_output_wait``           record_fifo, A held record is offered within 8 clocks
+                            output
+``a_valid_held``,           record_fifo, A stalled output keeps its valid and its data
+``a_data_held``             output
+``a_reset_quiet``           output       No record is offered while reset is asserted
 ==========================  ===========  ================================================
 
 The marked record is any one record, chosen by the solver. Together the
-record FIFO properties show that every record taken in leaves in order
-exactly once and that a record is dropped, and reported through ``in_drop``,
-only when the FIFO is full.
+record properties show that every record taken in leaves in order exactly
+once and that a record is dropped, and reported through ``in_drop`` or the
+``dropped`` signal of the record port, only when the FIFO is full. In the
+output set a record offered during reset is not taken and is not counted.
+
+The restart reference follows the restart rule of the specification. A
+change marks its channel at activation. The mark of the latest activation is
+owed to the next job of the new plan, since a late job of the old plan still
+runs the old entry, and a mark that a later activation has superseded is
+owed to the next job of any plan. A rise of RUN may restart every channel
+enabled in the active plan once more.
+
+3.1 Required Properties
+-----------------------
+
+The five properties of the requirements map onto the harness assertions and
+onto the concurrent assertions of the bound checkers, which run in every
+unit and top-level test that binds them.
+
+==========================================  ==============================  =================================
+Requirement                                 Harness assertions              Concurrent assertions
+==========================================  ==============================  =================================
+One job per active channel and frame,       ``a_job_owed``,                 ``a_job_frame_order``,
+in order                                    ``a_owed_served``,              ``a_job_from_complete_spectrum``,
+                                            ``a_owed_room``,                ``a_epoch_of_job``
+                                            ``a_slot_order``,               (``gdc_scheduler_checker``)
+                                            ``a_list_order``,
+                                            ``a_forward_issue``
+No channel with two jobs in flight          ``a_one_in_flight``             ``a_no_two_in_flight``
+A commit changes all affected channels at   ``a_activation_boundary``,      ``a_activation_boundary``,
+one frame boundary                          ``a_job_fields``,               ``a_boundary_is_slot_zero``,
+                                            ``a_job_entry``                 ``a_epoch_of_job``
+A change restarts its channel exactly once  ``a_restart_taken``,            ``a_restart_taken``,
+                                            ``a_restart_once``              ``a_restart_once``
+Records neither lost nor duplicated, from   ``a_mark_*``,                   ``a_record_in_turn``,
+the record port to the output stream        ``a_drop_only_full``            ``a_record_count``,
+                                                                            ``a_drop_only_full``
+                                                                            (``gdc_output_checker``)
+No buffer overrun under an admitted plan    ``a_no_overrun``                None yet
+==========================================  ==============================  =================================
+
+Note that the simulation checks of the first property show order and
+uniqueness, not that every active channel is served. That a job is owed and
+paid for each active channel is shown only by the harness, and in simulation
+through the record counts of the top-level tests.
 
 4 Runs and Results
 ==================
 
 The runs of ``make formal`` and their results are listed below, with the
-time each took when all six ran in parallel. A bounded run states its depth
-in clocks from reset. A run that times out (``FORMAL_TIMEOUT``, 900 s by
-default) fails. A reach run passes when its trace is found.
+time each took when the whole set ran in parallel with other work on the
+machine. A bounded run states its depth in clocks from reset, and a run
+with no depth is unbounded. A run that times out (``FORMAL_TIMEOUT``, 900 s
+by default) fails. A reach run passes when its trace is found.
 
-=================  ==========  =====  ==============================================
-Run                Engine      Depth  Result
-=================  ==========  =====  ==============================================
-record_fifo-prove  abc pdr     none   Proved, unbounded, in 117 s
-record_fifo-cover  smtbmc      40     Both covers reached at clock 11, in 2 s
-issue-bmc          abc bmc3    52     No failure to depth 52, in 170 s
-issue-reach        abc bmc3    200    Cover trace found at clock 181, in 44 s
-scheduler-bmc      abc bmc3    50     No failure to depth 50, in 107 s
-scheduler-reach    abc bmc3    320    Cover trace found at clock 276, in 92 s
-=================  ==========  =====  ==============================================
+==================  ==========  =====  ==============================================
+Run                 Engine      Depth  Result
+==================  ==========  =====  ==============================================
+record_fifo-prove   abc pdr     none   Proved, unbounded, in @RF@
+record_fifo-cover   smtbmc      40     Both covers reached at clock 11, in 2 s
+output-prove        abc pdr     none   Proved, unbounded, in @OUT@
+issue-bmc           abc bmc3    52     No failure to depth 52, in @ISSUE@
+issue-reach         abc bmc3    200    Cover trace found at clock 181, in @IREACH@
+scheduler-bmc       abc bmc3    50     No failure to depth 50, in @SCHED@
+scheduler-scenario  abc bmc3    300    No failure of the restart assertions along the
+                                       scripted scenario, in @SCEN@
+scheduler-reach     abc bmc3    320    Cover trace found at clock 276, in @SREACH@
+==================  ==========  =====  ==============================================
+
+Two unbounded proofs of the issue and scheduler sets were tried and are not
+part of the target, since neither gave a result. abc pdr ran 20 minutes on
+the issue set and 10 minutes on the scheduler set without a decision.
+k-induction with smtbmc and bitwuzla at depth 24 fails its induction step on
+the issue set at ``a_job_owed``, ``a_job_frame`` and ``a_job_spectrum``, from
+states in which the unit offers a descriptor that the harness does not owe. An inductive proof needs invariants that tie the owed jobs of the
+harness to the forward, walk and issue queues of the unit.
 
 5 Covers
 ========
@@ -177,6 +256,10 @@ fail``). In a reach task all other assertions are removed and a script
 drives the unit in place of the free inputs, with every credit returned 24
 clocks after its descriptor. Assumptions on free inputs would serve as well
 but make the engine far slower at this depth.
+
+The scenario task of the scheduler set runs the same script with the restart
+assertions kept and every other assertion removed, so that the restart marks
+are checked through two activations and a rise of RUN.
 
 The covers and the clock at which each trace reaches them are listed below.
 
@@ -201,24 +284,23 @@ Cover                         Set          Clock  Trace
 6 Limits
 ========
 
-The bounded runs are shallow. Once spectra complete and jobs issue, each
-further clock costs the engine far more, because the properties compare the
-harness's own counts of owed jobs and credits with the unit's queues and
-counters. The issue depth of 52 clocks reaches the first forward job, its
-spectrum, its walk and the first descriptor. The scheduler depth of 50
-reaches CHAN writes, a commit and its build, rejection or immediate
-activation, but no job, since writing and building a plan takes about 45
-clocks from reset and its first spectrum 32 more. Job
-order, retry and epoch properties are therefore shown at depth only along
-the scripted reach traces and in simulation, and ``a_commit_progress``,
-``a_forward_issue`` and the release bounds cannot fail within these depths.
-Unbounded proofs of the issue and scheduler sets need invariants that tie
-the harness counts to the unit's internal state, which means checker modules
-bound into the units.
+The record path is proved unbounded, at the port of the symbol engine and at
+the output stream. The job issue and scheduler sets are bounded, and their
+depths fall short of three frames and the commit bound (720 clocks). The
+issue depth of 52 clocks reaches the first forward job, its spectrum, its
+walk and the first descriptor. The scheduler depth of 50 reaches CHAN
+writes, a commit and its build, rejection or immediate activation, but no
+job, since writing and building a plan takes about 45 clocks from reset and
+its first spectrum 32 more. Job order, retry, epoch and restart properties
+are therefore shown at depth only along the scripted traces and in
+simulation, and ``a_commit_progress``, ``a_forward_issue``, ``a_owed_served``
+and the release bounds cannot fail within these depths.
 
 The load check of the admission is not built, so every plan whose fields are
-in range is admitted. ``a_no_overrun`` therefore covers every such plan
-under the environment bounds of section 2, and a longer credit bound can
-make the pool overrun.
+in range is admitted. The scheduler set takes its plans through the commit
+path of the unit, so ``a_no_overrun`` will cover exactly the admitted plans
+once the load check is in place. Until then it covers every plan whose
+fields are in range, under the environment bounds of section 2, and only to
+the bounded depth. In the issue set the plans bypass the admission.
 
-Restart marks, STATUS and the events are not covered by these proofs.
+STATUS and the events are not covered by these proofs.

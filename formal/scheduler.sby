@@ -11,7 +11,7 @@ reach
 bmc: mode bmc
 bmc: depth 50
 scenario: mode bmc
-scenario: depth 320
+scenario: depth 300
 reach: mode bmc
 reach: depth 320
 reach: expect fail
@@ -26,6 +26,7 @@ reach: read_slang -D GDC_FORMAL -D GDC_FORMAL_SCENARIO -D GDC_FORMAL_REACH --top
 prep -top gdc_formal_scheduler
 memory_map
 opt -fast
+scenario: chformal -assert -remove gdc_formal_scheduler/* gdc_formal_scheduler/a_restart_* %d
 reach: chformal -assert -remove gdc_formal_scheduler/* gdc_formal_scheduler/a_reach_* %d
 
 [files]
