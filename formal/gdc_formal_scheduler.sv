@@ -463,6 +463,9 @@ module gdc_formal_scheduler
   // at this depth.
   localparam int SCRIPT_CREDIT = 24;
 
+  // The first commit is built and checked with RUN at 0 before the rest starts
+  localparam int SCRIPT_SHIFT  = 20;
+
   logic [AGE_W-1:0] clock_count;
 
   always_ff @(posedge clk) begin
@@ -474,10 +477,12 @@ module gdc_formal_scheduler
   end
 
   assign job_ready_free = 1'b1;
-  assign run            = (clock_count >= AGE_W'(95));
-  assign commit_request = (clock_count == AGE_W'(46)) || (clock_count == AGE_W'(100));
+  assign run            = (clock_count >= AGE_W'(95 + SCRIPT_SHIFT));
+  assign commit_request = (clock_count == AGE_W'(46))
+                       || (clock_count == AGE_W'(100 + SCRIPT_SHIFT));
   assign chan_start     = (clock_count == AGE_W'(1)) || (clock_count == AGE_W'(16))
-                       || (clock_count == AGE_W'(31)) || (clock_count == AGE_W'(86));
+                       || (clock_count == AGE_W'(31))
+                       || (clock_count == AGE_W'(86 + SCRIPT_SHIFT));
   assign chan_channel   = (clock_count == AGE_W'(16)) ? CHANNEL_W'(5) : CHANNEL_W'(1);
   assign chan_word      = (clock_count == AGE_W'(31));
   assign chan_enable    = 1'b1;

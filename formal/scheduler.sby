@@ -11,7 +11,7 @@ reach
 bmc: mode bmc
 bmc: depth 50
 scenario: mode bmc
-scenario: depth 300
+scenario: depth 310
 reach: mode bmc
 reach: depth 320
 reach: expect fail
