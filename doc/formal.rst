@@ -217,32 +217,36 @@ through the record counts of the top-level tests.
 ==================
 
 The runs of ``make formal`` and their results are listed below, with the
-time each took when the whole set ran in parallel with other work on the
-machine. A bounded run states its depth in clocks from reset, and a run
-with no depth is unbounded. A run that times out (``FORMAL_TIMEOUT``, 900 s
-by default) fails. A reach run passes when its trace is found.
+processor time each took. The whole set took 9 minutes of processor time.
+Run with ``-j8`` on a machine that other jobs kept loaded about four times
+over, it took 15 minutes of wall time, and the longest run (issue-bmc) took
+883 s. A bounded run states its depth in clocks from reset, and a run with
+no depth is unbounded. A run that times out (``FORMAL_TIMEOUT``, 900 s by
+default) fails. A reach run passes when its trace is found.
 
 ==================  ==========  =====  ==============================================
 Run                 Engine      Depth  Result
 ==================  ==========  =====  ==============================================
-record_fifo-prove   abc pdr     none   Proved, unbounded, in @RF@
-record_fifo-cover   smtbmc      40     Both covers reached at clock 11, in 2 s
-output-prove        abc pdr     none   Proved, unbounded, in @OUT@
-issue-bmc           abc bmc3    52     No failure to depth 52, in @ISSUE@
-issue-reach         abc bmc3    200    Cover trace found at clock 181, in @IREACH@
-scheduler-bmc       abc bmc3    50     No failure to depth 50, in @SCHED@
-scheduler-scenario  abc bmc3    300    No failure of the restart assertions along the
-                                       scripted scenario, in @SCEN@
-scheduler-reach     abc bmc3    320    Cover trace found at clock 276, in @SREACH@
+record_fifo-prove   abc pdr     none   Proved, unbounded, in 69 s
+record_fifo-cover   smtbmc      40     Both covers reached at clock 11, in under 1 s
+output-prove        abc pdr     none   Proved, unbounded, in 76 s
+issue-bmc           abc bmc3    52     No failure to depth 52, in 121 s
+issue-reach         abc bmc3    200    Cover trace found at clock 181, in 18 s
+scheduler-bmc       abc bmc3    50     No failure to depth 50, in 53 s
+scheduler-scenario  abc bmc3    310    No failure of the restart assertions along the
+                                       scripted scenario, in 131 s
+scheduler-reach     abc bmc3    320    Cover trace found at clock 296, in 69 s
 ==================  ==========  =====  ==============================================
 
 Two unbounded proofs of the issue and scheduler sets were tried and are not
-part of the target, since neither gave a result. abc pdr ran 20 minutes on
-the issue set and 10 minutes on the scheduler set without a decision.
-k-induction with smtbmc and bitwuzla at depth 24 fails its induction step on
-the issue set at ``a_job_owed``, ``a_job_frame`` and ``a_job_spectrum``, from
-states in which the unit offers a descriptor that the harness does not owe. An inductive proof needs invariants that tie the owed jobs of the
-harness to the forward, walk and issue queues of the unit.
+part of the target, since neither gave a result. abc pdr ran 17 minutes on
+the issue set and 9 minutes on the scheduler set without a decision, and
+again 7 minutes on ``a_one_in_flight`` alone. k-induction with smtbmc and
+bitwuzla at depth 24 fails its induction step on the issue set at
+``a_job_owed``, ``a_job_frame`` and ``a_job_spectrum``, from states in which
+the unit offers a descriptor that the harness does not owe. An inductive
+proof needs invariants that tie the owed jobs of the harness to the forward,
+walk and issue queues of the unit.
 
 5 Covers
 ========
@@ -274,7 +278,8 @@ Cover                         Set          Clock  Trace
                                                   channel 5 stays in sub-band 0, and channel 1
                                                   is retried after channel 5 in the first new
                                                   spectrum
-``a_reach_commit_retry``      scheduler    276    Channels 1 and 5 are committed with RUN at 0,
+``a_reach_commit_retry``      scheduler    296    Channels 1 and 5 are committed with RUN at 0
+                                                  and applied once the load check has passed,
                                                   RUN is set, a second commit applied at the
                                                   second frame boundary moves channel 1 from
                                                   sub-band 3 to sub-band 0, and channel 1 is
@@ -290,17 +295,20 @@ depths fall short of three frames and the commit bound (720 clocks). The
 issue depth of 52 clocks reaches the first forward job, its spectrum, its
 walk and the first descriptor. The scheduler depth of 50 reaches CHAN
 writes, a commit and its build, rejection or immediate activation, but no
-job, since writing and building a plan takes about 45 clocks from reset and
-its first spectrum 32 more. Job order, retry, epoch and restart properties
+job, since writing, building and checking a plan takes about 100 clocks
+from reset and its first spectrum 32 more. Job order, retry, epoch and restart properties
 are therefore shown at depth only along the scripted traces and in
 simulation, and ``a_commit_progress``, ``a_forward_issue``, ``a_owed_served``
 and the release bounds cannot fail within these depths.
 
-The load check of the admission is not built, so every plan whose fields are
-in range is admitted. The scheduler set takes its plans through the commit
-path of the unit, so ``a_no_overrun`` will cover exactly the admitted plans
-once the load check is in place. Until then it covers every plan whose
-fields are in range, under the environment bounds of section 2, and only to
-the bounded depth. In the issue set the plans bypass the admission.
+The scheduler set takes its plans through the commit path of the unit,
+with the range check and the load check of the admission, so
+``a_no_overrun`` covers exactly the admitted plans, under the environment
+bounds of section 2. Its depth of 50 clocks ends before the first forward
+job of an admitted plan, so the property is not shown for any spectrum in
+``make formal``. A separate run that kept ``a_no_overrun`` alone found no
+failure to depth 143 in 30 minutes, which is too slow for the target.
+In the issue set the plans bypass the admission, and ``a_no_overrun`` holds
+there to depth 52 for every plan.
 
 STATUS and the events are not covered by these proofs.
