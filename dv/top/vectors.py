@@ -889,7 +889,7 @@ def retune_case(p, coef, profiles):
     s.write("COMMIT", 1)
     s.write("COMMIT", 1, 1)
     s.write("CHAN_DATA1", 0, 1)
-    s.read("COMMIT", COMMIT_PENDING | COMMIT_APPLIED)
+    s.read("COMMIT", COMMIT_PENDING | COMMIT_REJECTED)
     s.irq(0)
 
     # Applied at the next boundary
