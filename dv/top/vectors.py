@@ -731,11 +731,15 @@ def input_case(p, coef, profiles):
     # After the clear, window 16
     tuser[1030:1034] = True
 
+    # Window 24, cleared while still overloaded, so the next sample posts again
+    tuser[1540:1544] = True
+
     for index in np.nonzero(tuser)[0]:
         flags[int(index)] = flags.get(int(index), 0) | FLAG_TUSER
 
-    detected = front.overload(x_re, x_im, tuser, window=window, limit=limit, clears=[700], p=p)
-    assert [count for _, count in detected.events] == [1, 3], detected.events
+    detected = front.overload(x_re, x_im, tuser, window=window, limit=limit, clears=[700, 1300, 1565],
+                              p=p)
+    assert [count for _, count in detected.events] == [1, 3, 4, 4], detected.events
 
     s = Script()
     s.write("OVERLOAD_WINDOW", window)
@@ -759,6 +763,16 @@ def input_case(p, coef, profiles):
     s.events([event(EVENT_ADC_OVERLOAD, detected.events[1][1])])
     s.write("IRQ_STATUS", IRQ_ADC_OVERLOAD)
     s.read("INPUT_OVERFLOW_COUNT", 0)
+    s.read("IRQ_STATUS", 0)
+
+    s.at(1560)
+    s.read("IRQ_STATUS", IRQ_ADC_OVERLOAD | IRQ_EVENT_PENDING)
+    s.events([event(EVENT_ADC_OVERLOAD, detected.events[2][1])])
+    s.write("IRQ_STATUS", IRQ_ADC_OVERLOAD)
+    s.at(1620)
+    s.read("IRQ_STATUS", IRQ_ADC_OVERLOAD | IRQ_EVENT_PENDING)
+    s.events([event(EVENT_ADC_OVERLOAD, detected.events[3][1])])
+    s.write("IRQ_STATUS", IRQ_ADC_OVERLOAD)
     s.read("IRQ_STATUS", 0)
 
     # Two back-to-back bursts, cleared through IRQ_STATUS and through the counter
