@@ -609,6 +609,7 @@ def registers_case(p, coef, profiles):
         s.write("COMMIT", 1)
         s.write("COMMIT", 1, 1)
         s.write("CHAN_DATA0", 0, 1)
+        s.read("CHAN_DATA0", entries[-1].words()[0])
         s.read("COMMIT", COMMIT_PENDING, COMMIT_PENDING)
         s.poll("COMMIT", COMMIT_PENDING, 0, 20000)
         s.read("COMMIT", COMMIT_REJECTED)
