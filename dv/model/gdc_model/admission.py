@@ -52,28 +52,114 @@ def field_check(plan, p=FULL):
 
 
 # -----------------------------------------------------------------------------
+# Load check
+# -----------------------------------------------------------------------------
+
+def rev(value, width):
+    return int(format(value, f"0{width}b")[::-1], 2) if width else 0
+
+
+def subband_counts(plan):
+    counts = {}
+    for entry in plan.values():
+        if entry.enable:
+            counts[entry.subband] = counts.get(entry.subband, 0) + 1
+    return counts
+
+
+def moves_a_channel(active, plan):
+    """A channel enabled in both plans with two different sub-bands."""
+    if not active:
+        return False
+    for channel, entry in plan.items():
+        old = active.get(channel)
+        if entry.enable and old is not None and old.enable and old.subband != entry.subband:
+            return True
+    return False
+
+
+@dataclass(frozen=True)
+class LoadResult:
+    overrun_step: int        # first overrunning step, or -1
+    overrun_subband: int
+    lap_one: tuple           # r after step SLOTS - 1
+    lap_two: tuple           # r after step 2 * SLOTS - 1
+
+
+def run_queue(counts, start, engine_free, p=FULL, pool=None):
+    """Queue of the new plan twice around the frame from a start state."""
+    pool = p.SPEC_POOL if pool is None else pool
+    releases = list(start)
+    assert len(releases) == pool
+    free = engine_free
+    lap_one = None
+    width = p.SUBBAND_W
+    for step in range(2 * p.SLOTS):
+        slot = step % p.SLOTS
+        start_time = step * p.ADMIT_SLOT_CLOCKS
+        subband = rev(slot, width)
+        count = counts.get(subband, 0)
+        if count > 0:
+            claim = start_time + p.ADMIT_CLAIM_CLOCKS
+            if releases[0] > claim:
+                return LoadResult(step, subband, None, None)
+            walk = max(start_time + p.ADMIT_READY_CLOCKS, free)
+            finish = walk + count * p.ADMIT_JOB_CLOCKS + p.ADMIT_WALK_CLOCKS
+            free = finish
+            releases = releases[1:] + [finish]
+        if step == p.SLOTS - 1:
+            lap_one = tuple(releases)
+    return LoadResult(-1, -1, lap_one, tuple(releases))
+
+
+def carried(result, p=FULL):
+    frame = p.SLOTS * p.ADMIT_SLOT_CLOCKS
+    return tuple(max(0, u - frame, v - 2 * frame) for u, v in zip(result.lap_one, result.lap_two))
+
+
+# -----------------------------------------------------------------------------
 # Admission of a commit
 # -----------------------------------------------------------------------------
 
-def load_check(active, plan, p=FULL):
-    return None
-
-
 class Admission:
-    """Outcome of each commit, with the active plan that the next commit switches from."""
+    """Outcome of each commit, with the active plan and the carried queue state.
 
-    def __init__(self, p=FULL):
+    The pool and the margin default to the package values and can be set as
+    the scheduler's parameters can.
+    """
+
+    def __init__(self, p=FULL, pool=None, margin=None):
         self.p = p
-        self.active = None
+        self.pool = p.SPEC_POOL if pool is None else pool
+        self.margin = p.RETRY_MARGIN_H if margin is None else margin
+        self.reset()
 
     def reset(self):
         self.active = None
+        self.carried = (0,) * self.pool
 
-    def check(self, plan):
-        return field_check(plan, self.p) or load_check(self.active, plan, self.p) or APPLIED
+    def start_state(self, plan, run, margin=True):
+        if not run:
+            return (0,) * self.pool, 0
+        moved = margin and moves_a_channel(self.active, plan) and self.carried[-1] > 0
+        return self.carried, self.carried[-1] + int(moved) * self.margin * self.p.ADMIT_JOB_CLOCKS
 
-    def commit(self, plan):
-        outcome = self.check(plan)
+    def check(self, plan, run=False, margin=True):
+        """Outcome and queue result of a commit of plan (channel -> Entry)."""
+        failed = field_check(plan, self.p)
+        if failed:
+            return failed, None
+        start, free = self.start_state(plan, run, margin)
+        result = run_queue(subband_counts(plan), start, free, self.p, self.pool)
+        if result.overrun_step >= 0:
+            channel = min(ch for ch, entry in plan.items()
+                          if entry.enable and entry.subband == result.overrun_subband)
+            return Outcome(False, REJECT_LOAD, channel), result
+        return APPLIED, result
+
+    def commit(self, plan, run=False):
+        outcome, result = self.check(plan, run)
         if outcome.applied:
             self.active = dict(plan)
+            self.carried = carried(result, self.p)
         return outcome
