@@ -19,18 +19,24 @@ def spread_offsets(count):
     return [first + spacing * k for k in range(count)]
 
 
-def fill(counts, p=FULL, first_channel=0, profile=0, halfbands=0, symbol_rate=25000.0):
-    """Entries for a {sub-band: count} map, channels numbered in sub-band order."""
+def fill(counts, p=FULL, first_channel=0, profile=None, halfbands=0, symbol_rate=25000.0,
+         numbers=None):
+    """Entries for a {sub-band: count} map.
+
+    Channels are numbered in sub-band order from first_channel, or taken in
+    turn from numbers. Without a profile the 25 kbaud profiles 0 and 1 alternate.
+    """
     entries = []
-    channel = first_channel
+    index = 0
     for subband in sorted(counts):
         for k, offset in enumerate(spread_offsets(counts[subband])):
+            channel = first_channel + index if numbers is None else int(numbers[index])
             entries.append(Entry(channel=channel, mod=MOD_QPSK, subband=subband, bin_offset=offset,
-                                 fine_freq=(37 * channel) & 0xFFFF, profile=(profile + k) % 2
-                                 if profile < 2 else profile, halfbands=halfbands,
-                                 rate_step=rate_step(symbol_rate, halfbands, p)))
-            channel += 1
-    assert channel <= p.CHANNELS, f"{channel} channels do not fit"
+                                 fine_freq=(37 * channel) & 0xFFFF,
+                                 profile=k % 2 if profile is None else profile,
+                                 halfbands=halfbands, rate_step=rate_step(symbol_rate, halfbands, p)))
+            index += 1
+    assert max((e.channel for e in entries), default=0) < p.CHANNELS, "channels do not fit"
     return entries
 
 
@@ -126,13 +132,59 @@ def trim(counts, p=FULL):
 # Plans of the top-level load tests
 # -----------------------------------------------------------------------------
 
+def grow(counts, slots, admitted, p=FULL):
+    """Add channels to the slots in turn while the plan is admitted.
+
+    Returns the last admitted {slot: count} and the first rejected one.
+    """
+    counts = dict(counts)
+    turn = 0
+    while sum(counts.values()) < p.CHANNELS:
+        trial = dict(counts)
+        slot = slots[turn % len(slots)]
+        trial[slot] = trial.get(slot, 0) + 1
+        if not admitted(trial):
+            return counts, trial
+        counts = trial
+        turn += 1
+    return counts, None
+
+
+def limit_counts(p=FULL, background=6, burst=10):
+    """Background in every slot and a burst across the frame boundary, grown to the limit."""
+    from .admission import Admission
+
+    def admitted(counts):
+        plan = {e.channel: e for e in fill(by_slot(counts, p), p)}
+        return Admission(p).check(plan)[0].applied
+
+    slots = [(p.SLOTS - burst // 2 + k) % p.SLOTS for k in range(burst)]
+    return grow({slot: background for slot in range(p.SLOTS)}, slots, admitted, p)
+
+
 def limit_plan(p=FULL):
-    return throughput_plan(p)
+    return fill(by_slot(limit_counts(p)[0], p), p)
 
 
 def rejected_change(p=FULL):
-    """A running plan, and shadow writes that make the next commit fail."""
+    """A running plan of one channel per sub-band, and added channels one beyond the limit.
+
+    The added channels take numbers above the running ones, so the offending
+    channel is the running channel of the overrunning sub-band.
+    """
+    from .admission import Admission
+
     plan = fill({subband: 1 for subband in range(p.SUBBANDS)}, p)
-    bad = Entry(channel=p.SUBBANDS + 44, mod=MOD_QPSK, subband=3, bin_offset=0, profile=0,
-                halfbands=3, rate_step=rate_step(25000.0, 0, p))
-    return plan, [bad]
+    model = Admission(p)
+    assert model.commit({e.channel: e for e in plan}).applied
+    slots = [(p.SLOTS - 4 + k) % p.SLOTS for k in range(8)]
+
+    def added(counts):
+        return fill(by_slot(counts, p), p, first_channel=len(plan))
+
+    def admitted(counts):
+        shadow = {e.channel: e for e in plan + added(counts)}
+        return model.check(shadow, run=True)[0].applied
+
+    _, beyond = grow({}, slots, admitted, p)
+    return plan, added(beyond)
