@@ -2,9 +2,12 @@
 // tb_scheduler.sv : scheduler testbench with slot, pool and engine stubs
 // =============================================================================
 
-module tb_scheduler;
-
+module tb_scheduler
   import gdc_pkg::*;
+#(
+  parameter int ADMIT_POOL   = SPEC_POOL,
+  parameter int ADMIT_MARGIN = RETRY_MARGIN_H
+);
 
   // The formal time base is stretched so that full-size context traffic fits
   localparam int TIME_STRETCH   = TIME_SCALED ? 8 : 1;
@@ -49,7 +52,10 @@ module tb_scheduler;
   reject_reason_e             reject_reason;
   logic [CHANNEL_FIELD_W-1:0] reject_index;
 
-  gdc_scheduler u_dut (
+  gdc_scheduler #(
+    .ADMIT_POOL  (ADMIT_POOL),
+    .ADMIT_MARGIN(ADMIT_MARGIN)
+  ) u_dut (
     .clk             (clk),
     .rst_n           (rst_n),
     .run             (run),
@@ -1599,6 +1605,17 @@ module tb_scheduler;
         "frames": begin
           if ($fscanf(fd, "%d", value[0]) != 1) $fatal(1, "%s line %0d: bad frames", name, line);
           if (!skipping) frames(value[0]);
+        end
+        "ready": begin
+          if ($fscanf(fd, "%d", value[0]) != 1) $fatal(1, "%s line %0d: bad ready", name, line);
+          ready_percent = value[0];
+        end
+        "config": begin
+          if ($fscanf(fd, "%d %d", value[0], value[1]) != 2) $fatal(1, "%s line %0d: bad config", name, line);
+          if (value[0] != ADMIT_POOL || value[1] != ADMIT_MARGIN) begin
+            $fatal(1, "%s is for a pool of %0d and a margin of %0d, the bench has %0d and %0d", name,
+                   value[0], value[1], ADMIT_POOL, ADMIT_MARGIN);
+          end
         end
         default: $fatal(1, "%s line %0d: unknown command %s", name, line, command);
       endcase

@@ -1,0 +1,15 @@
+rtl/gdc_pkg.sv
+rtl/if/gdc_slot_if.sv
+rtl/if/gdc_spectrum_if.sv
+rtl/if/gdc_job_if.sv
+rtl/if/gdc_credit_if.sv
+rtl/if/gdc_ctx_if.sv
+rtl/if/gdc_access_if.sv
+rtl/if/gdc_event_if.sv
+rtl/ram/gdc_ram_sp.sv
+-f rtl/scheduler.f
+rtl/scheduler/gdc_scheduler_checker.sv
+rtl/scheduler/gdc_scheduler_admit_checker.sv
+rtl/scheduler/gdc_scheduler_bind.sv
+dv/scheduler/tb_scheduler.sv
+dv/scheduler_full/tb_scheduler_full.sv

@@ -1,0 +1,16 @@
++define+GDC_FORMAL
+rtl/gdc_pkg.sv
+rtl/if/gdc_slot_if.sv
+rtl/if/gdc_spectrum_if.sv
+rtl/if/gdc_job_if.sv
+rtl/if/gdc_credit_if.sv
+rtl/if/gdc_ctx_if.sv
+rtl/if/gdc_access_if.sv
+rtl/if/gdc_event_if.sv
+rtl/ram/gdc_ram_sp.sv
+-f rtl/scheduler.f
+rtl/scheduler/gdc_scheduler_checker.sv
+rtl/scheduler/gdc_scheduler_admit_checker.sv
+rtl/scheduler/gdc_scheduler_bind.sv
+dv/scheduler/tb_scheduler.sv
+dv/scheduler_pool/tb_scheduler_pool.sv
