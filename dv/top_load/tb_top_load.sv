@@ -124,6 +124,7 @@ module tb_top_load;
   int          late_applied;
   int          late_reason;
   int          late_index;
+  int          late_frame;
   entry_t      late_entries[$];
 
   function automatic int cfg(string key);
@@ -205,7 +206,8 @@ module tb_top_load;
     if (late_commit) begin
       int count;
       fd = tb_top_load_pkg::open_vector($sformatf("commit_%0d.txt", phase));
-      if ($fscanf(fd, "%d %d %d %d %d", late_at, late_applied, late_reason, late_index, count) != 5)
+      if ($fscanf(fd, "%d %d %d %d %d %d", late_at, late_applied, late_reason, late_index, late_frame,
+                  count) != 6)
         $fatal(1, "commit_%0d.txt has no header line", phase);
       repeat (count) begin
         if ($fscanf(fd, "%d %d %d %d %d %d %d %d %d", entry.channel, entry.enable,
@@ -469,7 +471,12 @@ module tb_top_load;
     end
     expect_reg("COMMIT_STATUS", expected_status);
 
-    if (late_applied == 0) begin
+    if (late_applied != 0) begin
+      expected_event = reg_of("EVENT_COMMIT_APPLIED") << reg_of("EVENT_KIND_SHIFT") |
+                       field_put(late_frame, "EVENT_APPLIED_FRAME");
+      expect_reg("EVENT_DATA", expected_event);
+      write_reg("IRQ_STATUS", reg_of("IRQ_COMMIT_APPLIED"));
+    end else begin
       expected_event = reg_of("EVENT_COMMIT_REJECTED") << reg_of("EVENT_KIND_SHIFT") |
                        late_reason | late_index << 4;
       expect_reg("EVENT_DATA", expected_event);

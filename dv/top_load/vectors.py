@@ -15,7 +15,7 @@ ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 from gdc_model import admission, filters, front, metrics, params, plans, twin  # noqa: E402
-from gdc_model.schedule import Entry, Epoch, input_samples, rate_step, records  # noqa: E402
+from gdc_model.schedule import Entry, Epoch, frame_number, input_samples, rate_step, records  # noqa: E402
 from gdc_model.schedule import MOD_QPSK  # noqa: E402
 from gdc_model.symbol import LoopConfig  # noqa: E402
 
@@ -42,6 +42,7 @@ class Phase:
     measure: dict = field(default_factory=dict)   # channel -> (kind, scale, label)
     twin: bool = False
     commit: dict = None                           # commit made while the input plays
+    epochs: list = None                           # plans by activation frame, if not one
 
 
 @dataclass
@@ -285,10 +286,31 @@ def reject_running_test(p):
                 symbols_per_channel=int(round(frames * FRAME_TIME * 25000.0)))
 
 
+def switch_limit_test(p):
+    """Plan A of the switch pair, then a plan at the limit from its backlog, under traffic."""
+    frames = 4
+    first, second, change = plans.switch_limit(p)
+    model = admission.Admission(p)
+    assert model.commit({entry.channel: entry for entry in first}).applied
+    shadow = {entry.channel: entry for entry in first}
+    shadow.update({entry.channel: entry for entry in change})
+    assert model.commit(shadow, run=True).applied
+    activation = 2
+    count = input_samples(frames, p)
+    x_re, x_im = load_stimulus(first + second, count, p, np.random.default_rng(23))
+    at = p.PFB_DECIMATION * (front.first_frame(p) + p.FRAME_PFB_FRAMES * 3 // 2)
+    commit = {"at": at, "entries": change, "applied": 1, "reason": 0, "index": 0,
+              "frame": frame_number(activation, p)}
+    epochs = [Epoch(0, {e.channel: e for e in first}),
+              Epoch(activation, {e.channel: e for e in second})]
+    return Test("switch_limit", frames, 50,
+                [Phase(first, x_re, x_im, records=True, commit=commit, epochs=epochs)])
+
+
 def tests(p):
     return {"throughput": throughput_test, "selectivity": selectivity_test,
             "accuracy": accuracy_test, "admission_limit": admission_limit_test,
-            "reject_running": reject_running_test}
+            "reject_running": reject_running_test, "switch_limit": switch_limit_test}
 
 
 # -----------------------------------------------------------------------------
@@ -323,7 +345,8 @@ def write_phase(directory, index, phase, test, p, coef, profiles):
     plan = {entry.channel: entry for entry in phase.entries}
     summary = {}
     if phase.records:
-        result = records(phase.x_re, phase.x_im, [Epoch(0, plan)], test.frames, coef, profiles, p=p)
+        epochs = phase.epochs or [Epoch(0, plan)]
+        result = records(phase.x_re, phase.x_im, epochs, test.frames, coef, profiles, p=p)
         jobs = result.jobs
         with open(directory / f"records_{index}.txt", "w") as handle:
             for ch in sorted(result.records):
@@ -366,7 +389,7 @@ def write_phase(directory, index, phase, test, p, coef, profiles):
         commit = phase.commit
         with open(directory / f"commit_{index}.txt", "w") as handle:
             handle.write(f"{commit['at']} {commit['applied']} {commit['reason']} {commit['index']} "
-                         f"{len(commit['entries'])}\n")
+                         f"{commit.get('frame', 0)} {len(commit['entries'])}\n")
             handle.write("".join(entry_line(e) for e in commit["entries"]))
         summary["commit"] = {key: commit[key] for key in ("at", "applied", "reason", "index")}
     summary["seconds"] = round(time.time() - started, 1)
