@@ -33,34 +33,43 @@ tests in parallel.
 
 The table lists the unit tests and what each covers.
 
-================  ==============================================================
-Testbench         Cases
-================  ==============================================================
-``dv/fft``        Impulses, a tone in every bin, full-scale and low-level
-                  random, back-to-back transforms, random input gaps and the
-                  flush after the last transform, for the 256-point inverse,
-                  1,024-point forward and 128-point inverse instances
-``dv/pfb``        Folds against the model with 7 and 8 clock input cadence,
-                  MAC budget, input overflow burst, overload detection, RUN
-                  stop and restart, coefficient write refused while running
-``dv/subband``    Rotation of odd sub-bands, forward-job windows oldest first,
-                  job start within one PFB frame of its slot, no overwrite
-``dv/spectrum``   Windows wrapping past bin 0 and past bin 1,023, odd and even
-                  bin shifts in odd and even frames, every profile, 1 to 16
-                  jobs on one spectrum, back-to-back jobs, pool overrun,
-                  profile reads within their bound during 200 back-to-back jobs
-``dv/condition``  NCO mix with positive and negative fine frequency, 0, 1 and 2
-                  half-bands, restart, context continuity across jobs
-``dv/scheduler``  Job order and descriptors, the design-review cases R3 to R6,
-                  the second-review restart and status cases, refused writes
-                  while a commit is pending
-``dv/symbol``     Records of several channels at 6.25, 12.5 and 25 kbaud with
-                  0, 1 and 2 half-bands, restart jobs, all 16 slots in use
-``dv/output``     FIFO full with drops counted per channel and globally, random
-                  ready, reset in mid-traffic, event queue full and lost flag
-``dv/regs``       Every register, ``PSLVERR`` cases, partial strobes, wait
-                  states, an access in the first cycle after reset, ``irq``
-================  ==============================================================
+=====================  ==============================================================
+Testbench              Cases
+=====================  ==============================================================
+``dv/fft``             Impulses, a tone in every bin, full-scale and low-level
+                       random, back-to-back transforms, random input gaps and the
+                       flush after the last transform, for the 256-point inverse,
+                       1,024-point forward and 128-point inverse instances
+``dv/pfb``             Folds against the model with 7 and 8 clock input cadence,
+                       MAC budget, input overflow burst, overload detection, RUN
+                       stop and restart, coefficient write refused while running
+``dv/subband``         Rotation of odd sub-bands, forward-job windows oldest first,
+                       job start within one PFB frame of its slot, no overwrite
+``dv/spectrum``        Windows wrapping past bin 0 and past bin 1,023, odd and even
+                       bin shifts in odd and even frames, every profile, 1 to 16
+                       jobs on one spectrum, back-to-back jobs, pool overrun,
+                       profile reads within their bound during 200 back-to-back jobs
+``dv/condition``       NCO mix with positive and negative fine frequency, 0, 1 and 2
+                       half-bands, restart, context continuity across jobs
+``dv/scheduler``       Job order and descriptors, the design-review cases R3 to R6,
+                       the second-review restart and status cases, refused writes
+                       while a commit is pending, range-check order, commits while
+                       running checked against the admission model
+``dv/scheduler_pool``  The scheduler testbench with a load-check pool of one buffer
+                       and a margin of 30 jobs, so that the formal build reaches
+                       rejections: 480 random commits near the limit from idle and
+                       running starts, and rejections for the margin alone
+``dv/scheduler_full``  The scheduler testbench in the full build: the examples of
+                       the load-check description, both rasters, the throughput
+                       plan, limit pairs one job apart, the switch pair under
+                       traffic, rejections for the margin alone, 42 random commits
+``dv/symbol``          Records of several channels at 6.25, 12.5 and 25 kbaud with
+                       0, 1 and 2 half-bands, restart jobs, all 16 slots in use
+``dv/output``          FIFO full with drops counted per channel and globally, random
+                       ready, reset in mid-traffic, event queue full and lost flag
+``dv/regs``            Every register, ``PSLVERR`` cases, partial strobes, wait
+                       states, an access in the first cycle after reset, ``irq``
+=====================  ==============================================================
 
 3 Top-Level Tests
 =================
@@ -84,6 +93,15 @@ Test                   Stimulus and check
 ``throughput``         All 2,048 channels at 25 kbaud with random ready on half
                        the cycles, four frames after fill, no sample dropped and
                        no record lost
+``admission_limit``    A plan grown to the admission limit, 6 channels in every
+                       sub-band and a burst across the frame boundary, four
+                       frames with no overrun and every record bit-exact
+``reject_running``     A commit one job beyond the limit under traffic, rejected
+                       with reason and channel in ``COMMIT_STATUS`` and the
+                       event, every record bit-exact
+``switch_limit``       Plan A of the switch pair, then a plan at the limit from
+                       its backlog that moves its channels, applied under
+                       traffic with no overrun and every record bit-exact
 =====================  =========================================================
 
 4 Target Measurements
@@ -142,8 +160,8 @@ Case   Check                                                    Where
 =====  =======================================================  ====================
 1      A late old-plan job of the last slot does not consume    ``dv/scheduler``
        the restart bit of a changed channel
-2      The admission check runs the queue across the switch     not built (load
-       and rejects a commit that would overrun the pool         check pending)
+2      The admission check runs the queue across the switch     ``dv/scheduler_full``,
+       and rejects a commit that would overrun the pool         ``dv/top_load``
 3      RUN from 0 to 1 restarts every enabled channel           ``dv/scheduler``
 4      STATUS reads zero after a change until the first new     ``dv/scheduler``
        job stores status, and while a channel is disabled
