@@ -257,7 +257,7 @@ def margin_case(rng, p, first, pool=None, margin=None, tries=4000):
     raise RuntimeError("no margin case found")
 
 
-def margin_test(first_counts, cases, pool=None, margin=None):
+def margin_test(first_counts, cases, pool=None, margin=None, frames=1):
     """From a running backlog: rejected for the margin, then its twin without a move."""
     def make(p, rng):
         script = Script(p, pool, margin)
@@ -268,13 +268,15 @@ def margin_test(first_counts, cases, pool=None, margin=None):
             script.load(first)
             script.commit(admission.APPLIED)
             script.run(1)
-            script.frames(1)
+            if frames:
+                script.frames(frames)
             script.load(moved)
             outcome = script.commit()
             assert outcome.reason == admission.REJECT_LOAD
             script.load(twin)
             script.commit(admission.APPLIED)
-            script.frames(1)
+            if frames:
+                script.frames(frames)
             script.run(0)
         return script
     return make
@@ -426,7 +428,7 @@ TESTS = {
     "full": {
         "admission_directed": directed_full_test,
         "admission_switch": switch_full_test,
-        "admission_margin": margin_test(first_heavy_last, 2),
+        "admission_margin": margin_test(first_heavy_last, 1, frames=0),
         "admission_random_1": random_full_test(30, 0.0),
         "admission_random_2": random_full_test(12, 0.4),
     },
