@@ -230,6 +230,8 @@ module tb_top_load;
   int adc_limit;
   int adc_gap;
   int adc_excess;
+  int adc_phase;
+  int adc_period_milli;
   int adc_accepted;
 
   always @(negedge clk) begin
@@ -238,8 +240,12 @@ module tb_top_load;
       if (adc_gap > 1) begin
         adc_gap <= adc_gap - 1;
       end else begin
-        // Gaps of 7 and 8 clocks, kept within 2 clocks of 7.5 on average
-        if (adc_excess >= 3) begin
+        // Gaps of 7 and 8 clocks, kept within 2 clocks of 7.5 on average, or
+        // a fixed mean period in thousandths of a clock for an off-nominal source
+        if (adc_period_milli > 0) begin
+          adc_gap   <= (adc_phase + adc_period_milli) / 1000;
+          adc_phase <= (adc_phase + adc_period_milli) % 1000;
+        end else if (adc_excess >= 3) begin
           adc_gap    <= 7;
           adc_excess <= adc_excess - 1;
         end else if (adc_excess <= -3 || $urandom_range(1) != 0) begin
@@ -270,6 +276,8 @@ module tb_top_load;
     adc_limit    = limit;
     adc_gap      = 8;
     adc_excess   = 0;
+    adc_phase    = 0;
+    if (!$value$plusargs("adc_period_milli=%d", adc_period_milli)) adc_period_milli = 0;
     adc_on       = 1'b1;
   endtask
 

@@ -12,7 +12,7 @@ package tb_top_load_pkg;
     string directory;
     string test;
     if (!$value$plusargs("vectors=%s", directory)) directory = "build/top_load/vectors";
-    if (!$value$plusargs("test=%s", test)) test = "selectivity";
+    if (!$value$plusargs("case=%s", test) && !$value$plusargs("test=%s", test)) test = "selectivity";
     return {directory, "/", test, "/", file};
   endfunction
 
