@@ -267,6 +267,17 @@ def admission_limit_test(p):
                 symbols_per_channel=int(round(frames * FRAME_TIME * 25000.0)))
 
 
+def admission_dense_test(p):
+    """Every channel in four adjacent slots, which the load check admits."""
+    frames = 4
+    plan = plans.dense_plan(p)
+    assert admission.Admission(p).commit({entry.channel: entry for entry in plan}).applied
+    count = input_samples(frames, p)
+    x_re, x_im = load_stimulus(plan, count, p, np.random.default_rng(29))
+    return Test("admission_dense", frames, 50, [Phase(plan, x_re, x_im, records=True)],
+                symbols_per_channel=int(round(frames * FRAME_TIME * 25000.0)))
+
+
 def reject_running_test(p):
     frames = 3
     plan, change = plans.rejected_change(p)
@@ -310,6 +321,7 @@ def switch_limit_test(p):
 def tests(p):
     return {"throughput": throughput_test, "selectivity": selectivity_test,
             "accuracy": accuracy_test, "admission_limit": admission_limit_test,
+            "admission_dense": admission_dense_test,
             "reject_running": reject_running_test, "switch_limit": switch_limit_test}
 
 

@@ -166,6 +166,11 @@ def limit_plan(p=FULL):
     return fill(by_slot(limit_counts(p)[0], p), p)
 
 
+def dense_plan(p=FULL, slots=4):
+    """Every channel in the first slots of the frame, as many in each."""
+    return fill(by_slot({slot: p.CHANNELS // slots for slot in range(slots)}, p), p)
+
+
 def rejected_change(p=FULL):
     """A running plan of one channel per sub-band, and added channels one beyond the limit.
 
@@ -188,3 +193,46 @@ def rejected_change(p=FULL):
 
     _, beyond = grow({}, slots, admitted, p)
     return plan, added(beyond)
+
+
+def fill_slots(counts, slots, admitted, most=None):
+    """Add channels to each slot in turn until no slot takes one more."""
+    counts = dict(counts)
+    open_slots = list(slots)
+    while open_slots:
+        for slot in list(open_slots):
+            trial = dict(counts)
+            trial[slot] = trial.get(slot, 0) + 1
+            if (most is None or trial[slot] <= most) and admitted(trial):
+                counts = trial
+            else:
+                open_slots.remove(slot)
+    return counts
+
+
+def switch_limit(p=FULL):
+    """Plan A of the switch pair, then a plan filled to the limit from its backlog.
+
+    The second plan moves channels of A into the first slots of the frame and
+    keeps A's channel in slot 4, so the margin applies.
+    """
+    from .admission import Admission
+
+    first, _ = switch_pair(p)
+    keeper = first[-1]
+    model = Admission(p)
+    assert model.commit({e.channel: e for e in first}).applied
+    numbers = [channel for channel in range(p.CHANNELS) if channel != keeper.channel]
+
+    def second_of(counts):
+        return fill(by_slot(counts, p), p, numbers=numbers) + [keeper]
+
+    def admitted(counts):
+        if sum(counts.values()) > len(numbers):
+            return False
+        return model.check({e.channel: e for e in second_of(counts)}, run=True)[0].applied
+
+    second = second_of(fill_slots({}, range(8), admitted, most=48))
+    kept = {entry.channel for entry in second}
+    change = second + disabled([entry for entry in first if entry.channel not in kept])
+    return first, second, change
