@@ -96,6 +96,10 @@ Test                   Stimulus and check
 ``admission_limit``    A plan grown to the admission limit, 6 channels in every
                        sub-band and a burst across the frame boundary, four
                        frames with no overrun and every record bit-exact
+``admission_fast``     The same from a source 0.2% fast, the fastest that the
+                       load check allows for
+``admission_dense``    All 2,048 channels in four adjacent slots, which the load
+                       check admits, with no overrun and every record bit-exact
 ``reject_running``     A commit one job beyond the limit under traffic, rejected
                        with reason and channel in ``COMMIT_STATUS`` and the
                        event, every record bit-exact
