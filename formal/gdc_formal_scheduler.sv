@@ -474,10 +474,10 @@ module gdc_formal_scheduler
   end
 
   assign job_ready_free = 1'b1;
-  assign run            = (clock_count >= AGE_W'(95));
-  assign commit_request = (clock_count == AGE_W'(46)) || (clock_count == AGE_W'(100));
+  assign run            = (clock_count >= AGE_W'(100));
+  assign commit_request = (clock_count == AGE_W'(40)) || (clock_count == AGE_W'(106));
   assign chan_start     = (clock_count == AGE_W'(1)) || (clock_count == AGE_W'(16))
-                       || (clock_count == AGE_W'(31)) || (clock_count == AGE_W'(86));
+                       || (clock_count == AGE_W'(31)) || (clock_count == AGE_W'(98));
   assign chan_channel   = (clock_count == AGE_W'(16)) ? CHANNEL_W'(5) : CHANNEL_W'(1);
   assign chan_word      = (clock_count == AGE_W'(31));
   assign chan_enable    = 1'b1;
