@@ -297,10 +297,9 @@ def reject_running_test(p):
                 symbols_per_channel=int(round(frames * FRAME_TIME * 25000.0)))
 
 
-def switch_limit_test(p):
-    """Plan A of the switch pair, then a plan at the limit from its backlog, under traffic."""
+def switch_test(name, seed, first, second, change, p):
+    """Run first, commit change in frame 1 under traffic, and expect second from frame 2."""
     frames = 4
-    first, second, change = plans.switch_limit(p)
     model = admission.Admission(p)
     assert model.commit({entry.channel: entry for entry in first}).applied
     shadow = {entry.channel: entry for entry in first}
@@ -308,21 +307,32 @@ def switch_limit_test(p):
     assert model.commit(shadow, run=True).applied
     activation = 2
     count = input_samples(frames, p)
-    x_re, x_im = load_stimulus(first + second, count, p, np.random.default_rng(23))
+    x_re, x_im = load_stimulus(first + second, count, p, np.random.default_rng(seed))
     at = p.PFB_DECIMATION * (front.first_frame(p) + p.FRAME_PFB_FRAMES * 3 // 2)
     commit = {"at": at, "entries": change, "applied": 1, "reason": 0, "index": 0,
               "frame": frame_number(activation, p)}
     epochs = [Epoch(0, {e.channel: e for e in first}),
               Epoch(activation, {e.channel: e for e in second})]
-    return Test("switch_limit", frames, 50,
-                [Phase(first, x_re, x_im, records=True, commit=commit, epochs=epochs)])
+    return Test(name, frames, 50, [Phase(first, x_re, x_im, records=True, commit=commit,
+                                         epochs=epochs)])
+
+
+def switch_limit_test(p):
+    """Plan A of the switch pair, then a plan at the limit from its backlog."""
+    return switch_test("switch_limit", 23, *plans.switch_limit(p), p)
+
+
+def switch_tight_test(p):
+    """Channels whose walk ends just before the boundary move to the front of slot 0."""
+    return switch_test("switch_tight", 31, *plans.switch_tight(p), p)
 
 
 def tests(p):
     return {"throughput": throughput_test, "selectivity": selectivity_test,
             "accuracy": accuracy_test, "admission_limit": admission_limit_test,
             "admission_dense": admission_dense_test,
-            "reject_running": reject_running_test, "switch_limit": switch_limit_test}
+            "reject_running": reject_running_test, "switch_limit": switch_limit_test,
+            "switch_tight": switch_tight_test}
 
 
 # -----------------------------------------------------------------------------

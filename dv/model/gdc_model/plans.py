@@ -2,6 +2,8 @@
 # plans.py : channel plans for admission and load tests
 # =============================================================================
 
+from dataclasses import replace
+
 from .params import FULL
 from .schedule import MOD_QPSK, Entry, rate_step, slot_of
 
@@ -235,4 +237,20 @@ def switch_limit(p=FULL):
     second = second_of(fill_slots({}, range(8), admitted, most=48))
     kept = {entry.channel for entry in second}
     change = second + disabled([entry for entry in first if entry.channel not in kept])
+    return first, second, change
+
+
+def switch_tight(p=FULL, moved=28):
+    """A plan whose last walk ends just before the boundary, then the limit from idle.
+
+    A holds moved channels in slot SLOTS - 3, as many as end their walk before
+    the frame ends, so it carries no backlog and the next commit gets no
+    margin. B is 51 channels in each of slots 0 to 4, where the moved channels
+    come first in slot 0, and keeps A's channel in slot 4 as it is.
+    """
+    second = fill(by_slot({slot: 51 for slot in range(5)}, p), p)
+    home = slot_of(p.SLOTS - 3, p)
+    keeper = next(entry for entry in second if entry.subband == slot_of(4, p))
+    first = [replace(entry, subband=home) for entry in second[:moved]] + [keeper]
+    change = second
     return first, second, change
