@@ -106,6 +106,9 @@ Test                   Stimulus and check
 ``switch_limit``       Plan A of the switch pair, then a plan at the limit from
                        its backlog that moves its channels, applied under
                        traffic with no overrun and every record bit-exact
+``switch_tight``       Channels whose walk ends just before the boundary move to
+                       the front of slot 0 in a plan at the limit, which carries
+                       no margin, with no overrun and every record bit-exact
 =====================  =========================================================
 
 4 Target Measurements
