@@ -31,16 +31,24 @@ finding with the test or run that covers it today.
      - Forward jobs start at their slot and never wait. The 1,024-point output
        is written bit-reversed straight into the pool, which is claimed at the
        first write. Pool of 4 buffers.
-     - Top-level ``throughput`` tests of ``dv/top`` and ``dv/top_load``. The
-       directed test at the admission limit is not built, because the load
-       check is not built.
+     - Top-level ``throughput`` tests of ``dv/top`` and ``dv/top_load``, whose
+       plan of 8 channels in every sub-band is admitted and runs with no
+       overrun. ``dv/top_load`` ``admission_limit`` runs a plan grown to the
+       admission limit across the frame boundary for four frames with no
+       overrun and every record bit-exact, and ``reject_running`` rejects the
+       plan one job beyond it under traffic. ``dv/scheduler_full``
+       ``admission_directed`` checks limit pairs one job apart against the
+       model.
    * - R2
      - A contiguous 12.5 kHz raster needs 16 channels per sub-band, and a fixed
        cap of 14 rejected it.
      - High
      - Slots in bit-reversed sub-band order. Admission runs the
        inverse-transform queue against the pool instead of a cap.
-     - Not covered. The slot order is built, and the load check is not.
+     - ``dv/scheduler_full`` ``admission_directed`` admits both rasters and
+       rejects plans one job beyond the limit with reason 5 and the offending
+       channel, against the model. No top-level test runs a raster block to
+       its records.
    * - R3
      - A commit moves the last channel of the last slot's sub-band to the first
        place of slot 0's sub-band. Strict list order held 13 jobs behind its
@@ -88,8 +96,7 @@ finding with the test or run that covers it today.
 ===============
 
 A second review of the plan found the cases below. Each held for the plan.
-Cases S1, S3 and S4 are fixed in the design and S2 is settled in the
-specification.
+Every case is fixed in the design.
 
 .. list-table::
    :header-rows: 1
@@ -113,8 +120,10 @@ specification.
      - High
      - The load check runs the queue across the switch from the active plan's
        backlog and rejects such a commit.
-     - Not built. The rule is in the specification and the case in the test
-       plan.
+     - ``dv/scheduler_full`` ``admission_switch`` rejects the pair under
+       traffic and admits each plan from an idle start. ``admission_margin``
+       of ``dv/scheduler_full`` and ``dv/scheduler_pool`` rejects commits for
+       the retry margin alone and admits their twins without a move.
    * - S3
      - RUN off and on resumes channels from stale contexts with no restart flag
        and a rotated carrier.

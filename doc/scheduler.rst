@@ -666,4 +666,36 @@ Test                     Case
                          jobs of the new run
 ``random``               Random entries, commits, RUN toggles, sink and engine timing
 ``random_dense``         As ``random`` with all channels in the first and last slots
+``run_fall_activation``  A plan built while ``run`` falls becomes active once the work
+                         has drained
+``admission_fields``     Field checks in channel order and field order, disabled entries
+                         ignored
+``admission_running``    Commits while running, with the package pool and margin, checked
+                         against the admission model
 =======================  ==================================================================
+
+The load check has two more testbenches, built on ``tb_scheduler``, whose
+expected outcome of every commit (applied or rejected, reason and offending
+channel) comes from the admission model. ``dv/scheduler_pool`` runs the
+formal build with a pool of one buffer and a margin of 30 jobs, so that
+rejections are reached. ``dv/scheduler_full`` runs the full build. Their tests
+are listed in the table.
+
+==========================  ===============================================================
+Test                        Case
+==========================  ===============================================================
+``admission_random``        Random commits near the limit from idle and running starts
+                            (pool testbench on four seeds, full testbench on two)
+``admission_margin``        Commits rejected for the retry margin alone, and their twins
+                            without a move admitted
+``admission_directed``      The examples of section 4.4.3, both rasters, the throughput
+                            plan and limit pairs one job apart (full build)
+``admission_switch``        The switch pair under traffic, and each plan from an idle
+                            start (full build)
+==========================  ===============================================================
+
+At the top level, ``dv/top_load`` runs the admitted plans through the whole
+chain. ``throughput`` (all 2,048 channels), ``admission_limit`` (a plan at
+the limit across the frame boundary) and the further load tests of the test
+plan check that an admitted plan never overruns, and ``reject_running``
+checks a load rejection under traffic.
