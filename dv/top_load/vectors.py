@@ -98,8 +98,12 @@ def load_stimulus(plan, count, p, rng):
     decimation = p.PFB_DECIMATION
     assert count % decimation == 0
     length = count // decimation
-    per_symbol = int(SUBBAND_RATE / 25000.0)
-    pulses = {profile: rrc_pulse(per_symbol, filters.PROFILE_RRC[profile][1]) for profile in (0, 1)}
+    pulses = {}
+    for entry in plan:
+        if entry.profile not in pulses:
+            rate, rolloff = filters.PROFILE_RRC[entry.profile]
+            per_symbol = int(SUBBAND_RATE / rate)
+            pulses[entry.profile] = (per_symbol, rrc_pulse(per_symbol, rolloff))
     n = np.arange(length)
     spectrum = np.zeros(count, dtype=complex)
     by_subband = {}
@@ -109,11 +113,12 @@ def load_stimulus(plan, count, p, rng):
     for subband, members in by_subband.items():
         baseband = np.zeros(length, dtype=complex)
         for entry in members:
+            per_symbol, pulse = pulses[entry.profile]
             symbols = np.exp(1j * (np.pi / 4 + np.pi / 2 * rng.integers(0, 4, length // per_symbol + 1)))
             impulses = np.zeros(length, dtype=complex)
             start = int(rng.integers(0, per_symbol))
             impulses[start::per_symbol] = symbols[:len(impulses[start::per_symbol])]
-            shaped = np.convolve(impulses, pulses[entry.profile], mode="same")
+            shaped = np.convolve(impulses, pulse, mode="same")
             offset = entry.bin_offset * filters.BIN_SPACING
             baseband += shaped * np.exp(1j * (2 * np.pi * offset / SUBBAND_RATE * n
                                               + rng.uniform(0, 2 * np.pi)))
@@ -278,6 +283,17 @@ def admission_dense_test(p):
                 symbols_per_channel=int(round(frames * FRAME_TIME * 25000.0)))
 
 
+def raster_test(p):
+    """The contiguous 12.5 kHz raster, 16 channels in each of 128 sub-bands at 12.5 kbaud."""
+    frames = 4
+    plan = plans.raster_plan(12.5e3, p)
+    assert admission.Admission(p).commit({entry.channel: entry for entry in plan}).applied
+    count = input_samples(frames, p)
+    x_re, x_im = load_stimulus(plan, count, p, np.random.default_rng(37))
+    return Test("raster", frames, 50, [Phase(plan, x_re, x_im, records=True)],
+                symbols_per_channel=int(round(frames * FRAME_TIME * 12500.0)))
+
+
 def reject_running_test(p):
     frames = 3
     plan, change = plans.rejected_change(p)
@@ -330,7 +346,7 @@ def switch_tight_test(p):
 def tests(p):
     return {"throughput": throughput_test, "selectivity": selectivity_test,
             "accuracy": accuracy_test, "admission_limit": admission_limit_test,
-            "admission_dense": admission_dense_test,
+            "admission_dense": admission_dense_test, "raster": raster_test,
             "reject_running": reject_running_test, "switch_limit": switch_limit_test,
             "switch_tight": switch_tight_test}
 
