@@ -100,6 +100,8 @@ Test                   Stimulus and check
                        load check allows for
 ``admission_dense``    All 2,048 channels in four adjacent slots, which the load
                        check admits, with no overrun and every record bit-exact
+``raster``             The contiguous 12.5 kHz raster (16 channels in each of 128
+                       sub-bands), admitted, with every record bit-exact
 ``reject_running``     A commit one job beyond the limit under traffic, rejected
                        with reason and channel in ``COMMIT_STATUS`` and the
                        event, every record bit-exact
