@@ -7,8 +7,8 @@
 module tb_scheduler_pool;
 
   tb_scheduler #(
-    .ADMIT_POOL  (1),
-    .ADMIT_MARGIN(30)
+      .ADMIT_POOL  (1),
+      .ADMIT_MARGIN(30)
   ) u_bench ();
 
 endmodule
