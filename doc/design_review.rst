@@ -47,8 +47,9 @@ finding with the test or run that covers it today.
        inverse-transform queue against the pool instead of a cap.
      - ``dv/scheduler_full`` ``admission_directed`` admits both rasters and
        rejects plans one job beyond the limit with reason 5 and the offending
-       channel, against the model. No top-level test runs a raster block to
-       its records.
+       channel, against the model. ``dv/top_load`` ``raster`` runs the
+       contiguous 12.5 kHz raster through the whole chain with every record
+       bit-exact. The 6.25 kHz raster is checked for admission only.
    * - R3
      - A commit moves the last channel of the last slot's sub-band to the first
        place of slot 0's sub-band. Strict list order held 13 jobs behind its

@@ -696,6 +696,7 @@ Test                        Case
 
 At the top level, ``dv/top_load`` runs the admitted plans through the whole
 chain. ``throughput`` (all 2,048 channels), ``admission_limit`` (a plan at
-the limit across the frame boundary) and the further load tests of the test
-plan check that an admitted plan never overruns, and ``reject_running``
-checks a load rejection under traffic.
+the limit across the frame boundary), ``admission_fast`` (the same from a
+source 0.2% fast), ``admission_dense``, ``raster``, ``switch_limit`` and
+``switch_tight`` check that an admitted plan never overruns, alone or across
+a switch, and ``reject_running`` checks a load rejection under traffic.
