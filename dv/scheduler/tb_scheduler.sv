@@ -1498,7 +1498,12 @@ module tb_scheduler
   // Admission scripts from the model
   // ===========================================================================
 
+  // Build of the description with its read latency and pipeline, and the
+  // request and event registers around it
+  localparam int BUILD_BOUND = 2 * CHANNELS + SUBBANDS + 4 * SLOTS + 64 + 4;
+
   int script_commits;
+  int script_latency;
   int script_mismatches;
   int script_accepted;
   int script_rejected;
@@ -1509,15 +1514,33 @@ module tb_scheduler
     int     applied_before;
     int     rejected_before;
     longint limit;
+    longint requested;
+    bit     idle;
     string  observed;
     string  expected;
 
     applied_before  = applied_count;
     rejected_before = rejected_count;
+    requested = cycle + 1;
     commit();
+
+    // Judged after the request, once a RUN change just before it has settled
+    idle = !run && engine_jobs.size() == 0 && forward_due.size() == 0 && release_due.size() == 0;
+    for (int buffer = 0; buffer < SPEC_POOL; buffer++) if (buffer_busy[buffer]) idle = 1'b0;
+    for (int channel = 0; channel < CHANNELS; channel++) if (tb_in_flight[channel]) idle = 1'b0;
+    if (credit_due.size() != 0) idle = 1'b0;
     limit = cycle + COMMIT_BOUND;
     while (applied_count == applied_before && rejected_count == rejected_before && cycle < limit) begin
       @(posedge clk);
+    end
+
+    // Idle, the result follows the build, whose length the description bounds
+    if (idle && cycle < limit) begin
+      if (cycle - requested > script_latency) script_latency = cycle - requested;
+      if (cycle - requested > BUILD_BOUND) begin
+        fail($sformatf("script line %0d: commit ended %0d clocks after the request, bound %0d", line,
+                       cycle - requested, BUILD_BOUND));
+      end
     end
     clocks(2);
 
@@ -1624,6 +1647,7 @@ module tb_scheduler
     if (run) drain();
     $display("%s: %0d commits, %0d accepted and %0d rejected by the model, %0d mismatches", name,
              script_commits, script_accepted, script_rejected, script_mismatches);
+    $display("%s: longest idle commit %0d clocks, bound %0d", name, script_latency, BUILD_BOUND);
     if (script_commits == 0) fail("script made no commit");
   endtask
 
