@@ -2,9 +2,12 @@
 // tb_scheduler.sv : scheduler testbench with slot, pool and engine stubs
 // =============================================================================
 
-module tb_scheduler;
-
+module tb_scheduler
   import gdc_pkg::*;
+#(
+  parameter int ADMIT_POOL   = SPEC_POOL,
+  parameter int ADMIT_MARGIN = RETRY_MARGIN_H
+);
 
   // The formal time base is stretched so that full-size context traffic fits
   localparam int TIME_STRETCH   = TIME_SCALED ? 8 : 1;
@@ -49,7 +52,10 @@ module tb_scheduler;
   reject_reason_e             reject_reason;
   logic [CHANNEL_FIELD_W-1:0] reject_index;
 
-  gdc_scheduler u_dut (
+  gdc_scheduler #(
+    .ADMIT_POOL  (ADMIT_POOL),
+    .ADMIT_MARGIN(ADMIT_MARGIN)
+  ) u_dut (
     .clk             (clk),
     .rst_n           (rst_n),
     .run             (run),
@@ -1492,7 +1498,12 @@ module tb_scheduler;
   // Admission scripts from the model
   // ===========================================================================
 
+  // Build of the description with its read latency and pipeline, and the
+  // request and event registers around it
+  localparam int BUILD_BOUND = 2 * CHANNELS + SUBBANDS + 4 * SLOTS + 64 + 4;
+
   int script_commits;
+  int script_latency;
   int script_mismatches;
   int script_accepted;
   int script_rejected;
@@ -1503,15 +1514,33 @@ module tb_scheduler;
     int     applied_before;
     int     rejected_before;
     longint limit;
+    longint requested;
+    bit     idle;
     string  observed;
     string  expected;
 
     applied_before  = applied_count;
     rejected_before = rejected_count;
+    requested = cycle + 1;
     commit();
+
+    // Judged after the request, once a RUN change just before it has settled
+    idle = !run && engine_jobs.size() == 0 && forward_due.size() == 0 && release_due.size() == 0;
+    for (int buffer = 0; buffer < SPEC_POOL; buffer++) if (buffer_busy[buffer]) idle = 1'b0;
+    for (int channel = 0; channel < CHANNELS; channel++) if (tb_in_flight[channel]) idle = 1'b0;
+    if (credit_due.size() != 0) idle = 1'b0;
     limit = cycle + COMMIT_BOUND;
     while (applied_count == applied_before && rejected_count == rejected_before && cycle < limit) begin
       @(posedge clk);
+    end
+
+    // Idle, the result follows the build, whose length the description bounds
+    if (idle && cycle < limit) begin
+      if (cycle - requested > script_latency) script_latency = cycle - requested;
+      if (cycle - requested > BUILD_BOUND) begin
+        fail($sformatf("script line %0d: commit ended %0d clocks after the request, bound %0d", line,
+                       cycle - requested, BUILD_BOUND));
+      end
     end
     clocks(2);
 
@@ -1600,6 +1629,17 @@ module tb_scheduler;
           if ($fscanf(fd, "%d", value[0]) != 1) $fatal(1, "%s line %0d: bad frames", name, line);
           if (!skipping) frames(value[0]);
         end
+        "ready": begin
+          if ($fscanf(fd, "%d", value[0]) != 1) $fatal(1, "%s line %0d: bad ready", name, line);
+          ready_percent = value[0];
+        end
+        "config": begin
+          if ($fscanf(fd, "%d %d", value[0], value[1]) != 2) $fatal(1, "%s line %0d: bad config", name, line);
+          if (value[0] != ADMIT_POOL || value[1] != ADMIT_MARGIN) begin
+            $fatal(1, "%s is for a pool of %0d and a margin of %0d, the bench has %0d and %0d", name,
+                   value[0], value[1], ADMIT_POOL, ADMIT_MARGIN);
+          end
+        end
         default: $fatal(1, "%s line %0d: unknown command %s", name, line, command);
       endcase
     end
@@ -1607,6 +1647,7 @@ module tb_scheduler;
     if (run) drain();
     $display("%s: %0d commits, %0d accepted and %0d rejected by the model, %0d mismatches", name,
              script_commits, script_accepted, script_rejected, script_mismatches);
+    $display("%s: longest idle commit %0d clocks, bound %0d", name, script_latency, BUILD_BOUND);
     if (script_commits == 0) fail("script made no commit");
   endtask
 

@@ -124,6 +124,7 @@ module tb_top_load;
   int          late_applied;
   int          late_reason;
   int          late_index;
+  int          late_frame;
   entry_t      late_entries[$];
 
   function automatic int cfg(string key);
@@ -205,7 +206,8 @@ module tb_top_load;
     if (late_commit) begin
       int count;
       fd = tb_top_load_pkg::open_vector($sformatf("commit_%0d.txt", phase));
-      if ($fscanf(fd, "%d %d %d %d %d", late_at, late_applied, late_reason, late_index, count) != 5)
+      if ($fscanf(fd, "%d %d %d %d %d %d", late_at, late_applied, late_reason, late_index, late_frame,
+                  count) != 6)
         $fatal(1, "commit_%0d.txt has no header line", phase);
       repeat (count) begin
         if ($fscanf(fd, "%d %d %d %d %d %d %d %d %d", entry.channel, entry.enable,
@@ -228,6 +230,8 @@ module tb_top_load;
   int adc_limit;
   int adc_gap;
   int adc_excess;
+  int adc_phase;
+  int adc_period_milli;
   int adc_accepted;
 
   always @(negedge clk) begin
@@ -236,8 +240,12 @@ module tb_top_load;
       if (adc_gap > 1) begin
         adc_gap <= adc_gap - 1;
       end else begin
-        // Gaps of 7 and 8 clocks, kept within 2 clocks of 7.5 on average
-        if (adc_excess >= 3) begin
+        // Gaps of 7 and 8 clocks, kept within 2 clocks of 7.5 on average, or
+        // a fixed mean period in thousandths of a clock for an off-nominal source
+        if (adc_period_milli > 0) begin
+          adc_gap   <= (adc_phase + adc_period_milli) / 1000;
+          adc_phase <= (adc_phase + adc_period_milli) % 1000;
+        end else if (adc_excess >= 3) begin
           adc_gap    <= 7;
           adc_excess <= adc_excess - 1;
         end else if (adc_excess <= -3 || $urandom_range(1) != 0) begin
@@ -268,6 +276,8 @@ module tb_top_load;
     adc_limit    = limit;
     adc_gap      = 8;
     adc_excess   = 0;
+    adc_phase    = 0;
+    if (!$value$plusargs("adc_period_milli=%d", adc_period_milli)) adc_period_milli = 0;
     adc_on       = 1'b1;
   endtask
 
@@ -469,7 +479,12 @@ module tb_top_load;
     end
     expect_reg("COMMIT_STATUS", expected_status);
 
-    if (late_applied == 0) begin
+    if (late_applied != 0) begin
+      expected_event = reg_of("EVENT_COMMIT_APPLIED") << reg_of("EVENT_KIND_SHIFT") |
+                       field_put(late_frame, "EVENT_APPLIED_FRAME");
+      expect_reg("EVENT_DATA", expected_event);
+      write_reg("IRQ_STATUS", reg_of("IRQ_COMMIT_APPLIED"));
+    end else begin
       expected_event = reg_of("EVENT_COMMIT_REJECTED") << reg_of("EVENT_KIND_SHIFT") |
                        late_reason | late_index << 4;
       expect_reg("EVENT_DATA", expected_event);

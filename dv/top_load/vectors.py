@@ -15,7 +15,7 @@ ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 from gdc_model import admission, filters, front, metrics, params, plans, twin  # noqa: E402
-from gdc_model.schedule import Entry, Epoch, input_samples, rate_step, records  # noqa: E402
+from gdc_model.schedule import Entry, Epoch, frame_number, input_samples, rate_step, records  # noqa: E402
 from gdc_model.schedule import MOD_QPSK  # noqa: E402
 from gdc_model.symbol import LoopConfig  # noqa: E402
 
@@ -42,6 +42,7 @@ class Phase:
     measure: dict = field(default_factory=dict)   # channel -> (kind, scale, label)
     twin: bool = False
     commit: dict = None                           # commit made while the input plays
+    epochs: list = None                           # plans by activation frame, if not one
 
 
 @dataclass
@@ -97,8 +98,12 @@ def load_stimulus(plan, count, p, rng):
     decimation = p.PFB_DECIMATION
     assert count % decimation == 0
     length = count // decimation
-    per_symbol = int(SUBBAND_RATE / 25000.0)
-    pulses = {profile: rrc_pulse(per_symbol, filters.PROFILE_RRC[profile][1]) for profile in (0, 1)}
+    pulses = {}
+    for entry in plan:
+        if entry.profile not in pulses:
+            rate, rolloff = filters.PROFILE_RRC[entry.profile]
+            per_symbol = int(SUBBAND_RATE / rate)
+            pulses[entry.profile] = (per_symbol, rrc_pulse(per_symbol, rolloff))
     n = np.arange(length)
     spectrum = np.zeros(count, dtype=complex)
     by_subband = {}
@@ -108,11 +113,12 @@ def load_stimulus(plan, count, p, rng):
     for subband, members in by_subband.items():
         baseband = np.zeros(length, dtype=complex)
         for entry in members:
+            per_symbol, pulse = pulses[entry.profile]
             symbols = np.exp(1j * (np.pi / 4 + np.pi / 2 * rng.integers(0, 4, length // per_symbol + 1)))
             impulses = np.zeros(length, dtype=complex)
             start = int(rng.integers(0, per_symbol))
             impulses[start::per_symbol] = symbols[:len(impulses[start::per_symbol])]
-            shaped = np.convolve(impulses, pulses[entry.profile], mode="same")
+            shaped = np.convolve(impulses, pulse, mode="same")
             offset = entry.bin_offset * filters.BIN_SPACING
             baseband += shaped * np.exp(1j * (2 * np.pi * offset / SUBBAND_RATE * n
                                               + rng.uniform(0, 2 * np.pi)))
@@ -266,6 +272,28 @@ def admission_limit_test(p):
                 symbols_per_channel=int(round(frames * FRAME_TIME * 25000.0)))
 
 
+def admission_dense_test(p):
+    """Every channel in four adjacent slots, which the load check admits."""
+    frames = 4
+    plan = plans.dense_plan(p)
+    assert admission.Admission(p).commit({entry.channel: entry for entry in plan}).applied
+    count = input_samples(frames, p)
+    x_re, x_im = load_stimulus(plan, count, p, np.random.default_rng(29))
+    return Test("admission_dense", frames, 50, [Phase(plan, x_re, x_im, records=True)],
+                symbols_per_channel=int(round(frames * FRAME_TIME * 25000.0)))
+
+
+def raster_test(p):
+    """The contiguous 12.5 kHz raster, 16 channels in each of 128 sub-bands at 12.5 kbaud."""
+    frames = 4
+    plan = plans.raster_plan(12.5e3, p)
+    assert admission.Admission(p).commit({entry.channel: entry for entry in plan}).applied
+    count = input_samples(frames, p)
+    x_re, x_im = load_stimulus(plan, count, p, np.random.default_rng(37))
+    return Test("raster", frames, 50, [Phase(plan, x_re, x_im, records=True)],
+                symbols_per_channel=int(round(frames * FRAME_TIME * 12500.0)))
+
+
 def reject_running_test(p):
     frames = 3
     plan, change = plans.rejected_change(p)
@@ -285,10 +313,42 @@ def reject_running_test(p):
                 symbols_per_channel=int(round(frames * FRAME_TIME * 25000.0)))
 
 
+def switch_test(name, seed, first, second, change, p):
+    """Run first, commit change in frame 1 under traffic, and expect second from frame 2."""
+    frames = 4
+    model = admission.Admission(p)
+    assert model.commit({entry.channel: entry for entry in first}).applied
+    shadow = {entry.channel: entry for entry in first}
+    shadow.update({entry.channel: entry for entry in change})
+    assert model.commit(shadow, run=True).applied
+    activation = 2
+    count = input_samples(frames, p)
+    x_re, x_im = load_stimulus(first + second, count, p, np.random.default_rng(seed))
+    at = p.PFB_DECIMATION * (front.first_frame(p) + p.FRAME_PFB_FRAMES * 3 // 2)
+    commit = {"at": at, "entries": change, "applied": 1, "reason": 0, "index": 0,
+              "frame": frame_number(activation, p)}
+    epochs = [Epoch(0, {e.channel: e for e in first}),
+              Epoch(activation, {e.channel: e for e in second})]
+    return Test(name, frames, 50, [Phase(first, x_re, x_im, records=True, commit=commit,
+                                         epochs=epochs)])
+
+
+def switch_limit_test(p):
+    """Plan A of the switch pair, then a plan at the limit from its backlog."""
+    return switch_test("switch_limit", 23, *plans.switch_limit(p), p)
+
+
+def switch_tight_test(p):
+    """Channels whose walk ends just before the boundary move to the front of slot 0."""
+    return switch_test("switch_tight", 31, *plans.switch_tight(p), p)
+
+
 def tests(p):
     return {"throughput": throughput_test, "selectivity": selectivity_test,
             "accuracy": accuracy_test, "admission_limit": admission_limit_test,
-            "reject_running": reject_running_test}
+            "admission_dense": admission_dense_test, "raster": raster_test,
+            "reject_running": reject_running_test, "switch_limit": switch_limit_test,
+            "switch_tight": switch_tight_test}
 
 
 # -----------------------------------------------------------------------------
@@ -323,7 +383,8 @@ def write_phase(directory, index, phase, test, p, coef, profiles):
     plan = {entry.channel: entry for entry in phase.entries}
     summary = {}
     if phase.records:
-        result = records(phase.x_re, phase.x_im, [Epoch(0, plan)], test.frames, coef, profiles, p=p)
+        epochs = phase.epochs or [Epoch(0, plan)]
+        result = records(phase.x_re, phase.x_im, epochs, test.frames, coef, profiles, p=p)
         jobs = result.jobs
         with open(directory / f"records_{index}.txt", "w") as handle:
             for ch in sorted(result.records):
@@ -366,7 +427,7 @@ def write_phase(directory, index, phase, test, p, coef, profiles):
         commit = phase.commit
         with open(directory / f"commit_{index}.txt", "w") as handle:
             handle.write(f"{commit['at']} {commit['applied']} {commit['reason']} {commit['index']} "
-                         f"{len(commit['entries'])}\n")
+                         f"{commit.get('frame', 0)} {len(commit['entries'])}\n")
             handle.write("".join(entry_line(e) for e in commit["entries"]))
         summary["commit"] = {key: commit[key] for key in ("at", "applied", "reason", "index")}
     summary["seconds"] = round(time.time() - started, 1)
