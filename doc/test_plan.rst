@@ -63,7 +63,7 @@ Testbench              Cases
                        the load-check description, both rasters, the throughput
                        plan, limit pairs one job apart, the switch pair under
                        traffic, rejections for the margin alone, 42 random commits
-``dv/symbol``           Records of several channels at 6.25, 12.5 and 25 kbaud with
+``dv/symbol``          Records of several channels at 6.25, 12.5 and 25 kbaud with
                        0, 1 and 2 half-bands, restart jobs, all 16 slots in use,
                        zero input (frequency wrap), a signal lost after lock (flag
                        cleared after the dwell), gear shifts of 24 and more, a
