@@ -30,6 +30,7 @@ Port                   Type                             Use
 ``status``             ``gdc_ctx_if.client``            Status memory, one beat
 ``credit``             ``gdc_credit_if.engine``         Slot returned to the scheduler
 ``records``            ``gdc_record_if.source``         One record per symbol, never stalls
+``events``             ``gdc_event_if.source``          Lock-change events, one per flag change
 ``loop_cfg``           ``loop_cfg_t``                   Loop gains and AGC reference
 =====================  ===============================  =======================================
 
