@@ -19,7 +19,7 @@ platform's fakeram and fakeregfile macros.
 
 The constraints give every input and output a maximum delay of 1,040 ps and a
 minimum delay of 50 ps. Setup is timed with a clock uncertainty of 50 ps and
-hold with 20 ps, and the router over-fixes hold by a further 20 ps. Both
+hold with 20 ps, and the layout over-fixes hold by a further 30 ps. Both
 corners of the platform are timed after routing: WC (slow, SS libraries) and
 BC (fast, FF libraries).
 

@@ -53,9 +53,9 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 export MACRO_PLACE_HALO  = 2 2
 
-# Hold is over-fixed by 20 ps, because detailed routing later takes a few
-# picoseconds off the register to macro paths at the fast corner.
-export HOLD_SLACK_MARGIN = 20
+# Hold is over-fixed by 30 ps, because detailed routing later takes up to
+# about 22 ps off the register to macro paths at the fast corner.
+export HOLD_SLACK_MARGIN = 30
 
 # Resets are left unbuffered by synthesis, so the floorplan repair times data
 # pins only and the reset input is timed again from placement on.
