@@ -152,10 +152,11 @@ module tb_scheduler
 
   // Restart and status expectations
   // A restart is owed to any job, to a job of a later run, or to a job at or
-  // after the activation frame of the plan that changed the channel
+  // after the activation frame of the plan that changed the channel. Each RUN
+  // rise queues its own run restart, because one not yet taken at the next
+  // rise still goes to a late job of its own run.
   bit          restart_any     [CHANNELS];
-  bit          restart_run     [CHANNELS];
-  int          restart_run_epoch [CHANNELS];
+  int          restart_run     [CHANNELS][$];
   bit          restart_new     [CHANNELS];
   int          restart_frame   [CHANNELS];
   int          restart_epoch   [CHANNELS];
@@ -200,7 +201,7 @@ module tb_scheduler
       committed[channel]     = '0;
       plan_entry[0][channel] = '0;
       restart_any[channel]   = 1'b0;
-      restart_run[channel]   = 1'b0;
+      restart_run[channel].delete();
       restart_new[channel]   = 1'b0;
       status_blank[channel]  = 1'b0;
       status_armed[channel]  = -1;
@@ -537,7 +538,7 @@ module tb_scheduler
     begin
       bit run_owed;
       bit new_owed;
-      run_owed = restart_run[channel] && buffer_epoch[buffer] >= restart_run_epoch[channel];
+      run_owed = restart_run[channel].size() != 0 && buffer_epoch[buffer] >= restart_run[channel][0];
       new_owed = restart_new[channel]
               && (buffer_epoch[buffer] > restart_epoch[channel]
                   || $signed(FRAME_NUMBER_W'(int'(desc.frame) - restart_frame[channel])) >= 0);
@@ -547,7 +548,9 @@ module tb_scheduler
                        desc.restart, expect_restart));
       end
       if (expect_restart) restart_any[channel] = 1'b0;
-      if (run_owed) restart_run[channel] = 1'b0;
+      while (restart_run[channel].size() != 0 && buffer_epoch[buffer] >= restart_run[channel][0]) begin
+        void'(restart_run[channel].pop_front());
+      end
       if (new_owed) restart_new[channel] = 1'b0;
     end
     if (desc.restart) restart_count[channel]++;
@@ -969,10 +972,7 @@ module tb_scheduler
       for (int buffer = 0; buffer < SPEC_POOL; buffer++) if (buffer_busy[buffer]) hold_window = 1'b1;
       for (int channel = 0; channel < CHANNELS; channel++) begin
         if (tb_in_flight[channel]) hold_window = 1'b1;
-        if (plan_entry[active_plan][channel].enable) begin
-          restart_run[channel]       = 1'b1;
-          restart_run_epoch[channel] = run_epoch;
-        end
+        if (plan_entry[active_plan][channel].enable) restart_run[channel].push_back(run_epoch);
       end
     end
   endtask
