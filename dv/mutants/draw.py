@@ -114,7 +114,14 @@ def main():
     table = pathlib.Path(args.table)
     rows = table.read_text().splitlines()[1:] if table.exists() else []
     taken = {tuple(row.split("\t")[1:3]) for row in rows}
-    next_id = max([int(row.split("\t")[0][1:]) for row in rows], default=0) + 1
+    removed_list = ROOT / "dv" / "mutants" / "removed.txt"
+    removed = []
+    if removed_list.exists():
+        removed = [line.split()[:3] for line in removed_list.read_text().splitlines()
+                   if line.strip() and not line.startswith("#")]
+    taken |= {(file, number) for _, file, number in removed}
+    next_id = max([int(row.split("\t")[0][1:]) for row in rows] +
+                  [int(ident[1:]) for ident, _, _ in removed], default=0) + 1
     drawn = [(entry, "control") for entry in draw(control, args.count // 2)]
     drawn += [(entry, "datapath") for entry in draw(datapath, args.count - args.count // 2)]
 

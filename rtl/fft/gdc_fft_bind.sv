@@ -16,6 +16,7 @@ bind gdc_fft gdc_fft_checker #(
   .input_valid (input_valid),
   .in_position (in_position),
   .out_valid   (out.valid),
+  .final_valid (final_valid),
   .out_first   (out.first),
   .out_last    (out.last),
   .out_index   (out.index[$clog2(POINTS)-1:0]),

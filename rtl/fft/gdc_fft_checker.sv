@@ -16,6 +16,7 @@ module gdc_fft_checker #(
   input logic                      input_valid,
   input logic [$clog2(POINTS)-1:0] in_position,
   input logic                      out_valid,
+  input logic                      final_valid,
   input logic                      out_first,
   input logic                      out_last,
   input logic [$clog2(POINTS)-1:0] out_index,
@@ -87,6 +88,9 @@ module gdc_fft_checker #(
 
   reset_holds_input: assert property (@(posedge clk)
     !rst_n |=> !input_valid && (in_position == '0));
+
+  reset_holds_output: assert property (@(posedge clk)
+    !rst_n |=> !final_valid);
 
   // ===========================================================================
   // Input framing
