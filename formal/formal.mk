@@ -12,6 +12,7 @@ FORMAL_RUNS ?= record_fifo:prove \
                output:prove \
                issue:bmc \
                issue:reach \
+               issue:flight \
                scheduler:bmc \
                scheduler:scenario \
                scheduler:reach

@@ -5,6 +5,7 @@
 [tasks]
 bmc
 reach
+flight
 
 [options]
 bmc: mode bmc
@@ -12,17 +13,23 @@ bmc: depth 52
 reach: mode bmc
 reach: depth 200
 reach: expect fail
+flight: mode prove
+flight: depth 8
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+reach: abc bmc3
+flight: smtbmc bitwuzla
 
 [script]
 bmc: read_slang -D GDC_FORMAL --top gdc_formal_issue gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_subband_timer.sv gdc_scheduler_issue.sv gdc_formal_pool.sv gdc_formal_plans.sv gdc_formal_issue.sv
+flight: read_slang -D GDC_FORMAL --top gdc_formal_issue gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_subband_timer.sv gdc_scheduler_issue.sv gdc_formal_pool.sv gdc_formal_plans.sv gdc_formal_issue.sv
 reach: read_slang -D GDC_FORMAL -D GDC_FORMAL_SCENARIO -D GDC_FORMAL_REACH --top gdc_formal_issue gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_subband_timer.sv gdc_scheduler_issue.sv gdc_formal_pool.sv gdc_formal_plans.sv gdc_formal_issue.sv
 prep -top gdc_formal_issue
 memory_map
 opt -fast
 reach: chformal -assert -remove gdc_formal_issue/* gdc_formal_issue/a_reach_* %d
+flight: chformal -assert -remove gdc_formal_issue/* gdc_formal_issue/a_one_in_flight gdc_formal_issue/*a_inv_* %u %d
 
 [files]
 rtl/gdc_pkg.sv
