@@ -14,6 +14,7 @@ FORMAL_RUNS ?= record_fifo:prove \
                issue:reach \
                issue:flight \
                scheduler:bmc \
+               scheduler:flight \
                scheduler:scenario \
                scheduler:reach
 

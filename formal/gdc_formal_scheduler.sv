@@ -577,6 +577,70 @@ module gdc_formal_scheduler
   end
 
   // ===========================================================================
+  // In-flight invariants
+  // ===========================================================================
+
+  // The unit's in-flight mark of a channel stands for exactly one job between
+  // its decision and its credit, which makes a_one_in_flight inductive.
+  localparam int READ_LATENCY = RAM_READ_LATENCY + 1;
+  localparam int ISSUE_PTR_W  = $clog2(ISSUE_QUEUE_DEPTH);
+  localparam int CREDIT_W     = $clog2(ENGINE_SLOTS + 1);
+  localparam int HELD_W       = $clog2(ISSUE_QUEUE_DEPTH + 2 * READ_LATENCY + 4);
+
+  logic [HELD_W-1:0]   held     [CHANNELS];
+  logic [HELD_W-1:0]   pipeline;
+  logic [CREDIT_W-1:0] engaged;
+
+  always_comb begin
+    pipeline = HELD_W'(u_scheduler.u_issue.decided) + HELD_W'(u_scheduler.u_issue.issue_count);
+    for (int stage = 0; stage < READ_LATENCY; stage++) begin
+      pipeline = pipeline + HELD_W'(u_scheduler.u_issue.list_valid[stage]) + HELD_W'(u_scheduler.u_issue.entry_valid[stage]);
+    end
+
+    engaged = CREDIT_W'(job.valid);
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      engaged = engaged + CREDIT_W'(flight[channel]);
+    end
+
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      held[channel] = HELD_W'(flight[channel])
+                    + HELD_W'(job.valid && (job_channel == CHANNEL_W'(channel)))
+                    + HELD_W'(u_scheduler.u_issue.decided
+                              && (u_scheduler.u_issue.decided_tag.channel == CHANNEL_W'(channel)));
+      for (int stage = 0; stage < READ_LATENCY; stage++) begin
+        held[channel] = held[channel]
+                      + HELD_W'(u_scheduler.u_issue.entry_valid[stage]
+                                && (u_scheduler.u_issue.entry_tag[stage].channel == CHANNEL_W'(channel)));
+      end
+      for (int index = 0; index < ISSUE_QUEUE_DEPTH; index++) begin
+        held[channel] = held[channel]
+                      + HELD_W'((ISSUE_PTR_W + 1)'(index) < u_scheduler.u_issue.issue_count
+                                && (u_scheduler.u_issue.issue_queue[ISSUE_PTR_W'(u_scheduler.u_issue.issue_head + index)].channel
+                                    == CHANNEL_W'(channel)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && started) begin
+      a_inv_queue_count : assert (u_scheduler.u_issue.issue_count <= (ISSUE_PTR_W + 1)'(ISSUE_QUEUE_DEPTH));
+      a_inv_queue_tail : assert (u_scheduler.u_issue.issue_tail
+                                 == ISSUE_PTR_W'(u_scheduler.u_issue.issue_head + u_scheduler.u_issue.issue_count));
+      a_inv_occupancy : assert ((HELD_W + 1)'(u_scheduler.u_issue.occupancy) == (HELD_W + 1)'(pipeline));
+      a_inv_occupancy_bound : assert (u_scheduler.u_issue.occupancy <= (ISSUE_PTR_W + 2)'(ISSUE_QUEUE_DEPTH));
+      a_inv_credits : assert (u_scheduler.u_issue.credits + engaged == CREDIT_W'(ENGINE_SLOTS));
+    end
+  end
+
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_held
+    always_ff @(posedge clk) begin
+      if (rst_n && started) begin
+        a_inv_held : assert (held[channel] == HELD_W'(u_scheduler.u_issue.in_flight[channel]));
+      end
+    end
+  end
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
 
