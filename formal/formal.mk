@@ -15,15 +15,23 @@ FORMAL_RUNS ?= record_fifo:prove \
                issue:flight \
                scheduler:bmc \
                scheduler:flight \
+               scheduler:admitted \
                scheduler:scenario \
                scheduler:reach
 
-FORMAL_TARGETS := $(foreach run,$(FORMAL_RUNS),formal-$(subst :,-,$(run)))
+# Deeper bounded runs, too slow for every merge and kept out of make formal
+FORMAL_DEEP_RUNS    ?= scheduler:admitted_deep
+FORMAL_DEEP_TIMEOUT ?= 3600
 
-.PHONY: formal $(FORMAL_TARGETS)
+FORMAL_TARGETS      := $(foreach run,$(FORMAL_RUNS),formal-$(subst :,-,$(run)))
+FORMAL_DEEP_TARGETS := $(foreach run,$(FORMAL_DEEP_RUNS),formal-$(subst :,-,$(run)))
+
+.PHONY: formal formal-deep $(FORMAL_TARGETS) $(FORMAL_DEEP_TARGETS)
+
+$(FORMAL_DEEP_TARGETS): FORMAL_TIMEOUT = $(FORMAL_DEEP_TIMEOUT)
 
 # A run passes when the tool reports its expected result, so a timeout fails it
-$(FORMAL_TARGETS): formal-%:
+$(FORMAL_TARGETS) $(FORMAL_DEEP_TARGETS): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
 	@if timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_BUILD)/$* \
 	     formal/$(word 1,$(subst -, ,$*)).sby $(word 2,$(subst -, ,$*)) \
@@ -37,3 +45,10 @@ formal: $(FORMAL_TARGETS)
 	  > $(RESULTS)/formal.txt
 	@cat $(RESULTS)/formal.txt
 	@! grep -q '^fail' $(RESULTS)/formal.txt
+
+formal-deep: $(FORMAL_DEEP_TARGETS)
+	@mkdir -p $(RESULTS)
+	@cat $(foreach target,$(FORMAL_DEEP_TARGETS),$(FORMAL_BUILD)/$(patsubst formal-%,%,$(target)).result) \
+	  > $(RESULTS)/formal-deep.txt
+	@cat $(RESULTS)/formal-deep.txt
+	@! grep -q '^fail' $(RESULTS)/formal-deep.txt

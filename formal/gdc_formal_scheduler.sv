@@ -499,6 +499,40 @@ module gdc_formal_scheduler
       end
     end
   end
+`elsif GDC_FORMAL_ADMITTED
+  // Frame run: every channel is written once with a free ENABLE and SUBBAND,
+  // one commit follows with RUN at 0, and RUN is set once it is applied. The
+  // register side then stays quiet, so the depth is spent on frames of the
+  // admitted plan.
+  logic [CHANNEL_W:0] written;
+  logic               commit_sent;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written     <= '0;
+      commit_sent <= 1'b0;
+    end else begin
+      if (chan_access.req && chan_access.done) begin
+        written <= written + 1'b1;
+      end
+      if (commit_request) begin
+        commit_sent <= 1'b1;
+      end
+    end
+  end
+
+  assign run            = (applied_count != '0);
+  assign commit_request = (written == (CHANNEL_W + 1)'(CHANNELS)) && !chan_access.req
+                       && !commit_sent;
+  assign chan_start     = (written < (CHANNEL_W + 1)'(CHANNELS)) && !chan_access.req;
+  assign chan_channel   = CHANNEL_W'(written);
+  assign chan_word      = 1'b0;
+  assign chan_enable    = chan_enable_free;
+  assign chan_subband   = chan_subband_free;
+  assign chan_signature = '0;
+  assign job_ready_free = ready_free;
+  assign credit_valid   = credit_valid_free;
+  assign credit_channel = credit_channel_free;
 `else
   assign run            = run_free;
   assign commit_request = commit_free;

@@ -5,6 +5,8 @@
 [tasks]
 bmc
 flight
+admitted
+admitted_deep
 scenario
 reach
 
@@ -18,15 +20,23 @@ reach: depth 320
 reach: expect fail
 flight: mode prove
 flight: depth 8
+admitted: mode bmc
+admitted: depth 180
+admitted_deep: mode bmc
+admitted_deep: depth 230
 
 [engines]
 bmc: abc bmc3
 scenario: abc bmc3
 reach: abc bmc3
 flight: smtbmc bitwuzla
+admitted: abc bmc3
+admitted_deep: abc bmc3
 
 [script]
 bmc: read_slang -D GDC_FORMAL --top gdc_formal_scheduler gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_ctx_if.sv gdc_access_if.sv gdc_event_if.sv gdc_ram_sp.sv gdc_subband_timer.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_admit.sv gdc_scheduler_plans.sv gdc_scheduler_issue.sv gdc_scheduler_context.sv gdc_scheduler.sv gdc_formal_pool.sv gdc_formal_scheduler.sv
+admitted: read_slang -D GDC_FORMAL -D GDC_FORMAL_ADMITTED --top gdc_formal_scheduler gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_ctx_if.sv gdc_access_if.sv gdc_event_if.sv gdc_ram_sp.sv gdc_subband_timer.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_admit.sv gdc_scheduler_plans.sv gdc_scheduler_issue.sv gdc_scheduler_context.sv gdc_scheduler.sv gdc_formal_pool.sv gdc_formal_scheduler.sv
+admitted_deep: read_slang -D GDC_FORMAL -D GDC_FORMAL_ADMITTED --top gdc_formal_scheduler gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_ctx_if.sv gdc_access_if.sv gdc_event_if.sv gdc_ram_sp.sv gdc_subband_timer.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_admit.sv gdc_scheduler_plans.sv gdc_scheduler_issue.sv gdc_scheduler_context.sv gdc_scheduler.sv gdc_formal_pool.sv gdc_formal_scheduler.sv
 flight: read_slang -D GDC_FORMAL --top gdc_formal_scheduler gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_ctx_if.sv gdc_access_if.sv gdc_event_if.sv gdc_ram_sp.sv gdc_subband_timer.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_admit.sv gdc_scheduler_plans.sv gdc_scheduler_issue.sv gdc_scheduler_context.sv gdc_scheduler.sv gdc_formal_pool.sv gdc_formal_scheduler.sv
 scenario: read_slang -D GDC_FORMAL -D GDC_FORMAL_SCENARIO --top gdc_formal_scheduler gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_ctx_if.sv gdc_access_if.sv gdc_event_if.sv gdc_ram_sp.sv gdc_subband_timer.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_admit.sv gdc_scheduler_plans.sv gdc_scheduler_issue.sv gdc_scheduler_context.sv gdc_scheduler.sv gdc_formal_pool.sv gdc_formal_scheduler.sv
 reach: read_slang -D GDC_FORMAL -D GDC_FORMAL_SCENARIO -D GDC_FORMAL_REACH --top gdc_formal_scheduler gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_ctx_if.sv gdc_access_if.sv gdc_event_if.sv gdc_ram_sp.sv gdc_subband_timer.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_admit.sv gdc_scheduler_plans.sv gdc_scheduler_issue.sv gdc_scheduler_context.sv gdc_scheduler.sv gdc_formal_pool.sv gdc_formal_scheduler.sv
@@ -35,6 +45,8 @@ memory_map
 opt -fast
 scenario: chformal -assert -remove gdc_formal_scheduler/* gdc_formal_scheduler/a_restart_* %d
 reach: chformal -assert -remove gdc_formal_scheduler/* gdc_formal_scheduler/a_reach_* %d
+admitted: chformal -assert -remove gdc_formal_scheduler/* gdc_formal_scheduler/a_no_overrun %d
+admitted_deep: chformal -assert -remove gdc_formal_scheduler/* gdc_formal_scheduler/a_no_overrun %d
 flight: chformal -assert -remove gdc_formal_scheduler/* gdc_formal_scheduler/a_one_in_flight gdc_formal_scheduler/*a_inv_* %u %d
 
 [files]
