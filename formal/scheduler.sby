@@ -21,9 +21,9 @@ reach: expect fail
 flight: mode prove
 flight: depth 8
 admitted: mode bmc
-admitted: depth 180
+admitted: depth 230
 admitted_deep: mode bmc
-admitted_deep: depth 230
+admitted_deep: depth 320
 
 [engines]
 bmc: abc bmc3
