@@ -496,14 +496,16 @@ module gdc_formal_issue
   localparam int CREDIT_W     = $clog2(ENGINE_SLOTS + 1);
   localparam int HELD_W       = $clog2(ISSUE_QUEUE_DEPTH + 2 * READ_LATENCY + 4);
 
-  logic [HELD_W-1:0]   held     [CHANNELS];
-  logic [HELD_W-1:0]   pipeline;
-  logic [CREDIT_W-1:0] engaged;
+  logic [HELD_W-1:0]      held      [CHANNELS];
+  logic [HELD_W-1:0]      pipeline;
+  logic [CREDIT_W-1:0]    engaged;
+  logic [ISSUE_PTR_W-1:0] queue_slot;
 
   always_comb begin
     pipeline = HELD_W'(u_issue.decided) + HELD_W'(u_issue.issue_count);
     for (int stage = 0; stage < READ_LATENCY; stage++) begin
-      pipeline = pipeline + HELD_W'(u_issue.list_valid[stage]) + HELD_W'(u_issue.entry_valid[stage]);
+      pipeline = pipeline + HELD_W'(u_issue.list_valid[stage])
+               + HELD_W'(u_issue.entry_valid[stage]);
     end
 
     engaged = CREDIT_W'(job.valid);
@@ -522,9 +524,10 @@ module gdc_formal_issue
                                 && (u_issue.entry_tag[stage].channel == CHANNEL_W'(channel)));
       end
       for (int index = 0; index < ISSUE_QUEUE_DEPTH; index++) begin
+        queue_slot    = ISSUE_PTR_W'(u_issue.issue_head + index);
         held[channel] = held[channel]
-                      + HELD_W'((ISSUE_PTR_W + 1)'(index) < u_issue.issue_count
-                                && (u_issue.issue_queue[ISSUE_PTR_W'(u_issue.issue_head + index)].channel
+                      + HELD_W'(((ISSUE_PTR_W + 1)'(index) < u_issue.issue_count)
+                                && (u_issue.issue_queue[queue_slot].channel
                                     == CHANNEL_W'(channel)));
       end
     end

@@ -621,14 +621,16 @@ module gdc_formal_scheduler
   localparam int CREDIT_W     = $clog2(ENGINE_SLOTS + 1);
   localparam int HELD_W       = $clog2(ISSUE_QUEUE_DEPTH + 2 * READ_LATENCY + 4);
 
-  logic [HELD_W-1:0]   held     [CHANNELS];
-  logic [HELD_W-1:0]   pipeline;
-  logic [CREDIT_W-1:0] engaged;
+  logic [HELD_W-1:0]      held      [CHANNELS];
+  logic [HELD_W-1:0]      pipeline;
+  logic [CREDIT_W-1:0]    engaged;
+  logic [ISSUE_PTR_W-1:0] queue_slot;
 
   always_comb begin
     pipeline = HELD_W'(u_scheduler.u_issue.decided) + HELD_W'(u_scheduler.u_issue.issue_count);
     for (int stage = 0; stage < READ_LATENCY; stage++) begin
-      pipeline = pipeline + HELD_W'(u_scheduler.u_issue.list_valid[stage]) + HELD_W'(u_scheduler.u_issue.entry_valid[stage]);
+      pipeline = pipeline + HELD_W'(u_scheduler.u_issue.list_valid[stage])
+               + HELD_W'(u_scheduler.u_issue.entry_valid[stage]);
     end
 
     engaged = CREDIT_W'(job.valid);
@@ -644,12 +646,14 @@ module gdc_formal_scheduler
       for (int stage = 0; stage < READ_LATENCY; stage++) begin
         held[channel] = held[channel]
                       + HELD_W'(u_scheduler.u_issue.entry_valid[stage]
-                                && (u_scheduler.u_issue.entry_tag[stage].channel == CHANNEL_W'(channel)));
+                                && (u_scheduler.u_issue.entry_tag[stage].channel
+                                    == CHANNEL_W'(channel)));
       end
       for (int index = 0; index < ISSUE_QUEUE_DEPTH; index++) begin
+        queue_slot    = ISSUE_PTR_W'(u_scheduler.u_issue.issue_head + index);
         held[channel] = held[channel]
-                      + HELD_W'((ISSUE_PTR_W + 1)'(index) < u_scheduler.u_issue.issue_count
-                                && (u_scheduler.u_issue.issue_queue[ISSUE_PTR_W'(u_scheduler.u_issue.issue_head + index)].channel
+                      + HELD_W'(((ISSUE_PTR_W + 1)'(index) < u_scheduler.u_issue.issue_count)
+                                && (u_scheduler.u_issue.issue_queue[queue_slot].channel
                                     == CHANNEL_W'(channel)));
       end
     end
@@ -657,11 +661,15 @@ module gdc_formal_scheduler
 
   always_ff @(posedge clk) begin
     if (rst_n && started) begin
-      a_inv_queue_count : assert (u_scheduler.u_issue.issue_count <= (ISSUE_PTR_W + 1)'(ISSUE_QUEUE_DEPTH));
+      a_inv_queue_count : assert (u_scheduler.u_issue.issue_count
+                                  <= (ISSUE_PTR_W + 1)'(ISSUE_QUEUE_DEPTH));
       a_inv_queue_tail : assert (u_scheduler.u_issue.issue_tail
-                                 == ISSUE_PTR_W'(u_scheduler.u_issue.issue_head + u_scheduler.u_issue.issue_count));
-      a_inv_occupancy : assert ((HELD_W + 1)'(u_scheduler.u_issue.occupancy) == (HELD_W + 1)'(pipeline));
-      a_inv_occupancy_bound : assert (u_scheduler.u_issue.occupancy <= (ISSUE_PTR_W + 2)'(ISSUE_QUEUE_DEPTH));
+                                 == ISSUE_PTR_W'(u_scheduler.u_issue.issue_head
+                                                 + u_scheduler.u_issue.issue_count));
+      a_inv_occupancy : assert ((HELD_W + 1)'(u_scheduler.u_issue.occupancy)
+                                == (HELD_W + 1)'(pipeline));
+      a_inv_occupancy_bound : assert (u_scheduler.u_issue.occupancy
+                                      <= (ISSUE_PTR_W + 2)'(ISSUE_QUEUE_DEPTH));
       a_inv_credits : assert (u_scheduler.u_issue.credits + engaged == CREDIT_W'(ENGINE_SLOTS));
     end
   end
