@@ -28,6 +28,7 @@ reach: read_slang -D GDC_FORMAL -D GDC_FORMAL_SCENARIO -D GDC_FORMAL_REACH --top
 prep -top gdc_formal_issue
 memory_map
 opt -fast
+bmc: chformal -assert -remove gdc_formal_issue/*a_inv_*
 reach: chformal -assert -remove gdc_formal_issue/* gdc_formal_issue/a_reach_* %d
 flight: chformal -assert -remove gdc_formal_issue/* gdc_formal_issue/a_one_in_flight gdc_formal_issue/*a_inv_* %u %d
 

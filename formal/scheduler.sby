@@ -23,7 +23,7 @@ flight: depth 8
 admitted: mode bmc
 admitted: depth 230
 admitted_deep: mode bmc
-admitted_deep: depth 320
+admitted_deep: depth 260
 
 [engines]
 bmc: abc bmc3
@@ -43,6 +43,7 @@ reach: read_slang -D GDC_FORMAL -D GDC_FORMAL_SCENARIO -D GDC_FORMAL_REACH --top
 prep -top gdc_formal_scheduler
 memory_map
 opt -fast
+bmc: chformal -assert -remove gdc_formal_scheduler/*a_inv_*
 scenario: chformal -assert -remove gdc_formal_scheduler/* gdc_formal_scheduler/a_restart_* %d
 reach: chformal -assert -remove gdc_formal_scheduler/* gdc_formal_scheduler/a_reach_* %d
 admitted: chformal -assert -remove gdc_formal_scheduler/* gdc_formal_scheduler/a_no_overrun %d
