@@ -21,7 +21,7 @@ reach: expect fail
 flight: mode prove
 flight: depth 8
 admitted: mode bmc
-admitted: depth 230
+admitted: depth 232
 admitted_deep: mode bmc
 admitted_deep: depth 260
 
@@ -30,8 +30,8 @@ bmc: abc bmc3
 scenario: abc bmc3
 reach: abc bmc3
 flight: smtbmc bitwuzla
-admitted: abc bmc3
-admitted_deep: abc bmc3
+admitted: smtbmc yices
+admitted_deep: smtbmc yices
 
 [script]
 bmc: read_slang -D GDC_FORMAL --top gdc_formal_scheduler gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_ctx_if.sv gdc_access_if.sv gdc_event_if.sv gdc_ram_sp.sv gdc_subband_timer.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_admit.sv gdc_scheduler_plans.sv gdc_scheduler_issue.sv gdc_scheduler_context.sv gdc_scheduler.sv gdc_formal_pool.sv gdc_formal_scheduler.sv
