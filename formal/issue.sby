@@ -1,5 +1,5 @@
 # =============================================================================
-# issue.sby : job issue bounded proof and cover trace
+# issue.sby : job issue proofs and cover trace
 # =============================================================================
 
 [tasks]

@@ -1,5 +1,5 @@
 # =============================================================================
-# scheduler.sby : scheduler bounded proof and cover trace
+# scheduler.sby : scheduler proofs and cover trace
 # =============================================================================
 
 [tasks]
