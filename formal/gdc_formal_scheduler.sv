@@ -499,6 +499,40 @@ module gdc_formal_scheduler
       end
     end
   end
+`elsif GDC_FORMAL_ADMITTED
+  // Frame run: every channel is written once with a free ENABLE and SUBBAND,
+  // one commit follows with RUN at 0, and RUN is set once it is applied. The
+  // register side then stays quiet, so the depth is spent on frames of the
+  // admitted plan.
+  logic [CHANNEL_W:0] written;
+  logic               commit_sent;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written     <= '0;
+      commit_sent <= 1'b0;
+    end else begin
+      if (chan_access.req && chan_access.done) begin
+        written <= written + 1'b1;
+      end
+      if (commit_request) begin
+        commit_sent <= 1'b1;
+      end
+    end
+  end
+
+  assign run            = (applied_count != '0);
+  assign commit_request = (written == (CHANNEL_W + 1)'(CHANNELS)) && !chan_access.req
+                       && !commit_sent;
+  assign chan_start     = (written < (CHANNEL_W + 1)'(CHANNELS)) && !chan_access.req;
+  assign chan_channel   = CHANNEL_W'(written);
+  assign chan_word      = 1'b0;
+  assign chan_enable    = chan_enable_free;
+  assign chan_subband   = chan_subband_free;
+  assign chan_signature = '0;
+  assign job_ready_free = ready_free;
+  assign credit_valid   = credit_valid_free;
+  assign credit_channel = credit_channel_free;
 `else
   assign run            = run_free;
   assign commit_request = commit_free;
@@ -572,6 +606,78 @@ module gdc_formal_scheduler
         restart_old[channel] <= old_next;
         restart_new[channel] <= new_next;
         restart_run[channel] <= run_next;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // In-flight invariants
+  // ===========================================================================
+
+  // The unit's in-flight mark of a channel stands for exactly one job between
+  // its decision and its credit, which makes a_one_in_flight inductive.
+  localparam int READ_LATENCY = RAM_READ_LATENCY + 1;
+  localparam int ISSUE_PTR_W  = $clog2(ISSUE_QUEUE_DEPTH);
+  localparam int CREDIT_W     = $clog2(ENGINE_SLOTS + 1);
+  localparam int HELD_W       = $clog2(ISSUE_QUEUE_DEPTH + 2 * READ_LATENCY + 4);
+
+  logic [HELD_W-1:0]      held      [CHANNELS];
+  logic [HELD_W-1:0]      pipeline;
+  logic [CREDIT_W-1:0]    engaged;
+  logic [ISSUE_PTR_W-1:0] queue_slot;
+
+  always_comb begin
+    pipeline = HELD_W'(u_scheduler.u_issue.decided) + HELD_W'(u_scheduler.u_issue.issue_count);
+    for (int stage = 0; stage < READ_LATENCY; stage++) begin
+      pipeline = pipeline + HELD_W'(u_scheduler.u_issue.list_valid[stage])
+               + HELD_W'(u_scheduler.u_issue.entry_valid[stage]);
+    end
+
+    engaged = CREDIT_W'(job.valid);
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      engaged = engaged + CREDIT_W'(flight[channel]);
+    end
+
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      held[channel] = HELD_W'(flight[channel])
+                    + HELD_W'(job.valid && (job_channel == CHANNEL_W'(channel)))
+                    + HELD_W'(u_scheduler.u_issue.decided
+                              && (u_scheduler.u_issue.decided_tag.channel == CHANNEL_W'(channel)));
+      for (int stage = 0; stage < READ_LATENCY; stage++) begin
+        held[channel] = held[channel]
+                      + HELD_W'(u_scheduler.u_issue.entry_valid[stage]
+                                && (u_scheduler.u_issue.entry_tag[stage].channel
+                                    == CHANNEL_W'(channel)));
+      end
+      for (int index = 0; index < ISSUE_QUEUE_DEPTH; index++) begin
+        queue_slot    = ISSUE_PTR_W'(u_scheduler.u_issue.issue_head + index);
+        held[channel] = held[channel]
+                      + HELD_W'(((ISSUE_PTR_W + 1)'(index) < u_scheduler.u_issue.issue_count)
+                                && (u_scheduler.u_issue.issue_queue[queue_slot].channel
+                                    == CHANNEL_W'(channel)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && started) begin
+      a_inv_queue_count : assert (u_scheduler.u_issue.issue_count
+                                  <= (ISSUE_PTR_W + 1)'(ISSUE_QUEUE_DEPTH));
+      a_inv_queue_tail : assert (u_scheduler.u_issue.issue_tail
+                                 == ISSUE_PTR_W'(u_scheduler.u_issue.issue_head
+                                                 + u_scheduler.u_issue.issue_count));
+      a_inv_occupancy : assert ((HELD_W + 1)'(u_scheduler.u_issue.occupancy)
+                                == (HELD_W + 1)'(pipeline));
+      a_inv_occupancy_bound : assert (u_scheduler.u_issue.occupancy
+                                      <= (ISSUE_PTR_W + 2)'(ISSUE_QUEUE_DEPTH));
+      a_inv_credits : assert (u_scheduler.u_issue.credits + engaged == CREDIT_W'(ENGINE_SLOTS));
+    end
+  end
+
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_held
+    always_ff @(posedge clk) begin
+      if (rst_n && started) begin
+        a_inv_held : assert (held[channel] == HELD_W'(u_scheduler.u_issue.in_flight[channel]));
       end
     end
   end

@@ -1,9 +1,12 @@
 # =============================================================================
-# scheduler.sby : scheduler bounded proof and cover trace
+# scheduler.sby : scheduler proofs and cover trace
 # =============================================================================
 
 [tasks]
 bmc
+flight
+admitted
+admitted_deep
 scenario
 reach
 
@@ -15,19 +18,37 @@ scenario: depth 310
 reach: mode bmc
 reach: depth 320
 reach: expect fail
+flight: mode prove
+flight: depth 8
+admitted: mode bmc
+admitted: depth 232
+admitted_deep: mode bmc
+admitted_deep: depth 260
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+scenario: abc bmc3
+reach: abc bmc3
+flight: smtbmc bitwuzla
+admitted: smtbmc yices
+admitted_deep: smtbmc yices
 
 [script]
 bmc: read_slang -D GDC_FORMAL --top gdc_formal_scheduler gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_ctx_if.sv gdc_access_if.sv gdc_event_if.sv gdc_ram_sp.sv gdc_subband_timer.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_admit.sv gdc_scheduler_plans.sv gdc_scheduler_issue.sv gdc_scheduler_context.sv gdc_scheduler.sv gdc_formal_pool.sv gdc_formal_scheduler.sv
+admitted: read_slang -D GDC_FORMAL -D GDC_FORMAL_ADMITTED --top gdc_formal_scheduler gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_ctx_if.sv gdc_access_if.sv gdc_event_if.sv gdc_ram_sp.sv gdc_subband_timer.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_admit.sv gdc_scheduler_plans.sv gdc_scheduler_issue.sv gdc_scheduler_context.sv gdc_scheduler.sv gdc_formal_pool.sv gdc_formal_scheduler.sv
+admitted_deep: read_slang -D GDC_FORMAL -D GDC_FORMAL_ADMITTED --top gdc_formal_scheduler gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_ctx_if.sv gdc_access_if.sv gdc_event_if.sv gdc_ram_sp.sv gdc_subband_timer.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_admit.sv gdc_scheduler_plans.sv gdc_scheduler_issue.sv gdc_scheduler_context.sv gdc_scheduler.sv gdc_formal_pool.sv gdc_formal_scheduler.sv
+flight: read_slang -D GDC_FORMAL --top gdc_formal_scheduler gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_ctx_if.sv gdc_access_if.sv gdc_event_if.sv gdc_ram_sp.sv gdc_subband_timer.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_admit.sv gdc_scheduler_plans.sv gdc_scheduler_issue.sv gdc_scheduler_context.sv gdc_scheduler.sv gdc_formal_pool.sv gdc_formal_scheduler.sv
 scenario: read_slang -D GDC_FORMAL -D GDC_FORMAL_SCENARIO --top gdc_formal_scheduler gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_ctx_if.sv gdc_access_if.sv gdc_event_if.sv gdc_ram_sp.sv gdc_subband_timer.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_admit.sv gdc_scheduler_plans.sv gdc_scheduler_issue.sv gdc_scheduler_context.sv gdc_scheduler.sv gdc_formal_pool.sv gdc_formal_scheduler.sv
 reach: read_slang -D GDC_FORMAL -D GDC_FORMAL_SCENARIO -D GDC_FORMAL_REACH --top gdc_formal_scheduler gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_ctx_if.sv gdc_access_if.sv gdc_event_if.sv gdc_ram_sp.sv gdc_subband_timer.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_admit.sv gdc_scheduler_plans.sv gdc_scheduler_issue.sv gdc_scheduler_context.sv gdc_scheduler.sv gdc_formal_pool.sv gdc_formal_scheduler.sv
 prep -top gdc_formal_scheduler
 memory_map
 opt -fast
+bmc: chformal -assert -remove gdc_formal_scheduler/*a_inv_*
 scenario: chformal -assert -remove gdc_formal_scheduler/* gdc_formal_scheduler/a_restart_* %d
 reach: chformal -assert -remove gdc_formal_scheduler/* gdc_formal_scheduler/a_reach_* %d
+admitted: chformal -assert -remove gdc_formal_scheduler/* gdc_formal_scheduler/a_no_overrun %d
+admitted_deep: chformal -assert -remove gdc_formal_scheduler/* gdc_formal_scheduler/a_no_overrun %d
+flight: chformal -assert -remove gdc_formal_scheduler/* gdc_formal_scheduler/a_one_in_flight gdc_formal_scheduler/*a_inv_* %u %d
 
 [files]
 rtl/gdc_pkg.sv
