@@ -1142,7 +1142,8 @@ def overload_case(p, coef, profiles):
 def lock_case(p, coef, profiles):
     """Lock-set events of opened channels and lock-clear events of a removed signal."""
     rng = np.random.default_rng(51)
-    frames = 6
+    frames = 10
+    removal = 6
     specs = []
     for index, slot in enumerate((0, 2, 5, 8, 13, 19, 25)):
         subband = subband_of_slot(slot, p)
@@ -1158,12 +1159,13 @@ def lock_case(p, coef, profiles):
                for entry, baud in specs}
     background = noise(count, NOISE_RMS, rng)
     x_re, x_im = quantize(sum(signals.values()) + background)
-    first = records(x_re, x_im, [Epoch(0, plan)], 1, coef, profiles, p=p)
+    first = records(x_re, x_im, [Epoch(0, plan)], removal, coef, profiles, p=p)
 
-    # Channels locked by the end of frame 0 lose their signal at the start of frame 1
-    removed = [ch for ch in sorted(plan) if locked_by(first, ch, 0)][:2]
-    assert removed, "no channel locked by the end of frame 0"
-    stop = slot_sample(1, 0, p)
+    # The carrier lock flag needs a dwell of 64 records after acquisition, so
+    # the signals are removed only after six frames (192 symbols at 25 kbaud)
+    removed = [ch for ch in sorted(plan) if locked_by(first, ch, removal - 1)][:2]
+    assert removed, f"no channel locked by the end of frame {removal - 1}"
+    stop = slot_sample(removal, 0, p)
     for ch in removed:
         signals[ch][stop:] = 0
     x_re, x_im = quantize(sum(signals.values()) + background)

@@ -458,6 +458,7 @@ module tb_top_load;
     int unsigned expected_event;
     int          waited = 0;
 
+    drain_events();
     foreach (late_entries[i]) write_entry(late_entries[i]);
     write_reg("COMMIT", reg_of("COMMIT_START_MASK"));
     do begin
@@ -482,17 +483,36 @@ module tb_top_load;
     if (late_applied != 0) begin
       expected_event = reg_of("EVENT_COMMIT_APPLIED") << reg_of("EVENT_KIND_SHIFT") |
                        field_put(late_frame, "EVENT_APPLIED_FRAME");
-      expect_reg("EVENT_DATA", expected_event);
+      expect_event(expected_event);
       write_reg("IRQ_STATUS", reg_of("IRQ_COMMIT_APPLIED"));
     end else begin
       expected_event = reg_of("EVENT_COMMIT_REJECTED") << reg_of("EVENT_KIND_SHIFT") |
                        late_reason | late_index << 4;
-      expect_reg("EVENT_DATA", expected_event);
+      expect_event(expected_event);
       read_reg("IRQ_STATUS", data);
       if ((data & reg_of("IRQ_COMMIT_REJECTED")) == 0)
         fail($sformatf("IRQ_STATUS 0x%08h without the commit-rejected bit", data));
       write_reg("IRQ_STATUS", reg_of("IRQ_COMMIT_REJECTED"));
     end
+  endtask
+
+  // Lock-change events of the running channels
+  task automatic drain_events();
+    int unsigned data;
+    read_reg("EVENT_STATUS", data);
+    repeat (data & reg_of("EVENT_STATUS_COUNT_MASK")) read_reg("EVENT_DATA", data);
+  endtask
+
+  // Lock-change events posted during the build may come ahead of the commit
+  // event, so they are passed over
+  task automatic expect_event(int unsigned expected);
+    int unsigned word;
+    int          reads = 0;
+    do begin
+      read_reg("EVENT_DATA", word);
+      reads++;
+    end while ((word >> reg_of("EVENT_KIND_SHIFT")) == reg_of("EVENT_LOCK_CHANGE") && reads < 64);
+    if (word != expected) fail($sformatf("EVENT_DATA read 0x%08h, expected 0x%08h", word, expected));
   endtask
 
   function automatic int unsigned field_put(int value, string field);
