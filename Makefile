@@ -68,10 +68,13 @@ lint:
 # the coverage step.
 TEST_COVERAGE ?= 0
 COVERAGE_RUN  := $(if $(filter 1,$(TEST_COVERAGE)),--coverage --build-timeout 2400)
+# The longest top-level tests run about seven million clocks, which takes
+# over ten minutes with coverage on a loaded machine
+TEST_LIMIT    := --test-timeout 1800
 
 test: model-test
 	@status=0; \
-	$(PYTHON) dv/run_tests.py $(COVERAGE_RUN) --results $(RESULTS)/test.txt || status=1; \
+	$(PYTHON) dv/run_tests.py $(COVERAGE_RUN) $(TEST_LIMIT) --results $(RESULTS)/test.txt || status=1; \
 	for extra in $(TEST_EXTRA); do $(MAKE) --no-print-directory $$extra || status=1; done; \
 	exit $$status
 
@@ -80,7 +83,7 @@ test: model-test
 coverage:
 	@status=0; \
 	if [ "$(TEST_COVERAGE)" != 1 ]; then \
-	  $(PYTHON) dv/run_tests.py --coverage --tag coverage-test --build-timeout 2400 \
+	  $(PYTHON) dv/run_tests.py --coverage --tag coverage-test --build-timeout 2400 $(TEST_LIMIT) \
 	    --results $(RESULTS)/coverage-tests.txt || status=1; \
 	fi; \
 	$(PYTHON) dv/coverage_report.py --results $(RESULTS)/coverage.txt || status=1; \
