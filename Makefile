@@ -28,7 +28,7 @@ all: lint test elab
 # Every unit runs at the top level, so CI adds coverage, proofs and mutants.
 # The two-state tests collect coverage as they run, so the coverage step only
 # merges their databases, and the steps that need no new build run side by side.
-CI_PARALLEL ?= 3
+CI_PARALLEL ?= 4
 
 ci:
 	@status=0; \

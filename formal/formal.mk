@@ -4,7 +4,7 @@
 
 RESULTS        ?= $(BUILD)/results
 FORMAL_BUILD   := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 1500
 
 # Proof set and task of every run
 FORMAL_RUNS ?= record_fifo:prove \
