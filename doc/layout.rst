@@ -19,7 +19,7 @@ platform's fakeram and fakeregfile macros.
 
 The constraints give every input and output a maximum delay of 1,040 ps and a
 minimum delay of 50 ps. Setup is timed with a clock uncertainty of 50 ps and
-hold with 20 ps, and the layout over-fixes hold by a further 30 ps. Both
+hold with 20 ps, and the layout over-fixes hold by a further 30 ps (20 ps in the scheduler). Both
 corners of the platform are timed after routing: WC (slow, SS libraries) and
 BC (fast, FF libraries).
 
@@ -65,30 +65,27 @@ equivalence.
 =============  =======  ======  ========  ========  =======  ========  =======  ===  ===========
 Unit           Cells    Macros  Area um2  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Equivalence
 =============  =======  ======  ========  ========  =======  ========  =======  ===  ===========
-``fft256``     47,762   6       8,617     +334.6    +54.8    +1173.4   +9.9     0    proved
-``fft1024``    61,346   8       11,216    +285.4    +58.8    +1149.6   +15.7    0    proved
-``fft128``     55,558   2       8,314     +224.3    +61.1    +1078.4   +18.6    0    proved
-``pfb``        20,185   28      12,179    +373.8    +55.4    +424.1    +16.4    0    failed
-``subband``    17,023   16      55,286    +671.4    +53.8    +1134.8   +16.6    0    proved
-``spectrum``   14,067   36      14,063    +75.5     +46.2    +291.2    +16.7    0    proved
-``condition``  46,074   0       6,359     +270.9    +61.7    +982.2    +17.9    0    proved
-``scheduler``  95,165   19      73,796    +31.0     +37.5    +270.2    +12.6    0    proved
-``symbol``     102,132  8       15,902    +101.2    +44.5    +869.0    +15.0    0    proved
-``output``     30,764   4       16,832    +97.4     +55.2    +294.7    +11.3    0    proved
-``regs``       2,638    0       285       +309.5    +29.9    +390.1    +22.1    0    proved
+``fft256``     53,000   6       9,021     +294.3    +75.0    +1199.8   +26.0    0    proved
+``fft1024``    64,256   8       11,427    +274.9    +76.6    +1129.5   +23.7    0    proved
+``fft128``     58,562   2       8,540     +196.7    +80.9    +1101.6   +27.6    0    proved
+``pfb``        22,244   28      12,336    +332.8    +57.0    +679.3    +24.2    0    proved
+``subband``    15,391   16      55,238    +736.7    +69.7    +1163.5   +21.3    0    proved
+``spectrum``   14,411   36      14,072    +437.8    +56.3    +670.4    +20.9    0    proved
+``condition``  49,932   0       6,684     +295.4    +74.6    +1002.7   +24.3    0    proved
+``scheduler``  95,577   19      74,088    +7.9      +55.8    +256.5    +12.8    0    proved
+``symbol``     107,592  8       16,341    +125.3    +62.4    +891.3    +24.7    0    proved
+``output``     29,952   4       16,756    +112.5    +64.0    +297.8    +0.8     0    proved
+``regs``       3,140    0       344       +456.4    +44.4    +786.2    +29.3    0    proved
 =============  =======  ======  ========  ========  =======  ========  =======  ===  ===========
 
 Slacks are in picoseconds. Every unit reached GDS with every net routed, no
-antenna violation and no global route overflow. The equivalence of the
-polyphase front end ended with no answer (exit 2): 424 registers around the
-tile select of its coefficient RAM found no partner. The RAM wrapper reads
-its tile stage with a row index that can pass the last row there, which the
-RTL defines as X, and the check requires the netlist to agree for every value
-of an X. A run made by hand, in which an X of the RTL may take any value, proves
-the same netlist equal, so the failure follows from the X alone. The scheduler and the symbol
-engine are the largest units, at about 100,000 cells each with their hold
-buffers. The scheduler keeps its worst hold slack at +12.6 ps (BC) with the
-banked contexts.
+antenna violation and no global route overflow, and every routed netlist was
+proved equal to its RTL. The scheduler and the symbol engine are the largest
+units, at about 100,000 cells each with their hold buffers. The scheduler has
+the least setup slack (+7.9 ps at WC), on an input port whose hold chain is
+long because of the scheduler's clock insertion delay of about 490 ps, and it
+is laid out with a hold margin of 20 ps for that reason. The output formatter
+has the least hold slack (+0.8 ps at BC), on a register to macro data path.
 
 5 Full-Size Synthesis
 =====================
@@ -103,12 +100,11 @@ negative. The table gives the results.
 =====================================  ====================================  ==========================
 Figure                                 Result                                Make target
 =====================================  ====================================  ==========================
-Cells, registers                       448,828, 102,069                      ``make synth``
-Area                                   803,832 um\ :sup:`2`                  ``make synth``
-Worst slack, estimate                  +56 ps                                ``make synth``
-Worst slack, bare netlist              -739.6 ps (sub-band buffer address)   ``make synth``
-Scheduler worst slack, bare netlist    -71.4 ps (issue deferral marks)       ``make synth``
-Scheduler alone, bare netlist          +57.7 ps (estimate +46 ps)            ``make synth-scheduler``
+Cells, registers                       452,140, 102,791                      ``make synth``
+Area                                   804,438 um\ :sup:`2`                  ``make synth``
+Worst slack, estimate                  +26 ps (twiddle multiply)             ``make synth``
+Worst slack, bare netlist              -575.8 ps (sub-band buffer address)   ``make synth``
+Scheduler worst slack, bare netlist    above +200 ps (no endpoint listed)    ``make synth``
 =====================================  ====================================  ==========================
 
 Each context memory of the scheduler is split into banks of two macro rows,
@@ -116,8 +112,11 @@ each with request registers of its own (Channel Scheduler and Context Manager,
 section 8.1), so no context address or data net drives more than four macros,
 and no context endpoint is among the endpoints below 200 ps of ``make synth``.
 Before the split the context address multiplexer drove 52 macros and showed
--1,914 ps on the bare netlist. The sub-band buffer address still shows -739.6
-ps on the bare netlist and meets the clock only by the estimate.
+-1,914 ps on the bare netlist. The sub-band buffer address still shows -575.8
+ps on the bare netlist, because one address net drives the 64 macros of a
+bank, and meets the clock only by the estimate. The scheduler alone was last
+synthesized before the admission check was added (+57.7 ps bare, +46 ps
+estimate, ``make synth-scheduler``).
 
 6 Gate-Level Test
 =================
