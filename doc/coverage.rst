@@ -14,10 +14,12 @@ and a hit on every cover point of the test plan.
 1 Measurement
 =============
 
-Every testbench in ``dv/`` is built a second time with ``--coverage-line
---coverage-user`` in ``build/<unit>/cov``, apart from the test build, and each
-of its tests writes its own database there. The database of a failing test is
-deleted, so only passing tests count. The databases are merged with
+In CI the tests themselves are built with ``--coverage-line --coverage-user``
+(``make test`` with ``TEST_COVERAGE=1``), each test writes its own database
+in ``build/<unit>/cov``, and ``make coverage`` then only merges and reports.
+Run alone, ``make coverage`` builds every testbench a second time with these
+options and runs its tests again. The database of a failing test is deleted,
+so only passing tests count. The databases are merged with
 ``verilator_coverage``, first per testbench and then over all testbenches.
 
 The figures cover the RTL only, which is every file under ``rtl/`` except the
@@ -42,7 +44,8 @@ File                                    Contents
 ``build/results/coverage.txt``          One pass or fail line per file, unit,
                                         total, cover point and waiver
 ``build/results/coverage-tests.txt``    Results of the tests in the coverage
-                                        builds
+                                        builds, when ``make coverage`` runs
+                                        them itself
 ``build/coverage/coverage.dat``         Merged database, for
                                         ``verilator_coverage --annotate``
 ``build/coverage/coverage.info``        The same in lcov format
@@ -54,57 +57,39 @@ File                                    Contents
 2 Results
 =========
 
-The figures below were measured with ``make coverage`` over every testbench
-in ``dv/``, with the waivers of section 5 applied. Every unit and the total
-reach the goal for lines and branches.
+The figures below were measured by the CI run of ``make test`` with coverage
+and ``make coverage`` over every testbench in ``dv/``, with the waivers of
+section 5 applied. Every unit and the total reach the goal for lines and
+branches.
 
 ==========  ==================  ==================
 Unit        Lines               Branches
 ==========  ==================  ==================
-condition   99.6% (788/791)     99.8% (562/563)
+condition   100.0% (807/807)    100.0% (573/573)
 fft         99.7% (983/986)     99.8% (833/835)
 output      100.0% (130/130)    100.0% (54/54)
 pfb         99.1% (315/318)     98.1% (106/108)
 ram         100.0% (14/14)      100.0% (8/8)
-regs        100.0% (225/225)    99.0% (95/96)
-scheduler   98.9% (624/631)     99.5% (206/207)
+regs        100.0% (251/251)    99.0% (102/103)
+scheduler   99.1% (761/768)     99.6% (251/252)
 spectrum    100.0% (162/162)    98.4% (62/63)
 subband     100.0% (134/134)    100.0% (56/56)
-symbol      96.4% (854/886)     95.4% (227/238)
-Total       98.9% (4229/4277)   99.1% (2209/2228)
+symbol      97.5% (869/891)     95.3% (225/236)
+Total       99.2% (4426/4461)   99.2% (2270/2288)
 ==========  ==================  ==================
 
-In that run three files missed the goal on their own, and they are listed below.
-
-======================================  ================  ================
-File                                    Lines             Branches
-======================================  ================  ================
-``rtl/condition/gdc_requantize.sv``     78.6% (11/14)     75.0% (3/4)
-``rtl/symbol/gdc_carrier.sv``           89.6% (112/125)   82.8% (24/29)
-``rtl/symbol/gdc_farrow.sv``            93.9% (46/49)     50.0% (1/2)
-======================================  ================  ================
-
-The saturation functions of ``gdc_requantize.sv`` and ``gdc_farrow.sv`` were
-then rewritten with one return at the end, because Verilator counted no hit
-on an arm that returned early, although the expected samples of the
-``condition/full_scale`` test show the mixer saturating. The two units were
-measured again alone, with ``dv/run_tests.py --coverage condition`` and
-``symbol``, and the files now read as below. The saturating arms of the
-interpolator are still not reached, and with one return they count as two
-uncovered lines instead of one untaken branch.
-
-======================================  ================  ================
-File                                    Lines             Branches
-======================================  ================  ================
-``rtl/condition/gdc_requantize.sv``     100.0% (17/17)    100.0% (2/2)
-``rtl/symbol/gdc_farrow.sv``            92.3% (48/52)     No branch points
-``rtl/symbol/gdc_carrier.sv``           89.6% (112/125)   82.8% (24/29)
-======================================  ================  ================
+One file misses the goal on its own. The branch figure of
+``rtl/symbol/gdc_carrier.sv`` is 81.2% (26/32) and its line figure 92.5%
+(124/134), because the saturation arms of its loop arithmetic are reached by
+no test. It is listed as a known issue. The saturation functions of
+``gdc_requantize.sv`` and ``gdc_farrow.sv`` were rewritten with one return at
+the end, because Verilator counted no hit on an arm that returned early, and
+both files now reach 100% of their lines.
 
 The case items of the sine table and the twiddle tables are branches, so the
 branch totals of the condition and FFT units are dominated by table entries.
-The scheduler testbench uses the formal build, so the full-size scheduler is
-measured through the top-level tests alone.
+The scheduler testbenches use the formal and full builds of the scheduler
+alone, and the reduced build is measured through no test.
 
 3 Uncovered Code
 ================
@@ -116,14 +101,13 @@ function.
 ==========================================  ===============================================
 Code                                        Stimulus that reaches it
 ==========================================  ===============================================
-``gdc_scheduler.sv:514-518``                A write to the status window, or a read past
+``gdc_scheduler.sv:549-553``                A write to the status window, or a read past
                                             its last channel, both answered with an error
 ``gdc_agc.sv:300-303``                      A gain update that would pass either gain limit
 ``gdc_agc.sv:53-56``, ``66-67``             AGC output saturation, and a preshift amount
                                             of 1 or more
-``gdc_carrier.sv:72-75``, ``86-89``,        Saturation of the rounded cross product, the
-``97-100``, ``108-111``                     soft value, the carrier and the loop error
-``gdc_carrier.sv:122-123``                  A frequency-loop gain shift of 0
+``gdc_carrier.sv:74-77``, ``88-91``,        Saturation arms of the carrier loop
+``105-106``, ``126-128``                    arithmetic
 ``gdc_fft_ram_fifo.sv:67-68``               A new transform that starts while a RAM FIFO
                                             holds half a pair, which a truncated
                                             1,024-point transform gives
@@ -132,19 +116,13 @@ Code                                        Stimulus that reaches it
 ``gdc_pfb.sv:548-551``                      Saturation of a folded output
 ``gdc_pfb.sv:213`` (else)                   An overflow burst long enough for the overflow
                                             count to reach all ones
-``gdc_scheduler_builder.sv:142-143``        A channel entry whose sub-band is at or past
+``gdc_scheduler_builder.sv:149-150``        A channel entry whose sub-band is at or past
                                             ``SUBBANDS``
-``gdc_farrow.sv:41``, ``43``                Saturation of the interpolator output
-``gdc_lock.sv:328-329``, ``337-338``        Clearing the enable of either lock detector
-                                            while the channel runs
-``gdc_timing.sv:60-63``, ``73-74``          Saturation of the timing error, and a timing
+``gdc_timing.sv:60-63``, ``74``             Saturation of the timing error, and a timing
                                             gain shift of 0
-``gdc_timing.sv:293`` (then)                A rounded ``mu`` above ``MU_MAX``
-``gdc_regs.sv:432`` (else)                  The respond state entered with ``psel`` and
+``gdc_regs.sv:485`` (else)                  The respond state entered with ``psel`` and
                                             ``penable`` not both high
 ``gdc_spectrum_select.sv:438`` (then)       Negation of the most negative window value
-``gdc_symbol_engine.sv:556`` (else)         A slot waiting in flush while the flush grant
-                                            goes to another slot
 ==========================================  ===============================================
 
 The full list is written to ``build/coverage/uncovered.txt`` on every run.
@@ -153,29 +131,26 @@ The full list is written to ``build/coverage/uncovered.txt`` on every run.
 ==============
 
 The cover points of the test plan are counted under the property names
-below, which ``dv/cover_points.txt`` holds. A name that is not in the
-database has no cover property in any checker or testbench yet. Twelve of
-the fourteen are hit, and two are not written because no test drives an ADC
-overload burst.
+below, which ``dv/cover_points.txt`` holds. Every one of the fourteen is hit.
 
 ===================================  ===========================  ============
 Plan cover point                     Property                     Hits
 ===================================  ===========================  ============
-Odd sub-band in an odd PFB frame     ``c_odd_subband_odd_frame``  hit
-Odd bin shift in an odd frame        ``c_odd_shift_odd_frame``    2122
-Window wrapping past bin 0           ``c_wrap_past_bin_0``        2143
-Window wrapping past bin 1,023       ``c_wrap_past_bin_1023``     2179
-Farrow skip at the offset limit      ``c_farrow_skip_limit``      323
-Farrow stuff at the offset limit     ``c_farrow_stuff_limit``     374
-Commit while the channel's previous  ``c_commit_in_flight``       27
+Odd sub-band in an odd PFB frame     ``c_odd_subband_odd_frame``  5,158,208
+Odd bin shift in an odd frame        ``c_odd_shift_odd_frame``    7,404
+Window wrapping past bin 0           ``c_wrap_past_bin_0``        7,376
+Window wrapping past bin 1,023       ``c_wrap_past_bin_1023``     6,564
+Farrow skip at the offset limit      ``c_farrow_skip_limit``      51,324
+Farrow stuff at the offset limit     ``c_farrow_stuff_limit``     56,634
+Commit while the channel's previous  ``c_commit_in_flight``       55
 job is in flight
-Retried channel                      ``c_retried_channel``        27
-Restart job after a change           ``c_restart_after_change``   408
+Retried channel                      ``c_retried_channel``        19
+Restart job after a change           ``c_restart_after_change``   14,573
 Pool buffer overrun                  ``c_pool_overrun``           2
-ADC overload burst                   ``c_adc_overload_burst``     not written
-AGC recovery after a burst           ``c_agc_recovery``           not written
-Record FIFO full                     ``c_drop``                   3605
-Event queue full                     ``c_event_queue_full``       hit
+ADC overload burst                   ``c_adc_overload_burst``     239
+AGC recovery after a burst           ``c_agc_recovery``           4
+Record FIFO full                     ``c_drop``                   4,421
+Event queue full                     ``c_event_queue_full``       5,150
 ===================================  ===========================  ============
 
 The spectrum select checker also holds ``c_access_held_off``, which is not in
@@ -193,7 +168,7 @@ longer holds its text, or that matches no point, fails the run.
 ==================================  ===============================================
 Code                                Reason
 ==================================  ===============================================
-``gdc_regs.sv:438``                 The default arm of the APB state machine. The
+``gdc_regs.sv:491``                 The default arm of the APB state machine. The
                                     state register is only loaded with its three
                                     named states, so the arm is reached only from
                                     the unused encoding.
@@ -225,18 +200,17 @@ waived.
 6 Not Run
 =========
 
-Every testbench was built and run, and every test passed except the two
-below. Their databases are deleted, so their stimulus does not count.
+Every testbench was built and run. The tests below failed, as the known
+issues list, so their databases were deleted and their stimulus does not
+count.
 
-=====================================  =========================================
-Test                                   Outcome
-=====================================  =========================================
-``loops/lock_time``                    Fails, a known issue of the loops (8PSK
-                                       at 10 dB does not lock in 300 symbols)
-``top/reset_x``                        Fails at once, because the vectors of
-                                       the coverage build hold no
-                                       ``reset_x/config.txt``
-=====================================  =========================================
-
-The four-state runs of the simulator count no coverage and are not part of
-these figures. No testbench uses the ``GDC_MACROS`` build.
+=================================  =============================================
+Test                               Outcome
+=================================  =============================================
+``loops/lock_8psk_10``             8PSK at 10 dB does not lock in 300 symbols
+``loops/lock_pi4qpsk``             One case locks at symbol 455
+``loops/lock_dqpsk``               Two cases lock at symbols 307 and 365
+``loops/no_lock_qpsk_as_8psk``     QPSK read as 8PSK locks at 16 dB
+``top/overrun``                    Its overloaded plan is rejected by the load
+                                   check
+=================================  =============================================
