@@ -128,7 +128,6 @@ Each line gives an issue and its reason or its measurement.
   multiply of the 1,024-point transform (`make synth`).
 - Only the reset test has run on the synthesized netlist. The other top-level
   tests run millions of clocks and were not run on it.
-- CI_TIME
 
 ## Layout
 
@@ -170,5 +169,6 @@ make ci
 
 `make ci` runs lint and the tests, which collect coverage as they run, and
 then the four-state tests, elaboration, the coverage report, the mutants and
-the proofs side by side. The team's tool commands live in `tools/`, whose
+the proofs side by side. A full run of `.ci/run` took 28 minutes on an
+8-core machine. The team's tool commands live in `tools/`, whose
 README gives the versions and the step each tool runs.
