@@ -169,6 +169,6 @@ make ci
 
 `make ci` runs lint and the tests, which collect coverage as they run, and
 then the four-state tests, elaboration, the coverage report, the mutants and
-the proofs side by side. A full run of `.ci/run` took 28 minutes on an
+the proofs side by side. Two full runs of `.ci/run` took 28 and 31 minutes on an
 8-core machine. The team's tool commands live in `tools/`, whose
 README gives the versions and the step each tool runs.
