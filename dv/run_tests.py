@@ -16,6 +16,7 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD_ROOT = pathlib.Path(os.environ.get("GDC_BUILD", ROOT / "build")).resolve()
 PASS_PATTERN = "TEST PASSED {name}"
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+C_COMPILE = ["gcc", "-std=c99", "-pedantic", "-Wall", "-Wextra", "-Werror"]
 
 
 def load_known(path):
@@ -54,7 +55,32 @@ def unit_build(unit, args):
     return build / "cov" if args.coverage else build
 
 
+def c_source(unit):
+    """The C program of a unit that has one in place of a testbench."""
+    unit_dir = ROOT / "dv" / unit
+    source = unit_dir / f"tb_{unit}.c"
+    return source if source.exists() and not (unit_dir / "tb.f").exists() else None
+
+
+def build_c_unit(unit, args):
+    build = unit_build(unit, args)
+    build.mkdir(parents=True, exist_ok=True)
+    where = os.path.relpath(build, ROOT)
+    vectors = BUILD_ROOT / unit / "vectors"
+    command = [sys.executable, str(ROOT / "dv" / unit / "vectors.py"), "--out", str(vectors)]
+    if run(command, build / "vectors.log", args.build_timeout) != 0:
+        return f"vector generation failed, see {where}/vectors.log"
+    (build / "obj").mkdir(exist_ok=True)
+    command = C_COMPILE + ["-I", str(ROOT / "include"), "-I", str(vectors),
+                           "-o", str(build / "obj" / f"Vtb_{unit}"), str(c_source(unit))]
+    if run(command, build / "compile.log", args.build_timeout) != 0:
+        return f"compile failed, see {where}/compile.log"
+    return None
+
+
 def build_unit(unit, args):
+    if c_source(unit):
+        return build_c_unit(unit, args)
     unit_dir = ROOT / "dv" / unit
     build = unit_build(unit, args)
     build.mkdir(parents=True, exist_ok=True)
@@ -81,7 +107,7 @@ def run_test(unit, name, seed, extra, args):
     build = unit_build(unit, args)
     plusargs = [f"+test={name}", f"+seed={seed}", f"+vectors={BUILD_ROOT / unit / 'vectors'}"] + extra
     database = build / "tests" / f"{name}.dat"
-    if args.coverage:
+    if args.coverage and not c_source(unit):
         database.parent.mkdir(exist_ok=True)
         database.unlink(missing_ok=True)
         plusargs.append(f"+verilator+coverage+file+{database}")
@@ -122,12 +148,18 @@ def main():
         parser.error("--coverage runs in Verilator only")
 
     units = args.units or sorted(p.parent.name for p in (ROOT / "dv").glob("*/tb.f"))
+
+    # C programs have no four-state run
+    if not args.units and not args.simulator:
+        units = sorted(units + [p.parent.name for p in (ROOT / "dv").glob("*/tb_*.c")
+                                if c_source(p.parent.name) == p])
     units = [unit for unit in units if unit not in args.exclude]
     known = load_known(pathlib.Path(args.known))
     lines = []
 
     if args.simulator:
-        built = {unit: None if (BUILD_ROOT / unit / "vectors").exists() or
+        built = {unit: "a C program has no four-state run" if c_source(unit) else
+                 None if (BUILD_ROOT / unit / "vectors").exists() or
                  not (ROOT / "dv" / unit / "vectors.py").exists()
                  else "vectors missing, run the two-state tests first" for unit in units}
     else:
