@@ -57,8 +57,9 @@ finding with the test or run that covers it today.
      - High
      - A channel still in flight is passed over and retried after the rest of
        its list. Admission keeps a margin for one retry.
-     - Scheduler test ``move_in_flight``. The formal run ``issue-bmc`` finds no
-       second job in flight and no pool overrun to depth 52.
+     - Scheduler test ``move_in_flight``. The run ``issue-bmc`` of ``make
+       formal`` finds no pool overrun to depth 52, and ``issue-flight``
+       proves unbounded that no channel has a second job in flight.
    * - R4
      - Reset in mid-traffic left the old plan in RAM, so jobs ran from it after
        RUN while CHAN read all disabled, and a recommit restarted nothing.
@@ -72,9 +73,9 @@ finding with the test or run that covers it today.
      - High
      - A restart-pending bit per channel, set at activation and cleared when
        the channel's next job issues.
-     - Scheduler test ``fine_freq_change``. The formal property of exactly one
-       restart job per change is not run, because the formal harness ties the
-       restart marks off.
+     - Scheduler test ``fine_freq_change``. The run ``scheduler-scenario`` of
+       ``make formal`` checks the restart marks to depth 310 along its
+       scripted scenario only, through two activations and a rise of RUN.
    * - R6
      - The old plan buffer was released only when the last job of its epoch
        issued. Jobs suppressed by priming or RUN at 0 never issue, so every
@@ -83,15 +84,16 @@ finding with the test or run that covers it today.
      - Release on the slot timeline, with slots without a forward job
        counting as ended.
      - Scheduler test ``run_toggle_commits``. The formal progress bound of
-       three frames lies beyond the depth of the bounded run.
+       three frames lies beyond the depth of ``scheduler-bmc`` (50 clocks),
+       so it cannot fail there.
    * - R7
      - The formal build kept full-size time, so no proof reached a job, a frame
        boundary or a commit.
      - Medium
      - The formal build scales its time base down through parameters and takes
        priming as done.
-     - ``make formal``. The reach runs show a commit, two frame boundaries and
-       a retried channel.
+     - ``make formal``. The runs ``issue-reach`` and ``scheduler-reach`` show
+       a commit, two frame boundaries and a retried channel.
 
 2 Second Review
 ===============
@@ -140,5 +142,103 @@ Every case is fixed in the design.
        status, and while the channel is disabled.
      - Scheduler test ``status_blank``.
 
-The scheduler tests run in the formal build with a scaled time base, against a
-reference in the testbench written from the specification.
+The tests of ``dv/scheduler`` and ``dv/scheduler_pool`` run in the formal
+build with a scaled time base, and those of ``dv/scheduler_full`` in the full
+build. Each checks against a reference in the testbench written from the
+specification.
+
+3 Later Findings
+================
+
+The weaknesses below were found in the design after the second review, and
+each is fixed. The table gives them in the form of the findings above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - The load check was not built, so every plan whose fields were in range
+       was admitted. A plan that overloads the inverse-transform engines then
+       lost forward jobs with overrun events.
+     - High
+     - The build runs the inverse-transform queue of the new plan against the
+       spectrum pool, with the retry margin and from the active plan's
+       backlog, and rejects a failing plan with reason 5.
+     - ``dv/scheduler_full`` tests ``admission_directed``,
+       ``admission_switch``, ``admission_margin``, ``admission_random_1`` and
+       ``admission_random_2``, ``dv/scheduler_pool`` tests
+       ``admission_random_1`` to ``admission_random_4`` and
+       ``admission_margin``, scheduler test ``admission_running``, and
+       ``dv/top_load`` tests ``admission_limit``, ``admission_fast``,
+       ``admission_dense``, ``switch_limit``, ``switch_tight`` and
+       ``reject_running``. The run ``scheduler-admitted`` of ``make formal`` checks
+       ``a_no_overrun`` for admitted plans to depth 232 only. The top-level
+       test ``overrun`` no longer reaches a skipped forward job and stands in
+       the known issues.
+   * - L2
+     - Each context memory sat behind one request register. In the full build
+       the context address multiplexer drove 52 macros and showed -1,914 ps
+       on the bare netlist.
+     - Medium
+     - Every memory is split into banks of 4,096 beats (two macro rows), each
+       with request registers of its own, so no address or data net drives
+       more than four macros.
+     - ``make synth``, in which no context endpoint is below 200 ps, and the
+       top-level ``throughput`` test, whose 2,048 channels use every bank.
+   * - L3
+     - The carrier loop, whose frequency detector decided the phase step
+       between symbols, never locked 8PSK at Es/N0 10 dB. At 16 dB, 6.25 kbaud, +200 ppm and +300 Hz it set both lock flags one
+       point per symbol away from the signal, with a symbol error rate of
+       0.78 (false lock).
+     - High
+     - Phase, frequency and lock detectors on the folded angle, a loop
+       frequency that wraps within half the point spacing per symbol, a gear
+       shift on lock, and a lock flag that changes after 64 records.
+     - Loop tests ``lock_8psk_16``, ``no_lock_noise`` and
+       ``no_lock_8psk_as_qpsk``, and symbol tests ``carrier_edges``,
+       ``gear_limits``, ``fll_fast`` and ``lock_flags``. 8PSK at 10 dB still
+       does not lock (``lock_8psk_10``, a known issue).
+   * - L4
+     - Lock-change events were reserved and never posted, so firmware saw a
+       lock or a loss of lock only by polling STATUS of every channel.
+     - Medium
+     - The symbol engine posts one event for each lock flag that differs
+       from the flag loaded at the start of the job, and the events have an
+       interrupt bit of their own (``IRQ_STATUS`` bit 8).
+     - Top-level test ``lock`` and register test ``irq``.
+   * - L5
+     - The two STATUS words were fetched by separate reads, so a job that
+       ended between the reads gave words of two different jobs.
+     - Medium
+     - A read of ``STATUS_DATA0`` fetches both words as one snapshot, and
+       fetches them again when the channel's status is stored in between.
+       ``STATUS_DATA1`` returns the snapshot.
+     - Register test ``status_snapshot`` and top-level test ``lock``, which
+       reads STATUS back to back while the channel's jobs end.
+   * - L6
+     - Input ready was a register, so it stayed low in the first clock after
+       reset and refused a sample that the source cannot hold back.
+     - Medium
+     - ``s_axis_tready`` is ``rst_n`` itself, and ``pready`` and
+       ``m_axis_tvalid`` are registers gated low while ``rst_n`` is low. The
+       constraints give these three paths an input budget of their own.
+     - Top-level tests ``reset_ports``, ``reset_mid`` and ``reset_random``,
+       ``reset_x`` from X and from random states (``make test4-top``) and on
+       the netlist (``make gate``), and front-end test ``reset_traffic``.
+   * - L7
+     - The overload bit of a forward job covered the last 1,024 PFB frames,
+       although the job depends on 1,047, so an overload in the oldest frames
+       reached no record. A flag clear in the clock of an overloaded sample
+       cleared the flag.
+     - Low
+     - The bit covers every PFB frame of the job's input, and an overloaded
+       sample wins over a clear in the same clock.
+     - Sub-band tests ``forward_jobs``, ``stream_gaps`` and ``min_spacing``,
+       with overloaded frames at both edges of a job's input, front-end test
+       ``overload``, and top-level tests ``input`` and ``overload``.
