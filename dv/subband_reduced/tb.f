@@ -1,11 +1,3 @@
 +define+GDC_REDUCED
-rtl/gdc_pkg.sv
-rtl/if/gdc_stream_if.sv
-rtl/if/gdc_slot_if.sv
-rtl/ram/gdc_ram_sp.sv
-rtl/subband/gdc_subband_timer.sv
-rtl/subband/gdc_subband_buffer.sv
-rtl/subband/gdc_subband_checker.sv
-rtl/subband/gdc_subband_bind.sv
-dv/subband/tb_subband.sv
+-f dv/subband/tb.f
 dv/subband_reduced/tb_subband_reduced.sv

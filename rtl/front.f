@@ -1,12 +1,0 @@
-rtl/gdc_pkg.sv
-rtl/if/gdc_access_if.sv
-rtl/if/gdc_event_if.sv
-rtl/if/gdc_stream_if.sv
-rtl/if/gdc_slot_if.sv
-rtl/ram/gdc_ram_sp.sv
-rtl/pfb/gdc_pfb_lane.sv
-rtl/pfb/gdc_pfb_coef.sv
-rtl/pfb/gdc_pfb_overload.sv
-rtl/pfb/gdc_pfb.sv
-rtl/subband/gdc_subband_timer.sv
-rtl/subband/gdc_subband_buffer.sv
