@@ -94,7 +94,7 @@ module tb_output;
   end
 
   // ===========================================================================
-  // Record source: jobs of the engine slots, interleaved
+  // Interleaved jobs of the engine slots
   // ===========================================================================
 
   int          slot_channel [JOBS_IN_FLIGHT];
@@ -443,18 +443,23 @@ module tb_output;
   endtask
 
   // One record per clock in and out with no drop and no gap
-  task automatic test_throughput();
-    int gaps = 0;
-    ready_percent  = 100;
-    record_percent = 100;
-    record_enable  = 1'b1;
-    repeat (200) @(posedge clk);
-    for (int clock = 0; clock < 20_000; clock++) begin
+  task automatic count_gaps(input int clocks, output int gaps);
+    gaps = 0;
+    repeat (clocks) begin
       @(posedge clk);
       if (!m_axis_tvalid) begin
         gaps++;
       end
     end
+  endtask
+
+  task automatic test_throughput();
+    int gaps;
+    ready_percent  = 100;
+    record_percent = 100;
+    record_enable  = 1'b1;
+    repeat (200) @(posedge clk);
+    count_gaps(20_000, gaps);
     stop_records();
     drain(1000);
     if (gaps != 0 || total_dropped != 0) begin
@@ -465,13 +470,7 @@ module tb_output;
     record_enable  = 1'b1;
     repeat (2000) @(posedge clk);
     ready_percent = 100;
-    gaps = 0;
-    for (int clock = 0; clock < 20_000; clock++) begin
-      @(posedge clk);
-      if (!m_axis_tvalid) begin
-        gaps++;
-      end
-    end
+    count_gaps(20_000, gaps);
     stop_records();
     drain(5000);
     if (gaps != 0 || total_dropped != 0) begin

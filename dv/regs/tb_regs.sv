@@ -346,6 +346,25 @@ module tb_regs;
     endcase
   endtask
 
+  // Write whose setup clock meets a scheduler event
+  task automatic write_meeting_post(input logic [15:0] address, input logic [31:0] data,
+                                    input event_type_e kind);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = address;
+    pwdata  = data;
+    pstrb   = 4'hF;
+    post(1, kind, '0);
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    @(negedge clk);
+  endtask
+
   always @(posedge clk) begin
     front_event.valid     <= 1'b0;
     scheduler_event.valid <= 1'b0;
@@ -513,7 +532,7 @@ module tb_regs;
     end
     commit_pending <= 1'b0;
 
-    // Refused by the unit: error, and the index does not move
+    // Refused by the unit, index kept
     u_profile.refuse = 1'b1;
     write_reg(PROFILE_INDEX, 32'd7);
     shadow[PROFILE_INDEX] = 32'd7;
@@ -575,7 +594,7 @@ module tb_regs;
       end
     end
 
-    // Profiles: the last two bins, then across the wrap to bin 0
+    // Profile bins across the wrap to bin 0
     index = 1022;
     write_reg(PROFILE_INDEX, index);
     for (int step = 0; step < 4; step++) begin
@@ -596,7 +615,7 @@ module tb_regs;
     expect_read(PROFILE_DATA, 32'h0000_0002);
     expect_read(PROFILE_INDEX, 32'd1);
 
-    // Prototype: across the wrap at 3,071
+    // Prototype taps across the wrap at 3,071
     write_reg(PFB_COEF_INDEX, 3070);
     for (int step = 0; step < 3; step++) begin
       write_reg(PFB_COEF_DATA, 32'hFFFC_0000 | 32'(step + 1));
@@ -625,7 +644,7 @@ module tb_regs;
     end
   endtask
 
-  // Wait states: none for direct registers, latency plus two for units
+  // Wait states of direct and unit registers
   task automatic test_wait_states();
     for (int latency = 0; latency < 6; latency++) begin
       u_profile.max_latency = latency;
@@ -744,20 +763,7 @@ module tb_regs;
     // A set in the clock of the clearing write wins
     write_reg(IRQ_ENABLE, 32'h0);
     post(1, EVENT_COMMIT_APPLIED, '0);
-    @(negedge clk);
-    psel     = 1'b1;
-    penable  = 1'b0;
-    pwrite   = 1'b1;
-    paddr    = IRQ_STATUS;
-    pwdata   = 32'h1;
-    pstrb    = 4'hF;
-    post(1, EVENT_COMMIT_APPLIED, '0);
-    @(negedge clk);
-    penable  = 1'b1;
-    @(negedge clk);
-    psel     = 1'b0;
-    penable  = 1'b0;
-    @(negedge clk);
+    write_meeting_post(IRQ_STATUS, 32'h1, EVENT_COMMIT_APPLIED);
     expect_read(IRQ_STATUS, 32'h01);
 
     // Counters
@@ -774,20 +780,7 @@ module tb_regs;
     expect_read(IRQ_STATUS, 32'h21);
     write_reg(RECORD_DROP_COUNT, 32'h0);
     expect_read(RECORD_DROP_COUNT, 32'd0);
-    @(negedge clk);
-    psel     = 1'b1;
-    penable  = 1'b0;
-    pwrite   = 1'b1;
-    paddr    = SUBBAND_OVERRUN_COUNT;
-    pwdata   = 32'h0;
-    pstrb    = 4'hF;
-    post(1, EVENT_SUBBAND_OVERRUN, 28'h0);
-    @(negedge clk);
-    penable  = 1'b1;
-    @(negedge clk);
-    psel     = 1'b0;
-    penable  = 1'b0;
-    @(negedge clk);
+    write_meeting_post(SUBBAND_OVERRUN_COUNT, 32'h0, EVENT_SUBBAND_OVERRUN);
     expect_read(SUBBAND_OVERRUN_COUNT, 32'd1);
   endtask
 
@@ -872,8 +865,8 @@ module tb_regs;
     check_all_rw();
   endtask
 
-  // STATUS snapshot: word 1 from the latest word-0 read, fetched again when
-  // the channel's status is stored or a commit ends between the fetches
+  // STATUS snapshot, fetched again when the channel's status is stored or a
+  // commit ends between the two fetches
   task automatic store_pulse(input int channel);
     status_store.store_valid   <= 1'b1;
     status_store.store_ready   <= 1'b1;

@@ -342,6 +342,11 @@ module tb_subband;
     end
 
     // A restart primes again from PFB frame 0
+    check_primed_run("restart");
+  endtask
+
+  // Run from PFB frame 0, two jobs after priming
+  task automatic check_primed_run(input string after);
     frame_end_cycle.delete();
     job_index        = 0;
     jobs_checked     = 0;
@@ -351,7 +356,7 @@ module tb_subband;
     run_frames_from(0, F0 + 3 * SLOT_PFB_FRAMES);
     drain();
     if (jobs_checked != 2 || primed_starts != 4) begin
-      $error("after restart %0d jobs and %0d primed starts", jobs_checked, primed_starts);
+      $error("after %s %0d jobs and %0d primed starts", after, jobs_checked, primed_starts);
       errors++;
     end
   endtask
@@ -383,17 +388,7 @@ module tb_subband;
     end
 
     // The next run primes from PFB frame 0 and is exact again
-    frame_end_cycle.delete();
-    job_index        = 0;
-    primed_starts    = 0;
-    next_start_frame = 0;
-    run <= 1'b1;
-    run_frames_from(0, F0 + 3 * SLOT_PFB_FRAMES);
-    drain();
-    if (jobs_checked != 2 || primed_starts != 4) begin
-      $error("after reset %0d jobs and %0d primed starts", jobs_checked, primed_starts);
-      errors++;
-    end
+    check_primed_run("reset");
   endtask
 
   // ===========================================================================
