@@ -19,9 +19,9 @@ All samples are two's complement. A complex value is a pair of integers (real,
 imaginary), each of the stated width. Products and sums are exact until a
 requantization step, which is written ``rq(v, s, w)``:
 
-* for ``s > 0``, ``v`` is rounded half up to ``floor((v + 2^(s-1)) / 2^s)``;
-* for ``s = 0``, ``v`` is unchanged;
-* the result saturates to ``w`` bits, that is to the range ``-2^(w-1)`` to
+* For ``s > 0``, ``v`` is rounded half up to ``floor((v + 2^(s-1)) / 2^s)``.
+* For ``s = 0``, ``v`` is unchanged.
+* The result saturates to ``w`` bits, that is to the range ``-2^(w-1)`` to
   ``2^(w-1) - 1``.
 
 A complex requantization applies ``rq`` to both parts. A saturating negation

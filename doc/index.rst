@@ -6,9 +6,9 @@
 Geelong-DDC
 ===========
 
-The documentation of the receiver is split by subject. The design description
-and the ports and registers come first, then the arithmetic, the units, and
-the verification results.
+Geelong-DDC is a channelizing receiver that delivers the soft symbols of up to
+2,048 narrowband PSK channels from one wideband complex input. Its documents
+are listed below.
 
 .. toctree::
    :maxdepth: 1

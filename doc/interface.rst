@@ -228,17 +228,16 @@ No port takes a transfer while the logic behind it is in reset.
 ``s_axis_tready``, ``pready`` and ``m_axis_tvalid`` are low in every clock in
 which ``rst_n`` is low, and ``s_axis_tready`` is high from the first clock
 after reset, in which a sample is transferred (and discarded, because
-``CTRL.RUN`` is 0). ``pready`` is low while ``rst_n`` is low, and no transfer is taken in reset. A
-transfer whose setup phase starts in reset is taken in the first clock after
-reset and has one wait state more than section 4.1 gives. For example, a write
-to a direct register whose setup phase is the last clock of reset, with
-``penable`` high from the first clock after it, sees ``pready`` high in its
-second access-phase clock. A transfer that starts in the first
-clock after reset is served normally, with the wait states of section 4.1 if it
-reaches into a unit. Reset sets every register to its reset value, empties the
-event queue and the record FIFO, and cancels a pending commit. After reset
-there is no active plan, ``CHAN_DATA`` reads every channel as disabled and
-``STATUS_DATA`` reads 0.
+``CTRL.RUN`` is 0). A transfer whose setup phase starts in reset is taken in
+the first clock after reset and has one wait state more than section 4.1
+gives. For example, a write to a direct register whose setup phase is the last
+clock of reset, with ``penable`` high from the first clock after it, sees
+``pready`` high in its second access-phase clock. A transfer that starts in
+the first clock after reset is served normally, with the wait states of
+section 4.1 if it reaches into a unit. Reset sets every register to its reset
+value, empties the event queue and the record FIFO, and cancels a pending
+commit. After reset there is no active plan, ``CHAN_DATA`` reads every channel
+as disabled and ``STATUS_DATA`` reads 0.
 
 5 Register Map
 ==============

@@ -9,7 +9,7 @@ interface gdc_access_if #(
   input logic clk
 );
 
-  // req is held until done; rdata and error are valid with done
+  // req is held until done, and rdata and error are valid with done
   logic               req;
   logic               write;
   logic [INDEX_W-1:0] index;

@@ -8,14 +8,14 @@ interface gdc_ctx_if (
 
   import gdc_pkg::*;
 
-  // Load: request one channel, beats return in index order
+  // Load of one channel, beats in index order
   logic                        load_req;
   logic [CHANNEL_W-1:0]        load_channel;
   logic                        load_valid;
   logic [CTX_BEAT_INDEX_W-1:0] load_index;
   logic [CTX_BEAT_W-1:0]       load_data;
 
-  // Store: one beat per clock, any order
+  // Store, one beat per clock in any order
   logic                        store_valid;
   logic [CHANNEL_W-1:0]        store_channel;
   logic [CTX_BEAT_INDEX_W-1:0] store_index;

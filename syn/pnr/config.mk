@@ -55,8 +55,8 @@ export MACRO_PLACE_HALO  = 2 2
 
 # Hold is over-fixed by 30 ps, because detailed routing later takes up to
 # about 22 ps off the register to macro paths at the fast corner. The
-# scheduler keeps 20 ps: its deep clock tree makes the hold chains on its
-# input ports long enough that 30 ps breaks setup on the overrun input.
+# scheduler keeps 20 ps, because its deep clock tree makes the hold chains on
+# its input ports long enough that 30 ps breaks setup on the overrun input.
 HOLD_MARGIN_scheduler    = 20
 export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(PNR_UNIT)),30)
 
