@@ -115,11 +115,11 @@ the clock above, lane ``l`` needs ``h[8g + 4p + l + 256t]``, which is in bank
 
 A fold issues one read of every bank in each of 768 consecutive clocks
 (``PFB_MAC_BUDGET``), which is 3,072 MACs on four lanes. A lane registers its
-operands, forms the two products ``I * h`` and ``Q * h`` (``IN_W + PFB_COEF_W`` bits) in the next
-stage, and accumulates in the stage after that. The lane holds the sums of its
-phase-0 and phase-1 branches in two registers that swap every clock, so one
-adder serves both and each branch closes its loop in two clocks. The sums are
-exact in ``PFB_ACC_W`` bits.
+operands, forms the two products ``I * h`` and ``Q * h``
+(``IN_W + PFB_COEF_W`` bits) in the next stage, and accumulates in the stage
+after that. The lane holds the sums of its phase-0 and phase-1 branches in two
+registers that swap every clock, so one adder serves both and each branch
+closes its loop in two clocks. The sums are exact in ``PFB_ACC_W`` bits.
 
 At the end of each group the eight sums are captured, and the next eight clocks
 put them out through a two-stage rounder that forms
@@ -314,11 +314,12 @@ the ring slot of ``z_s[P - 1,024 + j]``, which the job reads in its clock
 ``j``, at most ``j + 3`` clocks after the ``last`` point of PFB frame
 ``P - 1``. PFB frames reach the buffer at least 768 clocks apart, because each
 fold issues for 768 clocks, so ``z_s[P + j]`` arrives no earlier than
-``768 j`` clocks after that ``last`` point and always after the read. Even with frames back to back (a faster source than
-the chain allows), the write of ``z_0[P]`` meets the read of its slot in the
-same bank in the same clock, and the read goes first because a queued write
-waits while its bank is read. The write of ``z_s[P - 1]`` is queued before the
-job starts and reaches its bank long before the job reads it in clock 1,023. A job never waits for anything
+``768 j`` clocks after that ``last`` point and always after the read. Even
+with frames back to back (a faster source than the chain allows), the write of
+``z_0[P]`` meets the read of its slot in the same bank in the same clock, and
+the read goes first because a queued write waits while its bank is read. The
+write of ``z_s[P - 1]`` is queued before the job starts and reaches its bank
+long before the job reads it in clock 1,023. A job never waits for anything
 downstream, and a new issue arrives only after the previous job has ended,
 because a slot is at least two PFB frames long.
 

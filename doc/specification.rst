@@ -255,13 +255,13 @@ discards input. No port accepts a transfer while the logic behind it is in
 reset: ``s_axis_tready`` and ``pready`` are low and ``m_axis_tvalid`` is low.
 
 When ``CTRL.RUN`` goes from 1 to 0, the front end stops taking samples at
-once. A fold that has started completes, and the samples of the unfinished
-PFB frame are discarded, so the stop never waits on the input. Jobs already
-issued complete, and no new forward job starts. When it goes from 0 to 1, the front end primes. No forward job is
-issued until the delay line (24 PFB frames) and then every sub-band buffer
-(1,024 PFB frames) hold valid samples. The sub-band buffer is written for every
-sub-band in every PFB frame, active or not, so a sub-band that becomes active
-later is already primed.
+once. A fold that has started completes, and the samples of the unfinished PFB
+frame are discarded, so the stop never waits on the input. Jobs already issued
+complete, and no new forward job starts. When it goes from 0 to 1, the front
+end primes. No forward job is issued until the delay line (24 PFB frames) and
+then every sub-band buffer (1,024 PFB frames) hold valid samples. The sub-band
+buffer is written for every sub-band in every PFB frame, active or not, so a
+sub-band that becomes active later is already primed.
 
 8 Builds
 ========
