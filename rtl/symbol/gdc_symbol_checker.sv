@@ -52,6 +52,12 @@ module gdc_symbol_checker
   input logic                        nco_stuff,
   input logic signed [ETA_W:0]       nco_step_size,
 
+  // AGC visits and gain updates
+  input logic                        agc_sample_valid,
+  input slot_t                       agc_sample_slot,
+  input logic                        gain_update,
+  input slot_t                       gain_update_slot,
+
   // Slot bookkeeping
   input logic [ENGINE_SLOTS-1:0]     is_free,
   input logic [ENGINE_SLOTS-1:0]     is_wait,
@@ -216,6 +222,44 @@ module gdc_symbol_checker
 
   a_soft_slot: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     soft_valid |-> (soft_slot == symbol_line_slot[SOFT_DELAY-1]));
+
+  // ===========================================================================
+  // AGC gain updates
+  // ===========================================================================
+
+  // Every gain update closes the AGC pipeline of one sample visit eight clocks
+  // earlier and writes the gain of that visit's slot. An update with no visit
+  // behind it writes a gain that no sample produced.
+  localparam int GAIN_UPDATE_DELAY = 8;
+
+  logic  visit_line_valid [GAIN_UPDATE_DELAY];
+  slot_t visit_line_slot [GAIN_UPDATE_DELAY];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < GAIN_UPDATE_DELAY; stage++) begin
+        visit_line_valid[stage] <= 1'b0;
+      end
+    end else begin
+      visit_line_valid[0] <= agc_sample_valid;
+      for (int stage = 1; stage < GAIN_UPDATE_DELAY; stage++) begin
+        visit_line_valid[stage] <= visit_line_valid[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    visit_line_slot[0] <= agc_sample_slot;
+    for (int stage = 1; stage < GAIN_UPDATE_DELAY; stage++) begin
+      visit_line_slot[stage] <= visit_line_slot[stage-1];
+    end
+  end
+
+  a_gain_update_from_visit: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+    gain_update == visit_line_valid[GAIN_UPDATE_DELAY-1]);
+
+  a_gain_update_slot: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+    gain_update |-> (gain_update_slot == visit_line_slot[GAIN_UPDATE_DELAY-1]));
 
   // ===========================================================================
   // Carrier loop
