@@ -19,6 +19,9 @@ module tb_scheduler
   localparam int FRAME_CLOCKS   = SLOTS * TB_SLOT_CLOCKS;
   localparam longint WATCHDOG   = 400 * longint'(FRAME_CLOCKS);
   localparam int COMMIT_BOUND   = 3 * FRAME_CLOCKS + 64 * CHANNELS + 200;
+  // Build of the description with its read latency and pipeline, and the
+  // request and event registers around it
+  localparam int BUILD_BOUND    = 2 * CHANNELS + SUBBANDS + 4 * SLOTS + 64 + 4;
   localparam int CHAN_INDEX_W   = CHANNEL_W + 2;
   localparam int STATUS_INDEX_W = CHANNEL_W + 1;
 
@@ -144,6 +147,9 @@ module tb_scheduler
   int          plan_count;
   int          active_plan;
   longint      commit_cycle;
+  longint      reset_cycle;
+  bit          commit_idle;
+  int          commit_epoch;
   int          applied_count;
   int          rejected_count;
   int          overrun_count;
@@ -832,6 +838,7 @@ module tb_scheduler
           if (run && (cycle - commit_cycle) > COMMIT_BOUND) begin
             fail($sformatf("commit applied %0d clocks after the request", cycle - commit_cycle));
           end
+          applied_events.push_back(int'(events.entry.info[FRAME_NUMBER_W:0]));
           activate_plan(events.entry.info[FRAME_NUMBER_W], int'(events.entry.info[FRAME_NUMBER_W-1:0]));
         end
         EVENT_COMMIT_REJECTED: begin
@@ -845,6 +852,83 @@ module tb_scheduler
         end
         default: fail("unexpected event kind");
       endcase
+    end
+  end
+
+  // ===========================================================================
+  // Activation clock
+  // ===========================================================================
+
+  // A plan becomes active in the clock of a slot start of slot 0, or, with RUN
+  // at 0 and no work outstanding, as soon as its build completes. A build from
+  // idle starts once the clearing walk after reset is done. The flags of the
+  // scheduler change in the clock after the activation.
+  function automatic bit tb_idle();
+    if (engine_jobs.size() != 0 || forward_due.size() != 0 || release_due.size() != 0) return 1'b0;
+    if (credit_due.size() != 0) return 1'b0;
+    for (int buffer = 0; buffer < SPEC_POOL; buffer++) if (buffer_busy[buffer]) return 1'b0;
+    for (int channel = 0; channel < CHANNELS; channel++) if (tb_in_flight[channel]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  logic pending_seen;
+  logic run_seen;
+  bit   idle_seen;
+  int   activations [$];
+  int   applied_events [$];
+  int   activation_checks;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending_seen <= 1'b0;
+      activations.delete();
+      applied_events.delete();
+    end else begin
+      pending_seen <= commit_pending;
+      if (pending_seen && !commit_pending) begin
+        longint when;
+        longint ready;
+        int     start;
+        when  = cycle - 1;
+        ready = commit_cycle > reset_cycle + CHANNELS ? commit_cycle : reset_cycle + CHANNELS;
+        start = -1;
+        for (int index = start_count - 1; index >= 0 && start_cycle[index] >= when; index--) begin
+          if (start_cycle[index] == when) start = index;
+        end
+
+        if (commit_applied) begin
+          if (start >= 0 && start_slot[start] == 0) begin
+            activations.push_back(start_frame[start] % (1 << FRAME_NUMBER_W));
+          end else if (!run_seen && idle_seen) begin
+            activations.push_back(1 << FRAME_NUMBER_W);
+          end else begin
+            fail($sformatf("plan activated at clock %0d, neither at a start of slot 0 nor idle with RUN at 0",
+                           when));
+          end
+        end
+
+        // From idle with RUN held at 0 the result follows the build at once
+        if (commit_idle && !run_seen && run_epoch == commit_epoch && when - ready > BUILD_BOUND) begin
+          fail($sformatf("commit requested idle at clock %0d ended at clock %0d, bound %0d", commit_cycle,
+                         when, BUILD_BOUND));
+        end
+      end
+      run_seen  <= run;
+      idle_seen = tb_idle();
+
+      // The event carries the immediate bit above the activation frame, which
+      // only a boundary activation defines
+      while (activations.size() != 0 && applied_events.size() != 0) begin
+        int seen;
+        int event_info;
+        seen       = activations.pop_front();
+        event_info = applied_events.pop_front();
+        if (seen[FRAME_NUMBER_W]) event_info &= 1 << FRAME_NUMBER_W;
+        if (seen != event_info) begin
+          fail($sformatf("commit-applied event %h, activation seen as %h", event_info, seen));
+        end
+        activation_checks++;
+      end
     end
   end
 
@@ -942,6 +1026,8 @@ module tb_scheduler
     if (!commit_pending) begin
       for (int channel = 0; channel < CHANNELS; channel++) committed[channel] = shadow_model[channel];
       commit_cycle = cycle;
+      commit_idle  = !run && tb_idle();
+      commit_epoch = run_epoch;
     end
     @(posedge clk);
     commit_request <= 1'b0;
@@ -985,6 +1071,7 @@ module tb_scheduler
     start_count    = 0;
     checked_starts = 0;
     rst_n <= 1'b1;
+    reset_cycle = cycle + 1;
   endtask
 
   task automatic drain();
@@ -1498,10 +1585,6 @@ module tb_scheduler
   // Admission scripts from the model
   // ===========================================================================
 
-  // Build of the description with its read latency and pipeline, and the
-  // request and event registers around it
-  localparam int BUILD_BOUND = 2 * CHANNELS + SUBBANDS + 4 * SLOTS + 64 + 4;
-
   int script_commits;
   int script_latency;
   int script_mismatches;
@@ -1740,6 +1823,7 @@ module tb_scheduler
 
     $display("%0d jobs, %0d spectra, %0d passed over, %0d commits applied, %0d rejected, %0d overruns",
              job_serial, spectra_done, deferrals, applied_count, rejected_count, overrun_count);
+    $display("%0d activations checked to the clock", activation_checks);
     if (errors == 0) begin
       $display("TEST PASSED %s", test_name);
       $finish;
