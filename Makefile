@@ -10,6 +10,14 @@ RESULTS := $(BUILD)/results
 
 export PYTHONPATH := $(CURDIR)/dv/model
 
+# Compiler cache for the testbench builds, where it is installed. Every build
+# compiles the same simulator run-time library, and the copies of one
+# testbench that the mutants build differ in one module.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE   := ccache
+export CCACHE_DIR := $(GDC_BUILD)/ccache
+endif
+
 # Shipped builds: name, file list, top, defines
 LINT_SETS ?= full:rtl/gdc_full.f:gdc_top: \
              reduced:rtl/gdc_reduced.f:gdc_top:GDC_REDUCED \
@@ -25,17 +33,34 @@ include formal/formal.mk
 
 all: lint test elab
 
-# Every unit runs at the top level, so CI adds coverage, proofs and mutants.
-# The two-state tests collect coverage as they run, so the coverage step only
-# merges their databases, and the steps that need no new build run side by side.
-CI_PARALLEL ?= 4
+# Step results. A failure listed in the known issues is marked known in its
+# result file, and any other failure fails the step.
+CHECK_RESULTS := $(PYTHON) dv/results.py --check
+
+# The proofs, elaboration and the early four-state runs need no test build,
+# so they start at once beside lint and the two-state tests, the longest
+# proofs first. The two-state tests collect coverage as they run, with the
+# longest testbenches built and run first. The coverage report, the mutants
+# and the four-state unit tests then run side by side.
+CI_PARALLEL    ?= 3
+CI_FORMAL_JOBS ?= 2
+CI_TEST_JOBS   ?= 6
+CI_EARLY       ?=
+CI_LATE        ?= $(TEST_EXTRA)
+FORMAL_FIRST   ?= formal-scheduler-admitted formal-scheduler-scenario formal-issue-bmc
 
 ci:
-	@status=0; \
+	@mkdir -p $(RESULTS); status=0; early=""; 	$(MAKE) --no-print-directory -k -j$(CI_FORMAL_JOBS) $(filter $(FORMAL_TARGETS),$(FORMAL_FIRST)) formal \
+	  > $(BUILD)/ci-formal.log 2>&1 & early="$$!"; \
+	for target in elab $(CI_EARLY); do \
+	  $(MAKE) --no-print-directory $$target > $(BUILD)/ci-$$target.log 2>&1 & early="$$early $$!"; \
+	done; \
 	$(MAKE) --no-print-directory lint || status=1; \
-	$(MAKE) --no-print-directory TEST_COVERAGE=1 TEST_EXTRA= test || status=1; \
+	$(MAKE) --no-print-directory TEST_COVERAGE=1 TEST_EXTRA= TEST_JOBS=$(CI_TEST_JOBS) test || status=1; \
 	$(MAKE) --no-print-directory -k -j$(CI_PARALLEL) --output-sync=target TEST_COVERAGE=1 \
-	  $(TEST_EXTRA) elab coverage mutants formal || status=1; \
+	  coverage mutants $(CI_LATE) || status=1; \
+	for job in $$early; do wait $$job || status=1; done; \
+	for target in formal elab $(CI_EARLY); do cat $(BUILD)/ci-$$target.log; done; \
 	exit $$status
 
 # =============================================================================
@@ -56,8 +81,8 @@ lint:
 	  then echo "pass lint slang $$name" >> $(RESULTS)/lint.txt; \
 	  else echo "fail lint slang $$name (see $(BUILD)/lint-slang-$$name.log)" >> $(RESULTS)/lint.txt; fi; \
 	done
+	@$(CHECK_RESULTS) $(RESULTS)/lint.txt
 	@cat $(RESULTS)/lint.txt
-	@! grep -q '^fail' $(RESULTS)/lint.txt
 
 # =============================================================================
 # Tests
@@ -71,10 +96,13 @@ COVERAGE_RUN  := $(if $(filter 1,$(TEST_COVERAGE)),--coverage --build-timeout 24
 # The longest top-level tests run about seven million clocks, which takes
 # over ten minutes with coverage on a loaded machine
 TEST_LIMIT    := --test-timeout 1800
+TEST_JOBS     ?= $(shell nproc)
+TEST_FIRST    ?= top top_load loops scheduler_full
 
 test: model-test
 	@status=0; \
-	$(PYTHON) dv/run_tests.py $(COVERAGE_RUN) $(TEST_LIMIT) --results $(RESULTS)/test.txt || status=1; \
+	$(PYTHON) dv/run_tests.py $(COVERAGE_RUN) $(TEST_LIMIT) --jobs $(TEST_JOBS) --first $(TEST_FIRST) \
+	  --results $(RESULTS)/test.txt || status=1; \
 	for extra in $(TEST_EXTRA); do $(MAKE) --no-print-directory $$extra || status=1; done; \
 	exit $$status
 
@@ -89,17 +117,21 @@ coverage:
 	$(PYTHON) dv/coverage_report.py --results $(RESULTS)/coverage.txt || status=1; \
 	exit $$status
 
-# Planted faults of the units whose own tests passed in this run
+# Planted faults whose tests passed in this run
+MUTANT_JOBS       ?= 4
+MUTANT_BUILD_JOBS ?= 2
+
 mutants:
-	$(PYTHON) dv/mutants/run.py --results $(RESULTS)/test.txt --out $(RESULTS)/mutants.txt
+	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --build-jobs $(MUTANT_BUILD_JOBS) \
+	  --results $(RESULTS)/test.txt --out $(RESULTS)/mutants.txt
 
 model-test:
 	@mkdir -p $(RESULTS)
 	@if $(PYTHON) -m pytest -q dv/model/tests > $(BUILD)/model-test.log 2>&1; \
 	then echo "pass test model/pytest" > $(RESULTS)/model.txt; \
 	else echo "fail test model/pytest (see $(BUILD)/model-test.log)" > $(RESULTS)/model.txt; fi
+	@$(CHECK_RESULTS) $(RESULTS)/model.txt
 	@cat $(RESULTS)/model.txt
-	@! grep -q '^fail' $(RESULTS)/model.txt
 
 model-measure:
 	$(PYTHON) dv/model/measure.py

@@ -14,6 +14,9 @@ from collections import defaultdict
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD_ROOT = pathlib.Path(os.environ.get("GDC_BUILD", ROOT / "build")).resolve()
+
+sys.path.insert(0, str(ROOT / "dv"))
+from results import mark_known  # noqa: E402
 MERGE = "verilator_coverage"
 SHIPPED_LIST = ROOT / "rtl" / "gdc_full.f"
 NOT_RTL = ("*_checker.sv", "*_bind.sv")
@@ -206,12 +209,14 @@ def main():
     (out / "uncovered.txt").write_text(
         "".join(f"{size:5d}  {where}\n" for size, where in uncovered))
 
+    lines = mark_known(lines)
     results = pathlib.Path(args.results)
     results.parent.mkdir(parents=True, exist_ok=True)
     results.write_text("\n".join(lines) + "\n")
     print("\n".join(lines))
     failed = sum(line.startswith("fail") for line in lines)
-    print(f"coverage: {len(lines) - failed} passed, {failed} failed")
+    known = sum(line.startswith("known") for line in lines)
+    print(f"coverage: {len(lines) - failed - known} passed, {failed} failed, {known} known")
     return 1 if failed else 0
 
 

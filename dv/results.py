@@ -13,7 +13,10 @@ BUILD_ROOT = pathlib.Path(os.environ.get("GDC_BUILD", ROOT / "build")).resolve()
 
 def known_keys():
     keys = {}
-    for line in (ROOT / "dv" / "known_issues.txt").read_text().splitlines():
+    path = ROOT / "dv" / "known_issues.txt"
+    if not path.exists():
+        return keys
+    for line in path.read_text().splitlines():
         line = line.strip()
         if line and not line.startswith("#"):
             key, _, reason = line.partition(" ")
@@ -32,12 +35,41 @@ def result_key(words):
     return ":".join(words[1:4])
 
 
+def mark_known(lines, keys=None):
+    """Failures listed in the known issues, turned into known lines."""
+    keys = known_keys() if keys is None else keys
+    marked = []
+    for line in lines:
+        words = line.split()
+        if len(words) >= 3 and words[0] == "fail" and result_key(words) in keys:
+            line = "known " + line[len("fail "):] + f" ({keys[result_key(words)]})"
+        marked.append(line)
+    return marked
+
+
+def check(paths):
+    """Mark the known issues in the result files of one step, and fail on any other failure."""
+    keys = known_keys()
+    failed = 0
+    for path in map(pathlib.Path, paths):
+        if not path.exists():
+            print(f"fail missing {path.name}, the step did not run")
+            failed += 1
+            continue
+        lines = mark_known(path.read_text().splitlines(), keys)
+        path.write_text("\n".join(lines) + "\n" if lines else "")
+        failed += sum(line.startswith("fail") for line in lines) + (not lines)
+    return 1 if failed else 0
+
+
 # Every CI step writes one of these, so a missing file is a step that did not run
 EXPECTED = ("lint", "model", "test", "test4", "test4-top", "elab", "coverage", "mutants",
             "formal")
 
 
 def main():
+    if sys.argv[1:2] == ["--check"]:
+        return check(sys.argv[2:])
     results = BUILD_ROOT / "results"
     keys = known_keys()
     lines = [f"fail missing {name}.txt, the step did not run"
@@ -45,13 +77,8 @@ def main():
     for path in sorted(results.glob("*.txt")):
         if path.name == "all.txt":
             continue
-        for line in path.read_text().splitlines():
-            words = line.split()
-            if len(words) < 3:
-                continue
-            if words[0] == "fail" and result_key(words) in keys:
-                line = "known " + line[len("fail "):] + f" ({keys[result_key(words)]})"
-            lines.append(line)
+        lines += mark_known([line for line in path.read_text().splitlines() if len(line.split()) >= 3],
+                            keys)
     (results / "all.txt").write_text("\n".join(lines) + "\n")
     for line in lines:
         if not line.startswith("pass"):

@@ -10,7 +10,10 @@ import re
 import shlex
 import subprocess
 import sys
+import threading
+import time
 from concurrent.futures import ThreadPoolExecutor
+from queue import PriorityQueue
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD_ROOT = pathlib.Path(os.environ.get("GDC_BUILD", ROOT / "build")).resolve()
@@ -113,6 +116,10 @@ def main():
     parser.add_argument("--coverage", action="store_true",
                         help="build with line, branch and cover-point coverage into build/<unit>/cov")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--build-jobs", type=int, default=max(1, (os.cpu_count() or 2) // 4),
+                        help="testbenches built side by side")
+    parser.add_argument("--first", nargs="*", default=[],
+                        help="testbenches to build and run ahead of the others, longest first")
     parser.add_argument("--build-timeout", type=int, default=1200)
     parser.add_argument("--test-timeout", type=int, default=900)
     parser.add_argument("--known", default=str(ROOT / "dv" / "known_issues.txt"))
@@ -126,28 +133,63 @@ def main():
     known = load_known(pathlib.Path(args.known))
     lines = []
 
-    if args.simulator:
-        built = {unit: None if (BUILD_ROOT / unit / "vectors").exists() or
-                 not (ROOT / "dv" / unit / "vectors.py").exists()
-                 else "vectors missing, run the two-state tests first" for unit in units}
-    else:
-        with ThreadPoolExecutor(max_workers=max(1, args.jobs // 4)) as pool:
-            built = dict(zip(units, pool.map(lambda unit: build_unit(unit, args), units)))
+    # Builds start in the order of --first, then by name, and the tests of a
+    # testbench are queued as soon as its build ends, the earlier units first
+    rank = {unit: number for number, unit in enumerate(args.first)}
+    units.sort(key=lambda unit: (rank.get(unit, len(rank)), unit))
+    tests = {unit: read_tests(ROOT / "dv" / unit) for unit in units}
+    queue = PriorityQueue()
+    outcomes = {}
+    timing = []
 
-    work = []
-    for unit in units:
-        for name, seed, extra in read_tests(ROOT / "dv" / unit):
-            work.append((unit, name, seed, extra))
+    def build(position, unit):
+        began = time.monotonic()
+        if args.simulator:
+            problem = None if (BUILD_ROOT / unit / "vectors").exists() or \
+                not (ROOT / "dv" / unit / "vectors.py").exists() \
+                else "vectors missing, run the two-state tests first"
+        else:
+            try:
+                problem = build_unit(unit, args)
+            except Exception as error:  # a build that cannot run fails its tests
+                problem = f"build could not run: {error}"
+            timing.append(f"{unit}\tbuild\t{time.monotonic() - began:.0f}")
+        for number, (name, seed, extra) in enumerate(tests[unit]):
+            queue.put((position, number, (unit, name, seed, extra, problem)))
 
-    def job(item):
-        unit, name, seed, extra = item
-        if built[unit]:
-            return item, False, built[unit]
-        passed, log = run_test(unit, name, seed, extra, args)
-        return item, passed, log
+    def worker():
+        while True:
+            _, _, item = queue.get()
+            if item is None:
+                return
+            unit, name, seed, extra, problem = item
+            began = time.monotonic()
+            if problem:
+                outcomes[unit, name] = False, problem
+            else:
+                try:
+                    outcomes[unit, name] = run_test(unit, name, seed, extra, args)
+                except Exception as error:
+                    outcomes[unit, name] = False, f"test could not run: {error}"
+            timing.append(f"{unit}\t{name}\t{time.monotonic() - began:.0f}")
 
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(job, work))
+    workers = [threading.Thread(target=worker) for _ in range(args.jobs)]
+    for thread in workers:
+        thread.start()
+    build_jobs = 1 if args.simulator else args.build_jobs
+    with ThreadPoolExecutor(max_workers=build_jobs) as pool:
+        list(pool.map(build, range(len(units)), units))
+    for number in range(args.jobs):
+        queue.put((len(units), number, None))
+    for thread in workers:
+        thread.join()
+
+    timing_file = BUILD_ROOT / "timing" / f"{args.tag}{'-coverage' if args.coverage else ''}.tsv"
+    timing_file.parent.mkdir(parents=True, exist_ok=True)
+    timing_file.write_text("\n".join(timing) + "\n")
+
+    outcomes = [((unit, name, seed, extra),) + outcomes[unit, name]
+                for unit in sorted(units) for name, seed, extra in tests[unit]]
 
     for (unit, name, _, _), passed, note in outcomes:
         plain = args.tag == "test" or args.coverage

@@ -44,11 +44,11 @@ formal: $(FORMAL_TARGETS)
 	@cat $(foreach target,$(FORMAL_TARGETS),$(FORMAL_BUILD)/$(patsubst formal-%,%,$(target)).result) \
 	  > $(RESULTS)/formal.txt
 	@cat $(RESULTS)/formal.txt
-	@! grep -q '^fail' $(RESULTS)/formal.txt
+	@$(CHECK_RESULTS) $(RESULTS)/formal.txt
 
 formal-deep: $(FORMAL_DEEP_TARGETS)
 	@mkdir -p $(RESULTS)
 	@cat $(foreach target,$(FORMAL_DEEP_TARGETS),$(FORMAL_BUILD)/$(patsubst formal-%,%,$(target)).result) \
 	  > $(RESULTS)/formal-deep.txt
 	@cat $(RESULTS)/formal-deep.txt
-	@! grep -q '^fail' $(RESULTS)/formal-deep.txt
+	@$(CHECK_RESULTS) $(RESULTS)/formal-deep.txt

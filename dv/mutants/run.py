@@ -14,15 +14,32 @@ from concurrent.futures import ThreadPoolExecutor
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 BUILD_ROOT = pathlib.Path(os.environ.get("GDC_BUILD", ROOT / "build")).resolve()
 
+sys.path.insert(0, str(ROOT / "dv"))
+from results import mark_known  # noqa: E402
 
-def passing_units(results):
-    units = {}
-    for line in results.read_text().splitlines():
-        words = line.split()
-        if len(words) >= 3 and words[1] == "test":
-            unit = words[2].split("/")[0]
-            units[unit] = units.get(unit, True) and words[0] == "pass"
-    return {unit for unit, good in units.items() if good}
+
+def passing_tests(results):
+    passed = set()
+    if results.exists():
+        for line in results.read_text().splitlines():
+            words = line.split()
+            if len(words) >= 3 and words[:2] == ["pass", "test"]:
+                passed.add(words[2])
+    return passed
+
+
+def locate(lines, number, old):
+    """Index of the row's line, or None when its text is gone from the file."""
+    index = number - 1
+    if 0 <= index < len(lines) and lines[index].strip() == old:
+        return index
+
+    # A moved line is found by its text. Where the text occurs more than once,
+    # as a reset copy may, the copy nearest the recorded line is taken.
+    matches = [found for found, line in enumerate(lines) if line.strip() == old]
+    if not matches:
+        return None
+    return min(matches, key=lambda found: (abs(found - index), found))
 
 
 def run_mutant(row, args):
@@ -34,16 +51,15 @@ def run_mutant(row, args):
             shutil.copytree(args.source / folder, work / folder,
                             ignore=shutil.ignore_patterns("__pycache__"))
     target = work / file
+    if not target.exists():
+        return ident, "gone", f"line gone, {file} no longer exists"
     lines = target.read_text().splitlines(keepends=True)
-    index = int(number) - 1
-    if index >= len(lines) or lines[index].strip() != old:
-        # The line may have moved: take the copy of its text nearest the drawn line
-        matches = [number for number, line in enumerate(lines) if line.strip() == old]
-        if not matches:
-            return ident, "gone", "line no longer in the file"
-        index = min(matches, key=lambda found: abs(found - index))
+    index = locate(lines, int(number), old)
+    if index is None:
+        return ident, "gone", f"line gone, the text of line {number} is no longer in {file}"
     lines[index] = lines[index].replace(old, new, 1)
     target.write_text("".join(lines))
+    where = f"line {index + 1}" if index + 1 == int(number) else f"line {index + 1}, drawn at {number}"
 
     seed = "1"
     for line in (ROOT / "dv" / unit / "tests.txt").read_text().splitlines():
@@ -51,13 +67,13 @@ def run_mutant(row, args):
         if words and words[0] == test:
             seed = words[1] if len(words) > 1 else "1"
     build = work / "build" / unit
-    compile_command = ["verilator", "--binary", "--timing", "--assert", "-j", "2", "-Wno-fatal",
-                       "-Wno-lint", "-Wno-style", "-f", f"dv/{unit}/tb.f", "--top-module", f"tb_{unit}",
-                       "--Mdir", str(build / "obj")]
+    compile_command = ["verilator", "--binary", "--timing", "--assert", "-j", str(args.build_jobs),
+                       "-Wno-fatal", "-Wno-lint", "-Wno-style", "-f", f"dv/{unit}/tb.f",
+                       "--top-module", f"tb_{unit}", "--Mdir", str(build / "obj")]
     build.mkdir(parents=True, exist_ok=True)
     with open(build / "compile.log", "w") as log:
         if subprocess.run(compile_command, cwd=work, stdout=log, stderr=subprocess.STDOUT).returncode:
-            return ident, "no-build", "compile failed"
+            return ident, "no-build", f"compile failed at {where}"
     vectors = BUILD_ROOT / unit / "vectors"
     command = [str(build / "obj" / f"Vtb_{unit}"), f"+test={test}", f"+seed={seed}",
                f"+vectors={vectors}"]
@@ -66,11 +82,11 @@ def run_mutant(row, args):
             code = subprocess.run(command, cwd=work, stdout=log, stderr=subprocess.STDOUT,
                                   timeout=args.timeout).returncode
         except subprocess.TimeoutExpired:
-            return ident, "timeout", "wall-clock limit reached, which is no kill"
+            return ident, "timeout", f"wall-clock limit reached at {where}, which is no kill"
     text = (build / "test.log").read_text(errors="replace")
     if code != 0 or f"TEST PASSED {test}" not in text:
-        return ident, "killed", test
-    return ident, "survived", test
+        return ident, "killed", f"{test} at {where}"
+    return ident, "survived", f"{test} at {where}"
 
 
 def main():
@@ -83,11 +99,12 @@ def main():
     parser.add_argument("--source", type=pathlib.Path, default=ROOT,
                         help="tree the mutants are applied to a copy of")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--build-jobs", type=int, default=2, help="compiler jobs of each build")
     parser.add_argument("--only", nargs="*", default=[], help="mutant ids to run")
     args = parser.parse_args()
 
     rows = [line.split("\t") for line in pathlib.Path(args.table).read_text().splitlines()[1:] if line]
-    units = passing_units(pathlib.Path(args.results))
+    passed = passing_tests(pathlib.Path(args.results))
     waived = set()
     if pathlib.Path(args.waived).exists():
         waived = {line.split()[0] for line in pathlib.Path(args.waived).read_text().splitlines()
@@ -99,9 +116,16 @@ def main():
             if line.strip() and not line.startswith("#"):
                 ident, _, how = line.partition(" ")
                 proved[ident] = how.strip()
-    selected = [row for row in rows if row[4] in units and (not args.only or row[0] in args.only)]
+
+    # A mutant is judged only against a test that passed on the product in this run
+    selected = [row for row in rows if not args.only or row[0] in args.only]
+    runnable = [row for row in selected if f"{row[4]}/{row[5]}" in passed]
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_mutant(row, args), selected))
+        outcomes = list(pool.map(lambda row: run_mutant(row, args), runnable))
+    outcomes += [(row[0], "not-run", f"{row[4]}/{row[5]} did not pass on the product in this run")
+                 for row in selected if row not in runnable]
+    order = {row[0]: number for number, row in enumerate(rows)}
+    outcomes.sort(key=lambda outcome: order[outcome[0]])
 
     lines = []
     for ident, state, note in outcomes:
@@ -109,14 +133,18 @@ def main():
             lines.append(f"pass mutant {ident} killed by {note}")
         elif state == "survived" and ident in proved:
             lines.append(f"pass mutant {ident} equivalent, {proved[ident]}")
-        elif ident in waived:
-            lines.append(f"known mutant {ident} {state}, waived")
+        elif state == "survived" and ident in waived:
+            lines.append(f"known mutant {ident} survived, waived ({note})")
         else:
             lines.append(f"fail mutant {ident} {state} ({note})")
+    lines = mark_known(lines)
+    pathlib.Path(args.out).parent.mkdir(parents=True, exist_ok=True)
     pathlib.Path(args.out).write_text("\n".join(lines) + "\n" if lines else "")
     print("\n".join(lines))
-    print(f"mutants run for units {sorted(units)}: {len(selected)} of {len(rows)}")
-    return 1 if any(line.startswith("fail") for line in lines) else 0
+    print(f"mutants: {sum(line.startswith('pass') for line in lines)} passed, "
+          f"{sum(line.startswith('fail') for line in lines)} failed, "
+          f"{sum(line.startswith('known') for line in lines)} known, of {len(rows)} rows")
+    return 1 if any(line.startswith("fail") for line in lines) or not lines else 0
 
 
 if __name__ == "__main__":
