@@ -15,6 +15,11 @@ ELAB        := gatesyn lint --rules chip --no-latches -D GDC_MACROS $(ELAB_MACRO
 SIM4       := poppy sim
 TEST_EXTRA := test4 test4-top
 
+# In CI the top-level reset runs need no vectors and start at once, while the
+# unit runs wait for the two-state tests
+CI_EARLY := test4-top
+CI_LATE  := test4
+
 .PHONY: test4 test4-top
 
 test4:
@@ -37,8 +42,8 @@ test4-top:
 	  then echo "pass test4 top/reset_x $$state" >> $(RESULTS)/test4-top.txt; \
 	  else echo "fail test4 top/reset_x $$state (see $$log)" >> $(RESULTS)/test4-top.txt; fi; \
 	done
+	@$(CHECK_RESULTS) $(RESULTS)/test4-top.txt
 	@cat $(RESULTS)/test4-top.txt
-	@! grep -q '^fail' $(RESULTS)/test4-top.txt
 
 .PHONY: elab synth pnr
 
@@ -51,8 +56,8 @@ elab:
 	  then echo "pass elab $$name" >> $(RESULTS)/elab.txt; \
 	  else echo "fail elab $$name (see $(BUILD)/elab-$$name.log)" >> $(RESULTS)/elab.txt; fi; \
 	done
+	@$(CHECK_RESULTS) $(RESULTS)/elab.txt
 	@cat $(RESULTS)/elab.txt
-	@! grep -q '^fail' $(RESULTS)/elab.txt
 
 # =============================================================================
 # Synthesis
@@ -247,5 +252,5 @@ gate:
 	    echo "pass gate top/$$test" >> $(RESULTS)/gate.txt; \
 	  else echo "fail gate top/$$test (see $$log)" >> $(RESULTS)/gate.txt; fi; \
 	done
+	@$(CHECK_RESULTS) $(RESULTS)/gate.txt
 	@cat $(RESULTS)/gate.txt
-	@! grep -q '^fail' $(RESULTS)/gate.txt
