@@ -37,9 +37,9 @@ all: lint test elab
 # result file, and any other failure fails the step.
 CHECK_RESULTS := $(PYTHON) dv/results.py --check
 
-# The proofs, elaboration and the early four-state runs need no test build,
-# so they start at once beside lint and the two-state tests, the longest
-# proofs first. The two-state tests collect coverage as they run, with the
+# The proofs, lint, elaboration and the early four-state runs need no test
+# build, so they start at once beside the two-state tests, the longest proofs
+# first. The two-state tests collect coverage as they run, with the
 # longest testbenches built and run first. The coverage report, the mutants
 # and the four-state unit tests then run side by side.
 CI_PARALLEL    ?= 3
@@ -50,17 +50,17 @@ CI_LATE        ?= $(TEST_EXTRA)
 FORMAL_FIRST   ?= formal-scheduler-admitted formal-scheduler-scenario formal-issue-bmc
 
 ci:
-	@mkdir -p $(RESULTS); status=0; early=""; 	$(MAKE) --no-print-directory -k -j$(CI_FORMAL_JOBS) $(filter $(FORMAL_TARGETS),$(FORMAL_FIRST)) formal \
+	@mkdir -p $(RESULTS); status=0; early=""; \
+	$(MAKE) --no-print-directory -k -j$(CI_FORMAL_JOBS) $(filter $(FORMAL_TARGETS),$(FORMAL_FIRST)) formal \
 	  > $(BUILD)/ci-formal.log 2>&1 & early="$$!"; \
-	for target in elab $(CI_EARLY); do \
+	for target in lint elab $(CI_EARLY); do \
 	  $(MAKE) --no-print-directory $$target > $(BUILD)/ci-$$target.log 2>&1 & early="$$early $$!"; \
 	done; \
-	$(MAKE) --no-print-directory lint || status=1; \
 	$(MAKE) --no-print-directory TEST_COVERAGE=1 TEST_EXTRA= TEST_JOBS=$(CI_TEST_JOBS) test || status=1; \
 	$(MAKE) --no-print-directory -k -j$(CI_PARALLEL) --output-sync=target TEST_COVERAGE=1 \
 	  coverage mutants $(CI_LATE) || status=1; \
 	for job in $$early; do wait $$job || status=1; done; \
-	for target in formal elab $(CI_EARLY); do cat $(BUILD)/ci-$$target.log; done; \
+	for target in formal lint elab $(CI_EARLY); do cat $(BUILD)/ci-$$target.log; done; \
 	exit $$status
 
 # =============================================================================
@@ -98,11 +98,12 @@ COVERAGE_RUN  := $(if $(filter 1,$(TEST_COVERAGE)),--coverage --build-timeout 24
 TEST_LIMIT    := --test-timeout 1800
 TEST_JOBS     ?= $(shell nproc)
 TEST_FIRST    ?= top top_load loops scheduler_full
+TEST_UNITS    ?=
 
 test: model-test
 	@status=0; \
-	$(PYTHON) dv/run_tests.py $(COVERAGE_RUN) $(TEST_LIMIT) --jobs $(TEST_JOBS) --first $(TEST_FIRST) \
-	  --results $(RESULTS)/test.txt || status=1; \
+	$(PYTHON) dv/run_tests.py $(TEST_UNITS) $(COVERAGE_RUN) $(TEST_LIMIT) --jobs $(TEST_JOBS) \
+	  --first $(TEST_FIRST) --results $(RESULTS)/test.txt || status=1; \
 	for extra in $(TEST_EXTRA); do $(MAKE) --no-print-directory $$extra || status=1; done; \
 	exit $$status
 

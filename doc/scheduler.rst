@@ -636,7 +636,13 @@ a fixed time after the forward job, release after the walk's last job) and the
 symbol engine (context loads checked against the last write-back, stores,
 status and a credit after a programmable delay). Its reference computes every
 expected forward job, job list, descriptor, restart bit and STATUS value from
-the entries it writes, and checks the order rule of section 6.3.
+the entries it writes, and checks the order rule of section 6.3. Every
+activation must fall in the clock of a slot start of slot 0, with the frame
+of that start in the commit-applied event, or, for an immediate one, in a
+clock with ``run`` at 0 and no work outstanding (section 5.1). A commit
+requested with ``run`` at 0 and no work outstanding must end within the
+build time of section 4.2, counted from the later of the request and the end
+of the clearing walk.
 
 The tests are listed in the table. All passed in their last run with the
 checker bound, the random tests on eleven and four fixed seeds. The reduced

@@ -212,22 +212,34 @@ Case   Check                                                    Where
 
 Thirty one-line faults are planted on purpose in copies of the RTL, drawn
 across the units and listed with their tests in the mutant table of the
-testbench folder. The table gives the outcome of the last run of ``make
-mutants``.
+testbench folder. They are deliberate test bugs and never enter the
+product. A row names its line, and a line that has moved is found by its
+text in the same file. A row whose text is gone fails as line gone. The
+table gives the outcome of ``make mutants`` run from a clean build folder
+after the two-state tests of the six units that carry mutants (fft, output,
+pfb, regs, scheduler and symbol).
 
 =====================================  =======================================
 Outcome                                Mutants
 =====================================  =======================================
-Killed by their test                   M01, M03, M04, M08, M09, M11, M12, M14,
-                                       M18, M19, M21, M24, M25, M26, M29, M30,
-                                       M31, M32, M33
+Killed by their test                   M01, M03, M04, M06, M08, M09, M11, M12,
+                                       M18, M19, M21, M25, M26, M29, M30, M31,
+                                       M32, M33, M34, M36
 Proved equivalent by eqy               M02, M07, M16, M20, M22, M23, M27
-Argued equivalent, not proved          M06, M13
+Argued equivalent, not proved          M13
 Waived with a reason                   M10, M15
 =====================================  =======================================
 
-The two argued survivors stand in the known issues until a proof or a test
-settles them.
+M06 is killed by ``a_gain_update_from_visit`` of the symbol-engine checker,
+which requires every AGC gain update to follow a sample visit eight clocks
+earlier. M15 survives the activation clock check of the scheduler
+testbench, and its events match those of the product in every scheduler
+test, because its extra clock of the old-plan mark ends before a new build
+can be requested. It stays waived, and M13 stays a survivor in the known
+issues, since at most two mutants may be waived. The run took 292 s of wall
+time with three mutants at a time (``make mutants MUTANT_JOBS=3
+MUTANT_BUILD_JOBS=1``), with the compiler cache filled by the unit test
+builds.
 
 8 Loop Tests
 ============
@@ -291,3 +303,40 @@ The BER reference is the closed form Q(sqrt(2 Eb/N0)), evaluated with SciPy
 when the vectors are written. The same cases run on the model alone with
 ``make model-loops``, which prints the lock table, the negative cases and the
 QPSK curve.
+
+9 Continuous Integration
+========================
+
+CI runs ``make ci`` in a fresh clone and then merges the result files of
+every step into one summary with ``dv/results.py``. Every step writes one
+line per check into ``build/results``, starting with ``pass``, ``fail`` or
+``known``. A failure whose key is listed in ``dv/known_issues.txt`` is
+marked ``known`` in the step's own result file, and the step fails only on
+the other failures. ``make ci`` therefore exits with 0 exactly when the
+summary counts no failure, and the closing line of the CI run counts one
+more failure if the two disagree. A step that does not write its result
+file counts as a failure.
+
+The steps start in the order below, so that the proofs, which need no test
+build, and the longest testbenches do not wait for the rest.
+
+========  ===========================================  =====================
+Start     Steps                                        Parallel jobs
+========  ===========================================  =====================
+At once   Proofs, scheduler-admitted,                  Two proofs
+          scheduler-scenario and issue-bmc first
+At once   Lint, elaboration, top-level four-state      One each
+          reset runs
+At once   Two-state tests with coverage                Six tests, two builds
+Tests     Coverage report, mutants, four-state unit    Three steps, four
+done      tests                                        mutants
+========  ===========================================  =====================
+
+The two-state tests build each testbench once, with coverage, and the
+mutants read their results. The testbenches ``top``, ``top_load``,
+``loops`` and ``scheduler_full`` are built and run first, and the tests of a
+testbench start as soon as its own build ends. Every build goes through the
+compiler cache in ``build/ccache`` where the cache is installed, which CI
+installs. The builds share the simulator's run-time library, and the copies
+of one testbench that the mutants build differ in one module only.
+``build/timing`` holds the time of every build and test of the last run.
