@@ -140,7 +140,15 @@ def main():
     tests = {unit: read_tests(ROOT / "dv" / unit) for unit in units}
     queue = PriorityQueue()
     outcomes = {}
-    timing = []
+    timing_file = BUILD_ROOT / "timing" / f"{args.tag}{'-coverage' if args.coverage else ''}.tsv"
+    timing_file.parent.mkdir(parents=True, exist_ok=True)
+    timing_file.write_text("")
+    timing_lock = threading.Lock()
+
+    # Written as each build or test ends, so that a stopped run keeps its times
+    def note_time(unit, name, began):
+        with timing_lock, open(timing_file, "a") as handle:
+            handle.write(f"{unit}\t{name}\t{time.monotonic() - began:.0f}\n")
 
     def build(position, unit):
         began = time.monotonic()
@@ -153,7 +161,7 @@ def main():
                 problem = build_unit(unit, args)
             except Exception as error:  # a build that cannot run fails its tests
                 problem = f"build could not run: {error}"
-            timing.append(f"{unit}\tbuild\t{time.monotonic() - began:.0f}")
+            note_time(unit, "build", began)
         for number, (name, seed, extra) in enumerate(tests[unit]):
             queue.put((position, number, (unit, name, seed, extra, problem)))
 
@@ -171,7 +179,7 @@ def main():
                     outcomes[unit, name] = run_test(unit, name, seed, extra, args)
                 except Exception as error:
                     outcomes[unit, name] = False, f"test could not run: {error}"
-            timing.append(f"{unit}\t{name}\t{time.monotonic() - began:.0f}")
+            note_time(unit, name, began)
 
     workers = [threading.Thread(target=worker) for _ in range(args.jobs)]
     for thread in workers:
@@ -183,10 +191,6 @@ def main():
         queue.put((len(units), number, None))
     for thread in workers:
         thread.join()
-
-    timing_file = BUILD_ROOT / "timing" / f"{args.tag}{'-coverage' if args.coverage else ''}.tsv"
-    timing_file.parent.mkdir(parents=True, exist_ok=True)
-    timing_file.write_text("\n".join(timing) + "\n")
 
     outcomes = [((unit, name, seed, extra),) + outcomes[unit, name]
                 for unit in sorted(units) for name, seed, extra in tests[unit]]
