@@ -335,7 +335,8 @@ done      tests                                        mutants
 The two-state tests build each testbench once, with coverage, and the
 mutants read their results. The testbenches ``top``, ``top_load``,
 ``loops`` and ``scheduler_full`` are built and run first, and the tests of a
-testbench start as soon as its own build ends. Every build goes through the
+testbench start as soon as its own build ends. The model writes the vectors
+of a testbench while it compiles. Every build goes through the
 compiler cache in ``build/ccache`` where the cache is installed, which CI
 installs. The builds share the simulator's run-time library, and the copies
 of one testbench that the mutants build differ in one module only.

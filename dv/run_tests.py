@@ -69,14 +69,20 @@ def build_unit(unit, args):
         command += COVERAGE_FLAGS
         for database in (build / "tests").glob("*.dat"):
             database.unlink()
-    if run(command, build / "compile.log", args.build_timeout) != 0:
-        return f"compile failed, see {where}/compile.log"
+
+    # The model writes the vectors while the testbench compiles
     vectors = unit_dir / "vectors.py"
-    if vectors.exists():
-        env = dict(os.environ, PYTHONPATH=str(ROOT / "dv" / "model"))
-        command = [sys.executable, str(vectors), "--out", str(BUILD_ROOT / unit / "vectors")]
-        if run(command, build / "vectors.log", args.build_timeout, env) != 0:
+    with ThreadPoolExecutor(max_workers=1) as side:
+        written = None
+        if vectors.exists():
+            env = dict(os.environ, PYTHONPATH=str(ROOT / "dv" / "model"))
+            model = [sys.executable, str(vectors), "--out", str(BUILD_ROOT / unit / "vectors")]
+            written = side.submit(run, model, build / "vectors.log", args.build_timeout, env)
+        compiled = run(command, build / "compile.log", args.build_timeout)
+        if written and written.result() != 0:
             return f"vector generation failed, see {where}/vectors.log"
+    if compiled != 0:
+        return f"compile failed, see {where}/compile.log"
     return None
 
 
