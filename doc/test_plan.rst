@@ -341,3 +341,36 @@ compiler cache in ``build/ccache`` where the cache is installed, which CI
 installs. The builds share the simulator's run-time library, and the copies
 of one testbench that the mutants build differ in one module only.
 ``build/timing`` holds the time of every build and test of the last run.
+
+The pieces below were measured on three cores of an 8-core machine that
+other jobs kept loaded, so they bound each piece from above and do not give
+the time of a whole CI run, which was not measured with this order. The
+first three come from one ``make ci`` run limited to two testbenches and
+two proofs, and the others from the runners of ``make test`` and ``make
+mutants`` (``dv/run_tests.py`` and ``dv/mutants/run.py``) started alone.
+
+=====================================  ==========  ================================
+Piece                                  Wall time   Measured by
+=====================================  ==========  ================================
+Lint of the three builds               57 s        ``make ci``, lint step
+Elaboration                            10 s        ``make ci``, elaboration step
+Model self-tests                       17 s        ``make ci``, test step
+Tests of fft, output, pfb, regs,       239 s       ``dv/run_tests.py``, three jobs
+scheduler and symbol
+Top-level testbench build with         398 s       ``dv/run_tests.py --coverage``
+coverage
+Top-level vectors                      160 s       ``dv/run_tests.py --coverage``
+Scheduler testbench build of one       169 s       ``dv/mutants/run.py --only M01``
+mutant, empty compiler cache
+The same for a second mutant, from     13 s        ``dv/mutants/run.py --only M21``
+the compiler cache
+All 30 mutants from a clean build      292 s       ``make mutants``
+folder, three at a time with one
+compiler job each
+=====================================  ==========  ================================
+
+The builds of the six units took 9 to 79 s each and their tests at most 4 s,
+so the unit testbenches cost their builds. The top-level vectors are now
+written while the testbench compiles. No top-level test with coverage
+finished within 12 minutes on the loaded cores, so the longest top-level
+tests decide the length of the test step.
