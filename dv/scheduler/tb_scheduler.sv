@@ -913,8 +913,10 @@ module tb_scheduler
                          when, BUILD_BOUND));
         end
       end
+      // The full build has 2,048 channels, so the idle scan runs only while a
+      // commit is pending
       run_seen  <= run;
-      idle_seen = tb_idle();
+      idle_seen = commit_pending && tb_idle();
 
       // The event carries the immediate bit above the activation frame, which
       // only a boundary activation defines
