@@ -89,6 +89,27 @@ def run_mutant(row, args):
     return ident, "survived", f"{test} at {where}"
 
 
+def run_proof(ident, args):
+    """Run every task of a survivor's SymbiYosys set-up, or None where it has none."""
+    setup = ROOT / "dv" / "mutants" / "equivalence" / f"{ident}.sby"
+    if not setup.exists():
+        return None
+    work = BUILD_ROOT / "mutants" / "proofs"
+    work.mkdir(parents=True, exist_ok=True)
+    command = ["sby", "-f", "--prefix", str(work / ident), str(setup)]
+    with open(work / f"{ident}.log", "w") as log:
+        try:
+            code = subprocess.run(command, cwd=args.source, stdout=log, stderr=subprocess.STDOUT,
+                                  timeout=args.timeout).returncode
+        except subprocess.TimeoutExpired:
+            return False, f"proof {setup.name} reached the wall-clock limit, undecided"
+        except OSError as error:
+            return False, f"proof {setup.name} could not run ({error})"
+    if code != 0:
+        return False, f"proof {setup.name} did not pass (see {work / ident}.log)"
+    return True, f"proof {setup.name} passed"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default=str(ROOT / "dv" / "mutants" / "mutants.tsv"))
@@ -120,8 +141,16 @@ def main():
     # A mutant is judged only against a test that passed on the product in this run
     selected = [row for row in rows if not args.only or row[0] in args.only]
     runnable = [row for row in selected if f"{row[4]}/{row[5]}" in passed]
+    def judge(row):
+        ident, state, note = run_mutant(row, args)
+        if state == "survived" and ident in proved:
+            proof = run_proof(ident, args)
+            if proof is not None and not proof[0]:
+                return ident, "unproved", f"{note}, {proof[1]}"
+        return ident, state, note
+
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_mutant(row, args), runnable))
+        outcomes = list(pool.map(judge, runnable))
     outcomes += [(row[0], "not-run", f"{row[4]}/{row[5]} did not pass on the product in this run")
                  for row in selected if row not in runnable]
     order = {row[0]: number for number, row in enumerate(rows)}
