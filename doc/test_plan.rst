@@ -226,7 +226,7 @@ Killed by their test                   M01, M03, M04, M06, M08, M09, M11, M12,
                                        M18, M19, M21, M25, M26, M29, M30, M31,
                                        M32, M33, M34, M36
 Proved equivalent by eqy               M02, M07, M16, M20, M22, M23, M27
-Argued equivalent, not proved          M13
+Proved equivalent by SymbiYosys        M13
 Waived with a reason                   M10, M15
 =====================================  =======================================
 
@@ -235,11 +235,14 @@ which requires every AGC gain update to follow a sample visit eight clocks
 earlier. M15 survives the activation clock check of the scheduler
 testbench, and its events match those of the product in every scheduler
 test, because its extra clock of the old-plan mark ends before a new build
-can be requested. It stays waived, and M13 stays a survivor in the known
-issues, since at most two mutants may be waived. The run took 292 s of wall
-time with three mutants at a time (``make mutants MUTANT_JOBS=3
-MUTANT_BUILD_JOBS=1``), with the compiler cache filled by the unit test
-builds.
+can be requested. It stays waived. M13 is proved equivalent by an unbounded
+proof that every held fold sum fits 33 signed bits, which ``make mutants``
+runs whenever the mutant survives. Its outcome was recorded from a run of
+that mutant and its proof alone (``python3 dv/mutants/run.py --only M13``)
+after the full run. The full run took 292 s of wall time with three mutants
+at a time (``make mutants MUTANT_JOBS=3 MUTANT_BUILD_JOBS=1``), with the
+compiler cache filled by the unit test builds, and did not yet include the
+proof.
 
 8 Loop Tests
 ============

@@ -118,8 +118,7 @@ Each line gives an issue and its reason or its measurement.
   first claims that can find the pool full but no plan change.
 - The reduced build has no admission test, because by the model its load
   check can never reject a plan of 256 channels.
-- Mutants M06 and M13 survive their tests and are argued equivalent, not
-  proved. M10 and M15 are waived with reasons.
+- Mutants M10 and M15 survive their tests and are waived with reasons.
 - Branch coverage of the carrier loop stays below 90%, because its saturation
   arms are reached by no test, and the two package files get no coverage
   points.
