@@ -89,11 +89,14 @@ def epoch_of(epochs, frame):
     return active
 
 
-def schedule(epochs, frames, p=FULL):
+def schedule(epochs, frames, p=FULL, dropped=()):
     """Channel jobs of frames 0 .. frames-1 after RUN, in issue order.
 
     RUN goes to 1 before frame 0, so every channel enabled in the plan of
     frame 0 restarts, and every later activation restarts its changed channels.
+    dropped holds the (frame, sub-band) of forward jobs lost to a pool overrun.
+    Their channels get no job in that frame and keep an owed restart for the
+    next one.
     """
     pending = set()
     previous = {}
@@ -117,6 +120,8 @@ def schedule(epochs, frames, p=FULL):
             assert 0 <= entry.subband < p.SUBBANDS, entry
             by_subband.setdefault(entry.subband, []).append(entry)
         for slot in range(p.SLOTS):
+            if (frame, slot_of(slot, p)) in dropped:
+                continue
             for entry in by_subband.get(slot_of(slot, p), []):
                 jobs.append(ScheduledJob(frame, slot, entry, entry.channel in pending))
                 pending.discard(entry.channel)
@@ -164,14 +169,14 @@ def matched_filter(x_re, x_im, jobs, coef, profiles, p=FULL):
 
 
 def records(x_re, x_im, epochs, frames, coef, profiles, cfg=LoopConfig(), p=FULL,
-            overload=False):
+            overload=False, dropped=()):
     """Per-channel records of frames 0 .. frames-1 of a run, from its input samples.
 
     overload is the flag of every job, or a function of the scheduled job that
     gives it. Every job keeps its flag, its status words and its lock flags
     before and after.
     """
-    jobs = schedule(epochs, frames, p)
+    jobs = schedule(epochs, frames, p, dropped)
     matched_filter(x_re, x_im, jobs, coef, profiles, p)
 
     conditioning = {}
