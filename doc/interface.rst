@@ -79,6 +79,19 @@ nominal rate meets with room to spare and with gaps anywhere. A faster source
 can lose samples, and which ones depends on the fold timing. The transaction
 model does not predict the records of a run after a drop.
 
+The scheduler's load check admits a plan against slots 0.2% shorter than
+nominal, which covers a mean sample period of 7.485 clocks or more (Channel
+Scheduler and Context Manager, section 4.4.4). The input accepts sources up to
+one sample per 6 clocks on average, 25% above the nominal rate, so a source
+between these two rates loses no sample but can overrun the spectrum pool
+under an admitted plan. A forward job that finds every pool buffer held is
+dropped. The channels of its sub-band then get no job and no records in that
+frame, ``SUBBAND_OVERRUN_COUNT`` increments and a sub-band overrun event
+(kind 7) is posted with the sub-band and the frame number. A restart owed to
+such a channel is carried by its next job. Every other job and record is
+unaffected. An admitted plan never overruns the pool while the mean sample
+period stays at or above 7.485 clocks.
+
 Each dropped sample increments ``INPUT_OVERFLOW_COUNT`` (16 bits, saturating
 at 65,535) and sets the sticky overflow flag, which ``IRQ_STATUS.INPUT_OVERFLOW``
 reads. An input-overflow event (kind 4) is posted when the flag goes from 0 to

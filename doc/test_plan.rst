@@ -24,6 +24,13 @@ record consumer with random ready, and it checks every record against the
 model. A bound monitor compares the matched-filter output at the input of the
 conditioning unit against the model per job.
 
+The top-level testbenches also carry a concurrent twin of the scheduler
+property ``a_no_overrun``. It is bound to the ``pool`` port of
+``gdc_spectrum_select`` and fails on any ``overrun`` pulse in every test
+whose source keeps to the rate that the load check allows for. Only the
+fast-source test ``overrun`` turns it off, and counts the pulses against the
+model instead.
+
 Every testbench runs with assertions on, on fixed seeds, and has a cycle
 watchdog. ``make test`` builds each testbench once with Verilator and runs its
 tests in parallel.
@@ -101,7 +108,10 @@ Test                   Stimulus and check
 ``registers``          Every ``PSLVERR`` case of the interface section that the
                        full build can reach, strobes, ``pprot``, commit
                        rejection with reason and channel, the interrupt sources
-                       of commits and of the event queue, and a queue overflow
+                       of commits and of the event queue, and a queue overflow.
+                       It runs on the synthesized reduced netlist as well
+                       (``make gate``), with the channel numbers scaled to the
+                       build
 ``input``              Over-range and threshold hits in overload windows, gaps
                        in ``s_axis_tvalid``, input overflow bursts, their counts,
                        flags, events and interrupts
@@ -118,8 +128,12 @@ Test                   Stimulus and check
                        bound of the design description
 ``lock``               Lock-set and lock-clear events and their interrupt, and
                        STATUS read back to back while a channel's jobs end
-``overrun``            A forward job skipped because every pool buffer is held,
-                       with its count, events and interrupt
+``overrun``            A plan at the load limit from a source 23% fast, within
+                       what the input accepts, so that two forward jobs find
+                       every pool buffer held. The dropped jobs, the missing
+                       records, a restart carried past a dropped job, the
+                       events, counter and interrupt come from a pool model
+                       whose every claim holds with 32 clocks of spread
 ``reset_ports``        Reset with a commit pending and in a commit build, a
                        transfer set up in reset, and an access on every port in
                        the first clock after reset

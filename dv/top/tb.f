@@ -26,6 +26,7 @@ rtl/regs/gdc_regs_checker.sv
 rtl/regs/gdc_regs_bind.sv
 dv/top/tb_top_pkg.sv
 dv/top/tb_stream_monitor.sv
+dv/top/tb_pool_checker.sv
 dv/top/tb_monitor_bind.sv
 dv/top/tb_regs_dpi.c
 dv/top/tb_top.sv

@@ -129,6 +129,10 @@ module tb_top;
     return config_value[key];
   endfunction
 
+  function automatic int option(string key);
+    return config_value.exists(key) ? config_value[key] : 0;
+  endfunction
+
   task automatic read_vectors();
     int          fd;
     string       key;
@@ -199,6 +203,8 @@ module tb_top;
   int        adc_limit;
   int        adc_gap;
   int        adc_excess;
+  int        adc_phase;
+  int        adc_period_milli;
   int        adc_accepted;
 
   always @(negedge clk) begin
@@ -207,7 +213,8 @@ module tb_top;
       if (adc_gap > 1) begin
         adc_gap <= adc_gap - 1;
       end else begin
-        // Gaps of 7 and 8 clocks, kept within 2 clocks of 7.5 on average
+        // Gaps of 7 and 8 clocks, kept within 2 clocks of 7.5 on average, or
+        // a fixed mean period in thousandths of a clock for an off-nominal source
         if (adc_mode == ADC_PLAY && sample_flags.exists(adc_next + 1)
             && (sample_flags[adc_next + 1] & FLAG_BURST) != 0) begin
           adc_gap <= 1;
@@ -220,6 +227,9 @@ module tb_top;
         end else if (adc_mode == ADC_PLAY && sample_flags.exists(adc_next + 1)
                      && (sample_flags[adc_next + 1] & FLAG_PAUSE) != 0) begin
           adc_gap <= PAUSE;
+        end else if (adc_period_milli > 0) begin
+          adc_gap   <= (adc_phase + adc_period_milli) / 1000;
+          adc_phase <= (adc_phase + adc_period_milli) % 1000;
         end else if (adc_excess >= 3) begin
           adc_gap    <= 7;
           adc_excess <= adc_excess - 1;
@@ -264,8 +274,16 @@ module tb_top;
     adc_limit    = limit;
     adc_gap      = 8;
     adc_excess   = 0;
+    adc_phase    = 0;
     adc_mode     = mode;
   endtask
+
+  // The load check takes slots of ADMIT_SLOT_CLOCKS, so only a source at least
+  // that slow keeps the pool free of overruns
+  function automatic bit source_within_check(int period_milli);
+    return period_milli == 0 ||
+           longint'(period_milli) * SLOT_PFB_FRAMES * PFB_DECIMATION >= longint'(ADMIT_SLOT_CLOCKS) * 1000;
+  endfunction
 
   // ===========================================================================
   // APB4 driver
@@ -511,19 +529,17 @@ module tb_top;
   bit agc_recovered;
   int script_errors;
 
+  // Separators are compared as character codes, because the four-state
+  // simulator reads the escapes of a string literal as plain letters
   function automatic void split(string line, ref string words[$]);
-    string word = "";
+    int first = 0;
     words.delete();
-    for (int i = 0; i < line.len(); i++) begin
-      byte character = line[i];
-      if (character == " " || character == "\t" || character == "\n" || character == "\r") begin
-        if (word.len() != 0) words.push_back(word);
-        word = "";
-      end else begin
-        word = $sformatf("%s%c", word, character);
+    for (int i = 0; i <= line.len(); i++) begin
+      if (i == line.len() || line[i] inside {8'd9, 8'd10, 8'd13, 8'd32}) begin
+        if (i > first) words.push_back(line.substr(first, i - 1));
+        first = i + 1;
       end
     end
-    if (word.len() != 0) words.push_back(word);
   endfunction
 
   function automatic void script_error(string line, string message);
@@ -673,6 +689,8 @@ module tb_top;
 
     tb_top_pkg::phase = phase;
     load_records(phase);
+    adc_period_milli = option("adc_period_milli");
+    tb_top_pkg::pool_check_on = source_within_check(adc_period_milli);
     adc_start(ADC_NOISE, 0);
 
     load_tables();
@@ -730,6 +748,9 @@ module tb_top;
     expect_reg("RECORD_DROP_COUNT", 0);
     expect_reg("SUBBAND_OVERRUN_COUNT", 0);
     expect_reg("EVENT_STATUS", 0, reg_of("EVENT_STATUS_COUNT_MASK"));
+    if (tb_top_pkg::pool_overruns != option("pool_overruns"))
+      $error("spectrum pool overran %0d times, the model has %0d", tb_top_pkg::pool_overruns,
+             option("pool_overruns"));
 
     fd = tb_top_pkg::open_vector($sformatf("status_%0d.txt", phase));
     while ($fscanf(fd, "%d %h %h", channel, word0, word1) == 3) begin
@@ -1028,6 +1049,7 @@ module tb_top;
     adc_mode      = ADC_IDLE;
     consumer_on   = 1'b0;
     irq_allowed   = 1'b0;
+    tb_top_pkg::pool_check_on = 1'b1;
 
     if (test_name == "reset_x" || test_name == "reset_ports") begin
       ready_percent = 50;

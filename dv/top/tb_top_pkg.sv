@@ -38,4 +38,13 @@ package tb_top_pkg;
   int jobs_checked[2][2];
   int stream_errors[2];
 
+  // ===========================================================================
+  // Spectrum pool
+  // ===========================================================================
+
+  // The no-overrun check holds only while the source keeps to the rate that
+  // the load check allows for
+  bit pool_check_on;
+  int pool_overruns;
+
 endpackage

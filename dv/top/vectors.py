@@ -15,7 +15,7 @@ import scipy.signal as signal
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
-from gdc_model import filters, front, params  # noqa: E402
+from gdc_model import admission, filters, front, params, plans, pool  # noqa: E402
 from gdc_model.schedule import Entry, Epoch, input_samples, rate_step, records  # noqa: E402
 from gdc_model.schedule import MOD_8PSK, MOD_BPSK, MOD_DQPSK, MOD_PI4QPSK, MOD_QPSK  # noqa: E402
 from gdc_model.symbol import LoopConfig  # noqa: E402
@@ -414,6 +414,8 @@ class Case:
     ready_percent: int = 50
     frames: int = 0
     overload: bool = False
+    adc_period_milli: int = 0     # fixed mean sample period, 0 for the nominal 7 and 8 clocks
+    pool_overruns: int = 0
 
 
 def pfb_sample(pfb_frame, p):
@@ -505,6 +507,8 @@ def write_case(case, out, p):
     config["commit_sample_0"] = -1
     config["samples_0"] = len(case.x_re)
     config["records_0"], config["jobs_0"] = write_phase(directory, 0, case.result)
+    config["adc_period_milli"] = case.adc_period_milli
+    config["pool_overruns"] = case.pool_overruns
 
     with open(directory / "samples.txt", "w") as handle:
         words = ((case.x_im & 0xFFFF) << 16) | (case.x_re & 0xFFFF)
@@ -620,13 +624,15 @@ def registers_case(p, coef, profiles):
             s.entry(Entry(channel=entry, enable=False, mod=0, subband=0, bin_offset=0, fine_freq=0,
                           profile=0, halfbands=0, rate_step=0))
 
-    reject([bad(300, halfbands=3)], 3, 300, clear_after=[300])
-    reject([bad(700, mod=5)], 4, 700, clear_after=[700])
-    reject([bad(900, halfbands=3), bad(150, mod=7)], 4, 150, clear_after=[900, 150])
+    # Channel numbers of the full build, scaled to the channels of the build
+    first, second, third, fourth = (number * p.CHANNELS // 2048 for number in (300, 700, 900, 150))
+    reject([bad(first, halfbands=3)], 3, first, clear_after=[first])
+    reject([bad(second, mod=5)], 4, second, clear_after=[second])
+    reject([bad(third, halfbands=3), bad(fourth, mod=7)], 4, fourth, clear_after=[third, fourth])
     reject([bad(p.CHANNELS - 1, mod=6)], 4, p.CHANNELS - 1, clear_after=[p.CHANNELS - 1])
 
     # The rejections left the index where the last entry was written
-    s.write("CHAN_INDEX", 300)
+    s.write("CHAN_INDEX", first)
     s.read("CHAN_DATA0", 0)
 
     # Rejected and applied interrupts, masked and cleared
@@ -1217,46 +1223,75 @@ def lock_case(p, coef, profiles):
     return Case("lock", list(plan.values()), x_re, x_im, result, s, frames=frames)
 
 
+# Overrun plan, slot -> channels. Admitted from idle, and one more channel in
+# slot 0, 1, 2, 5, 7, 254 or 255 is rejected.
+OVERRUN_SLOTS = {0: 33, 1: 18, 2: 48, 3: 40, 4: 33, 6: 53, 8: 13, 252: 20, 254: 16, 255: 25}
+
+# One sample per 6.1 clocks, 23% above the nominal rate and inside the input limit
+OVERRUN_PERIOD_MILLI = 6100
+
+
 def overrun_case(p, coef, profiles):
-    """A sub-band whose forward job finds every pool buffer held."""
+    """An admitted plan at the load limit overruns the pool from a fast source."""
+    assert p.SUBBANDS == 256, "the overrun test needs the full build"
     rng = np.random.default_rng(61)
     frames = 2
 
-    # 64 channel jobs on the spectrum of slot 0 keep its buffer for about 64 x 128
-    # clocks, the jobs of slots 1 to 3 wait behind them, so slot 4 finds no buffer
-    specs = [channel(k, subband_of_slot(0, p), -256 + 8 * k, 25000, 0) for k in range(64)]
-    specs += [channel(100 + slot, subband_of_slot(slot, p), 20 * slot, 25000, 0)
-              for slot in (1, 2, 3, 4)]
-    plan = {entry.channel: entry for entry, _ in specs}
-    skipped = subband_of_slot(4, p)
-    served = {ch: entry for ch, entry in plan.items() if entry.subband != skipped}
+    counts = plans.by_slot(OVERRUN_SLOTS, p)
+    entries = plans.fill(counts, p)
+    plan = {entry.channel: entry for entry in entries}
+    check = admission.Admission(p)
+    assert check.check(plan)[0].applied, "the overrun plan is rejected"
+    for slot in (0, 1, 2, 5, 7, 254, 255):
+        more = plans.fill(plans.by_slot({**OVERRUN_SLOTS, slot: OVERRUN_SLOTS.get(slot, 0) + 1}, p), p)
+        assert not check.check({e.channel: e for e in more})[0].applied, f"slot {slot} takes one more"
 
+    # Which forward jobs find every buffer held, decided with room at both corners
+    slot_clocks = pool.slot_clocks_of(OVERRUN_PERIOD_MILLI / 1000, p)
+    outcome = pool.claims(counts, frames, slot_clocks, p)
+    lost = [(claim.frame, claim.subband) for claim in outcome if claim.dropped]
+    assert [claim.frame for claim in outcome if claim.dropped] == [0, 1], lost
+    first, second = [claim for claim in outcome if claim.dropped]
+
+    specs = [(entry, 25000.0) for entry in entries]
     count = input_samples(frames, p)
-    x_re, x_im = quantize(0.25 * psk_sum(specs, count, rng) + noise(count, NOISE_RMS, rng))
-    result = records(x_re, x_im, [Epoch(0, served)], frames, coef, profiles, NO_LOCK, p=p)
+    x_re, x_im = quantize(0.15 * psk_sum(specs, count, rng) + noise(count, NOISE_RMS, rng))
+    result = records(x_re, x_im, [Epoch(0, plan)], frames, coef, profiles, NO_LOCK, p=p,
+                     dropped=set(lost))
+    skipped = [entry.channel for entry in entries if entry.subband == first.subband]
 
     s = Script()
     s.write("LOCK_THRESHOLD", 0)
+    s.irq_enable(IRQ_SUBBAND_OVERRUN)
+
+    # Each drop shows in the counter, the interrupt and one event, and nothing before it
+    for claim, total in ((first, 1), (second, 2)):
+        s.at(slot_sample(claim.frame, claim.slot - 1, p))
+        s.irq(0)
+        s.read("SUBBAND_OVERRUN_COUNT", total - 1)
+        s.read("EVENT_STATUS", 0)
+        s.at(slot_sample(claim.frame, claim.slot + 32, p))
+        s.irq(1)
+        s.read("SUBBAND_OVERRUN_COUNT", total)
+        s.read("IRQ_STATUS", IRQ_SUBBAND_OVERRUN | IRQ_EVENT_PENDING)
+        s.read("EVENT_STATUS", 1)
+        s.events([event(EVENT_SUBBAND_OVERRUN, claim.subband | (claim.frame & 0xFF) << 8)])
+        s.write("IRQ_STATUS", IRQ_SUBBAND_OVERRUN)
+        s.clocks(2)
+        s.irq(0)
+    # The channels of the first drop have not run yet
+    s.at(slot_sample(first.frame, first.slot + 32, p))
+    s.status(skipped[0], [(0, 0)])
+
     s.at("end")
-    s.read("SUBBAND_OVERRUN_COUNT", frames)
-    s.read("IRQ_STATUS", IRQ_SUBBAND_OVERRUN | IRQ_EVENT_PENDING)
-    s.irq_enable(IRQ_SUBBAND_OVERRUN)
-    s.clocks(2)
-    s.irq(1)
     s.irq_enable(0)
-    s.irq(0)
-    s.irq_enable(IRQ_SUBBAND_OVERRUN)
-    s.write("IRQ_STATUS", IRQ_SUBBAND_OVERRUN)
-    s.clocks(2)
-    s.irq(0)
-    s.irq_enable(0)
-    s.read("EVENT_STATUS", frames)
-    s.events([event(EVENT_SUBBAND_OVERRUN, skipped | frame << 8) for frame in range(frames)])
+    s.read("SUBBAND_OVERRUN_COUNT", len(lost))
     s.write("SUBBAND_OVERRUN_COUNT", 0)
     s.read("SUBBAND_OVERRUN_COUNT", 0)
     s.read("IRQ_STATUS", 0)
-    s.status(104, [(0, 0)])
-    return Case("overrun", list(plan.values()), x_re, x_im, result, s, frames=frames)
+    s.read("EVENT_STATUS", 0)
+    return Case("overrun", entries, x_re, x_im, result, s, frames=frames,
+                adc_period_milli=OVERRUN_PERIOD_MILLI, pool_overruns=len(lost))
 
 
 def input_rate_case(p, coef, profiles):

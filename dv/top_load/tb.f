@@ -26,5 +26,6 @@ rtl/regs/gdc_regs_checker.sv
 rtl/regs/gdc_regs_bind.sv
 dv/top_load/tb_top_load_pkg.sv
 dv/top_load/tb_mf_probe.sv
+dv/top/tb_pool_checker.sv
 dv/top_load/tb_regs_dpi.c
 dv/top_load/tb_top_load.sv

@@ -278,8 +278,16 @@ module tb_top_load;
     adc_excess   = 0;
     adc_phase    = 0;
     if (!$value$plusargs("adc_period_milli=%d", adc_period_milli)) adc_period_milli = 0;
+    tb_top_load_pkg::pool_check_on = source_within_check(adc_period_milli);
     adc_on       = 1'b1;
   endtask
+
+  // The load check takes slots of ADMIT_SLOT_CLOCKS, so only a source at least
+  // that slow keeps the pool free of overruns
+  function automatic bit source_within_check(int period_milli);
+    return period_milli == 0 ||
+           longint'(period_milli) * SLOT_PFB_FRAMES * PFB_DECIMATION >= longint'(ADMIT_SLOT_CLOCKS) * 1000;
+  endfunction
 
   // ===========================================================================
   // APB4 driver
@@ -607,6 +615,8 @@ module tb_top_load;
     expect_reg("INPUT_OVERFLOW_COUNT", 0);
     expect_reg("RECORD_DROP_COUNT", 0);
     expect_reg("SUBBAND_OVERRUN_COUNT", 0);
+    if (tb_top_load_pkg::pool_overruns != 0)
+      fail($sformatf("spectrum pool overran %0d times", tb_top_load_pkg::pool_overruns));
     read_reg("IRQ_STATUS", data);
     if ((data & loss_mask) != 0) fail($sformatf("IRQ_STATUS 0x%08h shows a loss", data));
     read_reg("EVENT_STATUS", data);
@@ -806,4 +816,13 @@ bind gdc_condition tb_mf_probe u_mf_probe (
   .first(mf.first),
   .last (mf.last),
   .tag  (mf.tag)
+);
+
+// Spectrum pool overruns, at the pool port of the spectrum selector
+bind gdc_spectrum_select tb_pool_checker u_pool_checker (
+  .clk     (clk),
+  .rst_n   (rst_n),
+  .enable  (tb_top_load_pkg::pool_check_on),
+  .overrun (pool.overrun),
+  .overruns(tb_top_load_pkg::pool_overruns)
 );

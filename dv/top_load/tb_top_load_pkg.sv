@@ -35,6 +35,11 @@ package tb_top_load_pkg;
   int  jobs_checked[PHASES];
   int  sample_errors;
 
+  // Spectrum pool overruns, checked only from a source that keeps to the
+  // rate the load check allows for
+  bit  pool_check_on;
+  int  pool_overruns;
+
   // Per channel sums over the matched-filter output, in squared LSBs
   real signal_power[PHASES][int];
   real signal_count[PHASES][int];
