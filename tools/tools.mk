@@ -226,7 +226,7 @@ $(addprefix equiv-,$(SYN_UNITS)): equiv-%:
 # at X.
 GATE_DIR   := $(abspath $(BUILD))/gate
 GATE_CELLS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
-GATE_TESTS ?= reset_x
+GATE_TESTS ?= reset_x registers
 GATE_LIMIT ?= 1800
 
 gate:
