@@ -1056,7 +1056,7 @@ module tb_top;
       reset_from_x();
       if (test_name == "reset_ports") reset_ports();
       if (script_errors != 0) $fatal(1, "TEST FAILED %s: %0d errors", test_name, script_errors);
-      $display("TEST PASSED %s", test_name);
+      $display("TEST PASSED %s after %0d clocks", test_name, cycles);
     end else begin
       read_vectors();
       ready_percent = cfg("ready_percent");
@@ -1090,7 +1090,7 @@ module tb_top;
 
       if (record_errors == 0 && tb_top_pkg::stream_errors[0] == 0 && tb_top_pkg::stream_errors[1] == 0
           && script_errors == 0)
-        $display("TEST PASSED %s", test_name);
+        $display("TEST PASSED %s after %0d clocks", test_name, cycles);
       else $fatal(1, "TEST FAILED %s: %0d record errors, %0d matched-filter and %0d conditioned-sample errors, %0d script errors",
                   test_name, record_errors, tb_top_pkg::stream_errors[0], tb_top_pkg::stream_errors[1],
                   script_errors);
