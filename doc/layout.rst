@@ -122,15 +122,42 @@ estimate, ``make synth-scheduler``).
 =================
 
 ``make gate`` synthesizes the reduced ``gdc_top`` and runs the top-level
-test ``reset_x`` on the netlist in the four-state simulator, with the
-platform's cell models, the testbench's macro models and no timing. Every
-register starts at X. The test resets the design with unknown data inputs,
-reads ``ID`` in the first clock after reset, reads the reset values of the
-registers and runs 3,000 clocks of input, and it fails when
-``s_axis_tready``, ``m_axis_tvalid``, ``pready``, ``pslverr`` or ``irq`` is
-unknown in any clock after reset. It passes on the netlist of 339,631 cells.
-A copy of the netlist in which the ``irq`` register loses its reset fails the
-test at the first clocks after reset, which shows that the check can fail.
+tests ``reset_x`` and ``registers`` on the netlist in the four-state
+simulator, with the platform's cell models, the testbench's macro models and
+no timing. Every register starts at X.
 
-The other top-level tests run about two million clocks each and were not run
-on the netlist because of their length.
+``reset_x`` resets the design with unknown data inputs, reads ``ID`` in the
+first clock after reset, reads the reset values of the registers and runs
+3,000 clocks of input, and it fails when ``s_axis_tready``,
+``m_axis_tvalid``, ``pready``, ``pslverr`` or ``irq`` is unknown in any
+clock after reset. A copy of the netlist in which the ``irq`` register loses
+its reset fails the test at the first clocks after reset, which shows that
+the check can fail.
+
+``registers`` is the functional test. It loads the prototype and the
+profiles, refuses unmapped, unaligned and read-only accesses and partial
+strobes with ``PSLVERR``, checks index ranges and wrap, rejects four commits
+with the reason and channel of the model, applies one, raises, masks and
+clears the commit and event interrupts, overflows the event queue with 65
+events, and refuses a prototype write once ``CTRL.RUN`` is set and input
+flows. Its channel numbers are scaled to the 256 channels of the reduced
+build.
+
+Both tests pass on the netlist of 342,437 cells. The table gives the run
+times of the last ``make gate``, with synthesis on one thread
+(``SYNTH_THREADS=1``). Each test time includes the reading of the netlist,
+which takes less than the 20 s of ``reset_x``.
+
+=====================================  ==============  ==================
+Step                                   Wall time       Make target
+=====================================  ==============  ==================
+Synthesis of the reduced top           1 min 55 s      ``make gate``
+``reset_x`` (3,034 clocks)             20 s            ``make gate``
+``registers`` (87,819 clocks)          5 min 16 s      ``make gate``
+Whole run                              7 min 31 s      ``make gate``
+=====================================  ==============  ==================
+
+The netlist runs about 280 clocks per second. The other top-level tests need
+the priming of 1,048 PFB frames, about a million clocks, before their first
+record, which is about an hour on the netlist at that rate, so they were not
+run there.
