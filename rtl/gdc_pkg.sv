@@ -62,7 +62,7 @@ package gdc_pkg;
   localparam bit TIME_SCALED         = 1'b0;
   localparam int SLOT_CLOCKS         = SLOT_PFB_FRAMES * PFB_FRAME_CLOCKS;
   localparam int FWD_JOB_CLOCKS      = 1024;
-  localparam int FWD_SPECTRUM_CLOCKS = 2074;
+  localparam int FWD_SPECTRUM_CLOCKS = 2078;
   localparam int CHANNEL_JOB_CLOCKS  = 128;
   localparam int SYMBOL_JOB_CLOCKS   = 300;
 `endif

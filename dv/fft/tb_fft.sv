@@ -9,9 +9,9 @@ module tb_fft;
   localparam int WATCHDOG_CLOCKS = 2_000_000;
 
   // Latency from the last input point to the last output point, as specified
-  localparam int LATENCY_256  = 537;
-  localparam int LATENCY_1024 = 1051;
-  localparam int LATENCY_128  = 280;
+  localparam int LATENCY_256  = 540;
+  localparam int LATENCY_1024 = 1055;
+  localparam int LATENCY_128  = 283;
 
   logic        clk;
   logic        rst_n;

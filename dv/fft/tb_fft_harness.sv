@@ -12,7 +12,7 @@ module tb_fft_harness #(
   parameter int          OUT_SHIFT     = 0,
   parameter logic [31:0] SHIFTS        = 32'h0000_00ff,
   parameter bit          NATURAL_ORDER = 1'b1,
-  parameter int          LATENCY       = 537
+  parameter int          LATENCY       = 540
 ) (
   input  logic        clk,
   input  logic        rst_n,

@@ -26,7 +26,7 @@ module gdc_fft #(
 
   // Clocks from the last input point to the last output point, whatever the
   // gaps in the input
-  localparam int LATENCY = POINTS + LEVELS + 4 * TWIDDLES + 1
+  localparam int LATENCY = POINTS + LEVELS + 5 * TWIDDLES + 1
                          + (NATURAL_ORDER ? POINTS + RAM_READ_LATENCY + 1 : 0);
 
   // One transform is being taken in while the others wait out the latency

@@ -5,7 +5,7 @@
 module gdc_fft_checker #(
   parameter int POINTS        = 256,
   parameter bit NATURAL_ORDER = 1'b1,
-  parameter int LATENCY       = 537,
+  parameter int LATENCY       = 540,
   parameter int TAG_DEPTH     = 4
 ) (
   input logic                      clk,

@@ -27,6 +27,9 @@ module gdc_fft_twiddle #(
   localparam int ADDRESS_W  = $clog2(POINTS);
   localparam int STRIDE     = POINTS / BLOCK;
   localparam int FRACTION   = TWIDDLE_W - 1;
+  localparam int SPLIT      = W / 2;
+  localparam int UPPER_W    = W - SPLIT;
+  localparam int PART_W     = UPPER_W + TWIDDLE_W;
   localparam int PRODUCT_W  = W + TWIDDLE_W;
   localparam int HIGH_W     = PRODUCT_W - FRACTION + 1;
   localparam int LOW_W      = FRACTION + 3;
@@ -49,15 +52,31 @@ module gdc_fft_twiddle #(
   logic signed [TWIDDLE_W-1:0]     w_re_1;
   logic signed [TWIDDLE_W-1:0]     w_im_1;
 
+  logic signed [UPPER_W-1:0]       upper_re_1;
+  logic signed [UPPER_W-1:0]       upper_im_1;
+  logic signed [SPLIT:0]           lower_re_1;
+  logic signed [SPLIT:0]           lower_im_1;
+
   logic                            valid_2;
   logic                            first_2;
+  logic signed [PART_W-1:0]        upper_rr;
+  logic signed [PART_W-1:0]        upper_ii;
+  logic signed [PART_W-1:0]        upper_ri;
+  logic signed [PART_W-1:0]        upper_ir;
+  logic signed [PART_W-1:0]        lower_rr;
+  logic signed [PART_W-1:0]        lower_ii;
+  logic signed [PART_W-1:0]        lower_ri;
+  logic signed [PART_W-1:0]        lower_ir;
+
+  logic                            valid_3;
+  logic                            first_3;
   logic signed [PRODUCT_W-1:0]     product_rr;
   logic signed [PRODUCT_W-1:0]     product_ii;
   logic signed [PRODUCT_W-1:0]     product_ri;
   logic signed [PRODUCT_W-1:0]     product_ir;
 
-  logic                            valid_3;
-  logic                            first_3;
+  logic                            valid_4;
+  logic                            first_4;
   logic signed [HIGH_W-1:0]        high_re;
   logic signed [HIGH_W-1:0]        high_im;
   logic signed [LOW_W-1:0]         low_re;
@@ -120,20 +139,24 @@ module gdc_fft_twiddle #(
       valid_1   <= 1'b0;
       valid_2   <= 1'b0;
       valid_3   <= 1'b0;
+      valid_4   <= 1'b0;
       out_valid <= 1'b0;
       first_1   <= 1'b0;
       first_2   <= 1'b0;
       first_3   <= 1'b0;
+      first_4   <= 1'b0;
       out_first <= 1'b0;
     end else begin
       valid_1   <= in_valid;
       valid_2   <= valid_1;
       valid_3   <= valid_2;
-      out_valid <= valid_3;
+      valid_4   <= valid_3;
+      out_valid <= valid_4;
       first_1   <= restart;
       first_2   <= first_1;
       first_3   <= first_2;
-      out_first <= first_3;
+      first_4   <= first_3;
+      out_first <= first_4;
     end
   end
 
@@ -147,20 +170,42 @@ module gdc_fft_twiddle #(
     end
   end
 
-  // Products
+  // The data are multiplied in two halves, the lower one unsigned, and the
+  // partial products are added a clock later. A full product in one clock
+  // left almost no margin at the slow corner.
+  assign upper_re_1 = data_re_1[W-1:SPLIT];
+  assign upper_im_1 = data_im_1[W-1:SPLIT];
+  assign lower_re_1 = $signed({1'b0, data_re_1[SPLIT-1:0]});
+  assign lower_im_1 = $signed({1'b0, data_im_1[SPLIT-1:0]});
+
+  // Partial products
   always_ff @(posedge clk) begin
     if (valid_1) begin
-      product_rr <= data_re_1 * w_re_1;
-      product_ii <= data_im_1 * w_im_1;
-      product_ri <= data_re_1 * w_im_1;
-      product_ir <= data_im_1 * w_re_1;
+      upper_rr <= upper_re_1 * w_re_1;
+      upper_ii <= upper_im_1 * w_im_1;
+      upper_ri <= upper_re_1 * w_im_1;
+      upper_ir <= upper_im_1 * w_re_1;
+      lower_rr <= lower_re_1 * w_re_1;
+      lower_ii <= lower_im_1 * w_im_1;
+      lower_ri <= lower_re_1 * w_im_1;
+      lower_ir <= lower_im_1 * w_re_1;
+    end
+  end
+
+  // Products
+  always_ff @(posedge clk) begin
+    if (valid_2) begin
+      product_rr <= (PRODUCT_W'(upper_rr) <<< SPLIT) + PRODUCT_W'(lower_rr);
+      product_ii <= (PRODUCT_W'(upper_ii) <<< SPLIT) + PRODUCT_W'(lower_ii);
+      product_ri <= (PRODUCT_W'(upper_ri) <<< SPLIT) + PRODUCT_W'(lower_ri);
+      product_ir <= (PRODUCT_W'(upper_ir) <<< SPLIT) + PRODUCT_W'(lower_ir);
     end
   end
 
   // The wide sums are split at the rounding point. The low parts carry the
   // rounding constant and give a carry of -1 to 2 into the high parts.
   always_ff @(posedge clk) begin
-    if (valid_2) begin
+    if (valid_3) begin
       high_re <= HIGH_W'(product_rr >>> FRACTION) - HIGH_W'(product_ii >>> FRACTION);
       high_im <= HIGH_W'(product_ri >>> FRACTION) + HIGH_W'(product_ir >>> FRACTION);
       low_re  <= LOW_W'({1'b0, product_rr[FRACTION-1:0]})
@@ -195,7 +240,7 @@ module gdc_fft_twiddle #(
   );
 
   always_ff @(posedge clk) begin
-    if (valid_3) begin
+    if (valid_4) begin
       out_re <= result_re;
       out_im <= result_im;
     end
