@@ -52,11 +52,14 @@ flops.
 The twiddle exponent is accumulated per point (a constant step within each
 quarter of a block) and addresses a generated table of ``TWIDDLE_W``-bit
 values. The table is produced by ``rtl/fft/gen_twiddle_rom.py`` and holds only
-the exponents that a twiddle stage can reach. The multiplier has four
-pipeline steps: table look-up, four real products, the sums split at the
-rounding point, and the carry of the low part into the high part with
-saturation. The split gives the same bits as ``rq(., TWIDDLE_W - 1, W)`` of
-the exact complex product.
+the exponents that a twiddle stage can reach. The multiplier has five
+pipeline steps: table look-up, partial products, the four real products, the
+sums split at the rounding point, and the carry of the low part into the high
+part with saturation. Each data part is cut into an upper half and an
+unsigned lower half of ``W / 2`` bits (integer division), both are multiplied
+by the twiddle value in one clock, and the two partial products are added in
+the next. The split gives the same bits as ``rq(., TWIDDLE_W - 1, W)`` of the
+exact complex product.
 
 1.3 Output
 ----------
@@ -160,7 +163,7 @@ input point, whatever the gaps in the input and whether or not another
 transform follows. With ``T = (L - 1) / 2`` twiddle multipliers (integer
 division),
 
-``LATENCY = POINTS + L + 4T + 1``, plus ``POINTS + RAM_READ_LATENCY + 1`` when
+``LATENCY = POINTS + L + 5T + 1``, plus ``POINTS + RAM_READ_LATENCY + 1`` when
 ``NATURAL_ORDER`` is 1.
 
 The latencies of the three instances are given in the following table. The
@@ -171,13 +174,13 @@ last output point when the input has no gaps, which is
 ===========  ==============================  =====================================
 Instance     Last input to last output       First input to last output, no gaps
 ===========  ==============================  =====================================
-256-point    537                             792
-1,024-point  1,051                           2,074
-128-point    280                             407
+256-point    540                             795
+1,024-point  1,055                           2,078
+128-point    283                             410
 ===========  ==============================  =====================================
 
 A spectrum that the 1,024-point instance writes at the bin index is
-therefore complete 2,074 clocks after its forward job starts, when the job
+therefore complete 2,078 clocks after its forward job starts, when the job
 reads one sample per clock.
 
 The tag queue holds ``2^ceil(log2(LATENCY / POINTS + 2))`` tags, which covers
