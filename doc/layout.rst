@@ -65,9 +65,9 @@ equivalence.
 =============  =======  ======  ========  ========  =======  ========  =======  ===  ===========
 Unit           Cells    Macros  Area um2  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Equivalence
 =============  =======  ======  ========  ========  =======  ========  =======  ===  ===========
-``fft256``     53,000   6       9,021     +294.3    +75.0    +1199.8   +26.0    0    proved
-``fft1024``    64,256   8       11,427    +274.9    +76.6    +1129.5   +23.7    0    proved
-``fft128``     58,562   2       8,540     +196.7    +80.9    +1101.6   +27.6    0    proved
+``fft256``     55,643   6       9,406     +705.1    +76.1    +1200.8   +22.6    0    proved
+``fft1024``    68,433   8       11,998    +645.0    +79.2    +1135.1   +22.8    0    proved
+``fft128``     60,469   2       8,891     +319.3    +73.6    +1099.9   +27.6    0    proved
 ``pfb``        22,244   28      12,336    +332.8    +57.0    +679.3    +24.2    0    proved
 ``subband``    15,391   16      55,238    +736.7    +69.7    +1163.5   +21.3    0    proved
 ``spectrum``   14,411   36      14,072    +437.8    +56.3    +670.4    +20.9    0    proved
