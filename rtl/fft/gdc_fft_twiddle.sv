@@ -172,7 +172,7 @@ module gdc_fft_twiddle #(
 
   // The data are multiplied in two halves, the lower one unsigned, and the
   // partial products are added a clock later. A full product in one clock
-  // left almost no margin at the slow corner.
+  // was the engine's worst path after layout.
   assign upper_re_1 = data_re_1[W-1:SPLIT];
   assign upper_im_1 = data_im_1[W-1:SPLIT];
   assign lower_re_1 = $signed({1'b0, data_re_1[SPLIT-1:0]});
