@@ -92,6 +92,7 @@ Timing filter  ``integ``, ``ymid``, ``yprev``    1 step     Next interpolant
 Carrier loop   ``theta``, ``freq``               1 symbol   Derotation of the next symbol
 Differential   ``zprev``, ``psiprev``            1 symbol   Detectors of the next symbol
 Lock           Metrics, ``dwell`` and flags      1 symbol   Next record and gear shift
+Schedule       ``acquire``                       1 symbol   Gear of the next record
 =============  ================================  =========  ====================================
 
 The timing filter output is the one loop whose delay exceeds one step. The
@@ -131,6 +132,7 @@ Field                Bits     Format      Restart      Meaning
 ``psiprev``          16       signed      0            Folded angle of the previous record
 ``lmetric``          16       signed      0            Carrier lock metric
 ``dwell``            6        unsigned    0            Records counted against the carrier lock flag
+``acquire``          12       unsigned    0            Records since restart, saturating at 4,095
 ``timing_lock``      1                    0            Timing lock flag
 ``carrier_lock``     1                    0            Carrier lock flag
 ===================  =======  ==========  ===========  ============================================
@@ -149,8 +151,8 @@ Beat  Bits
 3     ``h1`` [35:0], ``freq`` [59:36], ``carrier_lock`` [60]
 4     ``h2`` [35:0], ``zprev.re`` [53:36], ``psiprev`` [7:0] at [61:54]
 5     ``h3`` [35:0], ``zprev.im`` [53:36], ``psiprev`` [15:8] at [61:54]
-6     ``ymid`` [35:0], ``lmetric`` [51:36], ``dwell`` [57:52]
-7     ``yprev`` [35:0], ``tmetric`` [55:36]
+6     ``ymid`` [35:0], ``lmetric`` [51:36], ``dwell`` [57:52], ``acquire`` [11:8] at [61:58]
+7     ``yprev`` [35:0], ``tmetric`` [55:36], ``acquire`` [7:0] at [63:56]
 ====  =========================================================================================
 
 4 AGC
@@ -255,8 +257,10 @@ read here, before ``ymid`` is replaced by the next symbol.
 
 The carrier loop works on the angle of the derotated symbol. Every modulation
 is folded into one phase error by multiplying that angle by the number of
-constellation points, so the phase detector, the frequency detector and the
-carrier lock detector take no decision and need no amplitude reference.
+constellation points, so the phase detector, the folded frequency detector and
+the carrier lock detector take no decision and need no amplitude reference.
+The cross-product frequency detector (section 8), which the acquisition of
+8PSK uses, works on the interpolants before derotation.
 
 **Derotation.** The on-time interpolant is derotated by the carrier phase with
 the sine and cosine of ``theta`` from the shared sine and cosine generator,
@@ -314,29 +318,73 @@ for an odd one, which removes the 45-degree turn between successive symbols. A
 loop that starts on the other parity locks 45 degrees away, on the same
 constellation, and the differential outputs are unaffected.
 
-**Gear shift.** The loop runs in an acquisition gear while ``carrier_lock``
-is 0 and in a tracking gear while it is 1, where ``carrier_lock`` is the flag
-as it stands before the record's own lock update (section 9). The gain shifts
-of the gear are
+**Gear shift.** The loop runs in the tracking gear of its order while
+``carrier_lock`` is 1, and in one of the acquisition gears of its order while
+it is 0, where ``carrier_lock`` is the flag as it stands before the record's
+own lock update (section 9). The acquisition gear is chosen by ``acquire``, the
+number of records since the restart, as it stands before the record's own
+count. It is the last row of the order ``m`` in the table below whose first
+record is at most ``acquire``. After the gear is chosen,
 
-``kp = pll_kp_shift + CARRIER_GEAR_KP * carrier_lock``
+``acquire <- min(acquire + 1, 4095)``
 
-``ki = pll_ki_shift + CARRIER_GEAR_KI * carrier_lock``
+Every record counts, whatever the flag. A loop whose flag clears therefore
+runs in the gear of its count and does not start the schedule again.
 
-with ``CARRIER_GEAR_KP`` = 1 and ``CARRIER_GEAR_KI`` = 2, so the tracking gear
-has half the proportional and a quarter of the integral gain. The FLL runs in
-the acquisition gear only (section 8).
+Each gear adds its offsets to the loop settings of section 11, so the gain
+shifts are
+
+``kp = pll_kp_shift + Dp``
+
+``ki = pll_ki_shift + Di``
+
+and a gear whose ``Di`` is marked none has no integral term. The FLL column
+names the frequency detector of the FLL term (section 8), whose shift is
+``fll_shift + Df``. The acquisition gears are listed below.
+
+=====  ====  ==============  ====  ====  ==============  ====
+m      Gear  First record    Dp    Di    FLL detector    Df
+=====  ====  ==============  ====  ====  ==============  ====
+1, 2   0     0               0     0     Folded          0
+3      0     0               0     0     Folded          0
+3      1     320             1     none  Cross product   3
+3      2     704             1     none  Cross product   6
+3      3     1792            0     1     none            0
+3      4     2240            1     2     none            0
+3      5     2816            2     3     none            0
+3      6     3392            3     5     none            0
+=====  ====  ==============  ====  ====  ==============  ====
+
+The tracking gears have no FLL and the offsets below.
+
+=====  ====  ====
+m      Dp    Di
+=====  ====  ====
+1, 2   1     2
+3      3     5
+=====  ====  ====
+
+BPSK, QPSK, pi/4-QPSK and DQPSK keep one acquisition gear, and their tracking
+gear has half the proportional and a quarter of the integral gain. 8PSK starts
+in the same gear, which acquires it at 16 dB. A channel that has not locked by
+record 320 then pulls its frequency in with the cross-product FLL and a
+first-order loop, and narrows its second-order loop in four steps to the gear
+that holds the 8PSK carrier at 10 dB. The tracking gear of 8PSK is that last
+gear, because the carrier lock metric of a wider loop falls below the clear
+level at 10 dB. A gear without integral term holds the lock flag at 0
+(section 9).
 
 **Loop filter.** The second-order loop is
 
-``freq <- wrapF(freq + rq(256 ep, ki, 24) + f)``
+``freq <- wrapF(freq + i + f)``
 
 ``theta <- (theta + freq + rq(256 ep, kp, 24)) mod 2^24``
 
-where ``F = 2^(23 - m)``, ``wrapF(v) = ((v + F) mod 2F) - F`` keeps ``v``
-from ``-F`` to ``F - 1``, the new ``freq`` is used in the phase update, and
-``f`` is the FLL term of section 8. The shifts ``kp`` and ``ki`` may take any value up
-to 257, and a term whose shift is 24 or more is 0. The proportional gain is
+where ``i = rq(256 ep, ki, 24)``, or 0 in a gear without integral term,
+``F = 2^(23 - m)``, ``wrapF(v) = ((v + F) mod 2F) - F`` keeps ``v`` from
+``-F`` to ``F - 1``, the new ``freq`` is used in the phase update, and ``f`` is
+the FLL term of section 8. The shifts ``kp`` and ``ki`` may take any value up
+to 260, and a term whose shift is 24 or more is 0. The proportional gain is
 thus ``2^-kp`` turn per turn of phase error, and the integral gain ``2^-ki``.
 
 The wrap holds ``freq`` within half the point spacing per symbol (90 degrees
@@ -372,8 +420,9 @@ degrees as ``(-, -)`` and 270 degrees as ``(+, -)``. A constant phase error of
 the carrier loop, including a lock on a rotated constellation, cancels in
 both.
 
-**Frequency detector.** The frequency detector compares the folded angles of
-successive records. With ``psiprev`` the folded angle of the previous record,
+**Folded frequency detector.** The folded detector compares the folded angles
+of successive records. With ``psiprev`` the folded angle of the previous
+record,
 
 ``d = wrap(psi - psiprev)``
 
@@ -387,21 +436,54 @@ detector output is the triangle function of ``d``,
 ``fe = g >> m``
 
 which follows ``d`` up to a quarter turn and falls back to 0 at half a turn,
-like the sine of ``d``. The FLL term of the frequency update is
-
-``f = rq(256 fe, fll_shift, 24)`` when ``fll_shift`` is not 0 and
-``carrier_lock`` is 0, and ``f = 0`` otherwise,
-
-with ``carrier_lock`` as in the gear shift of section 7. The term enters
-``freq`` in the same update as the integral term, so its delay is the carrier
-loop delay of one symbol. ``fll_shift`` of 0 switches the FLL off. After a
-restart ``psiprev`` is 0, so the first record's ``d`` is its own folded angle.
+like the sine of ``d``. After a restart ``psiprev`` is 0, so the first
+record's ``d`` is its own folded angle. ``psiprev`` is updated by every
+record, whatever the gear.
 
 The triangle weights a step near half a turn, which is as likely to come from
 noise as from an offset, by almost nothing, where a phase step taken after a
 hard decision would count it in full. The detector is unbiased and keeps its
 sign for offsets up to half the point spacing per symbol, the same range as the
 wrap of ``freq``.
+
+**Cross-product detector.** The cross-product detector measures the turn of
+the signal over the half symbol between the mid interpolant ``ymid`` and the
+on-time interpolant ``q`` of the same record (section 6), before the carrier
+loop derotates either. The mean of the product ``q * conj(ymid)`` points in the
+direction of that turn for any constellation, because the data term of the two
+interpolants has no mean. The product is reduced to ``AGC_W`` bits and turned
+back by half the loop frequency, using the ``freq`` that stands before the
+record's own update (the frequency by which ``theta`` advanced to this record):
+
+``u.re = rq(q.re * ymid.re + q.im * ymid.im, 13, AGC_W)``
+
+``u.im = rq(q.im * ymid.re - q.re * ymid.im, 13, AGC_W)``
+
+``(s2, c2)`` = sine and cosine of the phase ``(freq >> 1) mod 2^24`` from the
+sine and cosine generator of section 7
+
+``fx = rq(u.im * c2 - u.re * s2, 15, AGC_W)``
+
+The products are exact (37 bits before each rounding). At the AGC output level
+``fx`` is about the remaining phase advance per symbol in 2^-16 turn, and it
+keeps its sign for any remaining advance up to half a turn per symbol, so it
+needs no folding and pulls in every offset within the wrap of ``freq``. Its
+noise is dominated by the data term, which the product of the two interpolants
+carries whatever the level. The detector is computed in every record, and its
+result is used in the gears that name it.
+
+**FLL term.** The FLL term of the frequency update is
+
+* ``f = rq(256 fe, fll_shift + Df, 24)`` in a gear with the folded detector,
+* ``f = rq(256 fx, fll_shift + Df, 24)`` in a gear with the cross-product
+  detector, and
+* ``f = 0`` in a gear without FLL, in the tracking gear, and whenever
+  ``fll_shift`` is 0,
+
+with the gear of section 7. A term whose shift is 24 or more is 0, and the
+shift ``fll_shift + Df`` may take any value up to 261. The term enters ``freq``
+in the same update as the integral term, so its delay is the carrier loop
+delay of one symbol. ``fll_shift`` of 0 switches the FLL off in every gear.
 
 9 Lock Detectors
 ================
@@ -443,7 +525,11 @@ it is 1, using the new ``lmetric``. Then
 
 The flag therefore changes only after ``LOCK_DWELL`` (64) successive records on
 the other side of its level. A threshold of 0 holds ``carrier_lock`` and
-``dwell`` at 0 while ``lmetric`` still runs.
+``dwell`` at 0 while ``lmetric`` still runs. A record whose gear has no integral
+term (section 7) never counts, so it sets ``dwell`` to 0 and the flag stays 0.
+A first-order loop with the cross-product FLL follows the carrier closely
+enough to set the flag while its frequency is still too far off for the
+tracking gear to hold, which then slips.
 
 For a folded angle spread evenly over the turn the mean of ``cl`` is 0. That is
 the case for noise alone, for a signal whose carrier is not yet acquired, and
@@ -511,8 +597,8 @@ Bits       Field
 ================
 
 The reset values of ``loop_cfg_t`` are given below. They set an output level
-of 2^13 RMS for the AGC and the acquisition gear of the carrier loop, whose
-tracking gear follows from the package constants of section 7.
+of 2^13 RMS for the AGC and the first acquisition gear of the carrier loop.
+Every other gear adds the offsets of its order from section 7.
 
 ==========================  ==========  ==========================================
 Field                       Reset       Effect
@@ -521,16 +607,17 @@ Field                       Reset       Effect
 ``agc_shift``               5           Time constant 32 samples
 ``timing_kp_shift``         4           Proportional gain of the timing filter
 ``timing_ki_shift``         13          Integral gain of the timing filter
-``pll_kp_shift``            2           Proportional gain 2^-2 in acquisition
-``pll_ki_shift``            6           Integral gain 2^-6 in acquisition
-``fll_shift``               4           FLL gain 2^-4, 0 switches the FLL off
+``pll_kp_shift``            2           Proportional gain 2^-2 in gear 0
+``pll_ki_shift``            6           Integral gain 2^-6 in gear 0
+``fll_shift``               4           FLL gain 2^-4 in gear 0, 0 switches
+                                        the FLL off in every gear
 ``timing_lock_threshold``   0x0300      Timing lock set at ``tmetric`` 768
 ``carrier_lock_threshold``  0x1000      Carrier lock set at ``lmetric`` 4,096
 ==========================  ==========  ==========================================
 
 The package constants used above are ``AGC_W`` (18), ``GAIN_W`` (22),
-``ANGLE_W`` (16), ``CORDIC_STEPS`` (12), ``CARRIER_GEAR_KP`` (1),
-``CARRIER_GEAR_KI`` (2), ``LOCK_METRIC_SHIFT`` (5) and ``LOCK_DWELL`` (64).
+``ANGLE_W`` (16), ``CORDIC_STEPS`` (12), ``LOCK_METRIC_SHIFT`` (5),
+``LOCK_DWELL`` (64) and ``ACQUIRE_W`` (12), with the gear tables of section 7.
 
 12 Pipeline
 ===========
@@ -588,33 +675,39 @@ Every record is compared per channel, bit for bit and with its ``job_end``,
 against the transaction model, and the last status beat of every channel is
 compared at the end. The tests are listed below.
 
-=================  ============================================================
-Test               Case
-=================  ============================================================
-single_channel     One 25 kbaud channel over 24 jobs
-mixed_rates        Six channels at 6.25, 12.5 and 25 kbaud with 0, 1 and 2
-                   half-bands, +/-200 ppm and +/-300 Hz
-all_slots          32 channels at Es/N0 of 10 dB, every slot busy at once
-restarts           Restart jobs in the middle of three channels' streams
-skip_stuff         Rate steps 0.15% off nominal, so that skips and stuffs occur
-overload_drop      Overload descriptors and dropped records with stalled stores
-reset_traffic      Reset with most slots busy and a job half written, then a
-                   job in the first clock after the reset
-modulations        One channel of every modulation at +/-200 ppm and +/-300 Hz,
-                   Es/N0 of 10 to 20 dB, 256 to 384 symbols each
-lock_flags         QPSK and 8PSK at 10 and 16 dB with a restart part way, and
-                   one channel of noise alone
-lock_settings      FLL off and lock thresholds away from their reset values
-fll_fast           FLL at its largest gain (``fll_shift`` 1)
-carrier_edges      Zero input, carrier offsets beyond the frequency wrap for
-                   8PSK, QPSK and BPSK, a signal that stops after lock, and
-                   pi/4-QPSK
-gear_limits        Acquisition shifts of 22 to 24 and tracking shifts of 24,
-                   whose terms are 0
-wide_shifts        Gain shifts of 255 and a carrier threshold of 1, whose
-                   8PSK set level is 0
-zero_shifts        Every gain shift at 0, with inputs from 2^6 to 2^22 RMS
-=================  ============================================================
+====================  ============================================================
+Test                  Case
+====================  ============================================================
+single_channel        One 25 kbaud channel over 24 jobs
+mixed_rates           Six channels at 6.25, 12.5 and 25 kbaud with 0, 1 and 2
+                      half-bands, +/-200 ppm and +/-300 Hz
+all_slots             32 channels at Es/N0 of 10 dB, every slot busy at once
+restarts              Restart jobs in the middle of three channels' streams
+skip_stuff            Rate steps 0.15% off nominal, so that skips and stuffs occur
+overload_drop         Overload descriptors and dropped records with stalled stores
+reset_traffic         Reset with most slots busy and a job half written, then a
+                      job in the first clock after the reset
+modulations           One channel of every modulation at +/-200 ppm and +/-300 Hz,
+                      Es/N0 of 10 to 20 dB, 256 to 384 symbols each
+lock_flags            QPSK and 8PSK at 10 and 16 dB with a restart part way, and
+                      one channel of noise alone
+lock_settings         FLL off and lock thresholds away from their reset values
+fll_fast              FLL at its largest gain (``fll_shift`` 1)
+carrier_edges         Zero input, carrier offsets beyond the frequency wrap for
+                      8PSK, QPSK and BPSK, a signal that stops after lock, and
+                      pi/4-QPSK
+gear_limits           Acquisition shifts of 22 to 24 and tracking shifts of 24,
+                      whose terms are 0
+wide_shifts           Gain shifts of 255 and a carrier threshold of 1, whose
+                      8PSK set level is 0
+zero_shifts           Every gain shift at 0, with inputs from 2^6 to 2^22 RMS
+acquisition_gears     8PSK through every acquisition gear at 10 and 12 dB, past
+                      the saturation of ``acquire`` and a restart after it, 8PSK
+                      locked in the first gear, and QPSK noise past saturation
+acquisition_settings  8PSK at 10 dB through every gear with ``pll_kp_shift`` 3,
+                      ``pll_ki_shift`` 7 and ``fll_shift`` 2
+acquisition_no_fll    8PSK at 10 dB through every gear with ``fll_shift`` 0
+====================  ============================================================
 
 Lock time and bit error rate are not measured by these tests.
 

@@ -210,6 +210,28 @@ def tests():
                 burst_at=[12, 13, 14], overload_at=[12, 13, 14]),
     ]))
 
+    # Every acquisition gear of 8PSK, the count saturated, and a restart after it
+    out.append(Test("acquisition_gears", [
+        Channel(390, "25k_hb0", ppm=200, carrier_hz=300, esn0_db=10.0, jobs=134,
+                modulation="8psk", amplitude=2.0 ** 16, restart_at=[131]),
+        Channel(391, "25k_hb0", ppm=-200, carrier_hz=-250, esn0_db=12.0, jobs=110,
+                modulation="8psk", amplitude=2.0 ** 16),
+        Channel(392, "12k5_hb0", carrier_hz=40, esn0_db=20.0, jobs=24, modulation="8psk"),
+        Channel(393, "25k_hb0", esn0_db=-20.0, jobs=132, amplitude=2.0 ** 14),
+    ]))
+
+    # Gear offsets on other settings, and the FLL off in every gear
+    settings = dataclasses.replace(RESET_CONFIG, pll_kp_shift=3, pll_ki_shift=7, fll_shift=2)
+    out.append(Test("acquisition_settings", [
+        Channel(395, "25k_hb0", ppm=100, carrier_hz=200, esn0_db=10.0, jobs=110,
+                modulation="8psk", amplitude=2.0 ** 16),
+    ], config=settings))
+    settings = dataclasses.replace(RESET_CONFIG, fll_shift=0)
+    out.append(Test("acquisition_no_fll", [
+        Channel(396, "25k_hb0", ppm=-100, carrier_hz=30, esn0_db=10.0, jobs=110,
+                modulation="8psk", amplitude=2.0 ** 16),
+    ], config=settings))
+
     # Every gain shift at 0, so that the loop sums reach their saturation
     settings = dataclasses.replace(RESET_CONFIG, agc_shift=0, timing_kp_shift=0,
                                    timing_ki_shift=0, pll_kp_shift=0, pll_ki_shift=0,

@@ -26,12 +26,36 @@ HALF_TURN         = 1 << (ANGLE_W - 1)
 QUARTER_TURN      = 1 << (ANGLE_W - 2)
 CORDIC_STEPS      = 12
 CORDIC_ANGLES     = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5)
-CARRIER_GEAR_KP   = 1
-CARRIER_GEAR_KI   = 2
 LOCK_METRIC_SHIFT = 5
 LOCK_METRIC_RQ_W  = 17
 LOCK_DWELL        = 64
 LOOP_TERM_SCALE   = 256
+ACQUIRE_W         = 12
+ACQUIRE_MAX       = (1 << ACQUIRE_W) - 1
+CROSS_SHIFT       = 13
+CROSS_OUT_SHIFT   = 15
+
+# FLL detector of a gear
+FLL_OFF    = 0
+FLL_FOLDED = 1
+FLL_CROSS  = 2
+
+# Acquisition gears per order exponent m: first record, kp and ki offsets
+# (None: no integral term), FLL detector and FLL shift offset
+ACQUISITION_GEARS = {
+    1: ((0,    0, 0,    FLL_FOLDED, 0),),
+    2: ((0,    0, 0,    FLL_FOLDED, 0),),
+    3: ((0,    0, 0,    FLL_FOLDED, 0),
+        (320,  1, None, FLL_CROSS,  3),
+        (704,  1, None, FLL_CROSS,  6),
+        (1792, 0, 1,    FLL_OFF,    0),
+        (2240, 1, 2,    FLL_OFF,    0),
+        (2816, 2, 3,    FLL_OFF,    0),
+        (3392, 3, 5,    FLL_OFF,    0)),
+}
+
+# Tracking gear per order exponent m: kp and ki offsets
+TRACKING_GEARS = {1: (1, 2), 2: (1, 2), 3: (3, 5)}
 
 
 # -----------------------------------------------------------------------------
@@ -132,6 +156,7 @@ class SymbolState:
         self.psiprev = 0
         self.lmetric = 0
         self.dwell = 0
+        self.acquire = 0
         self.timing_lock = 0
         self.carrier_lock = 0
 
@@ -224,6 +249,27 @@ def loop_term(error, shift):
     if shift >= 24:
         return 0
     return rq(LOOP_TERM_SCALE * error, shift, 24)
+
+
+def cross_detector(q, ymid, freq, p=FULL):
+    """Turn of q against the mid interpolant, less half the loop frequency."""
+    u_re = rq(q[0] * ymid[0] + q[1] * ymid[1], CROSS_SHIFT, p.AGC_W)
+    u_im = rq(q[1] * ymid[0] - q[0] * ymid[1], CROSS_SHIFT, p.AGC_W)
+    sin, cos = sincos((freq >> 1) % PHASE_MODULO)
+    return rq(u_im * int(cos) - u_re * int(sin), CROSS_OUT_SHIFT, p.AGC_W)
+
+
+def carrier_gear(exponent, acquire, locked, cfg):
+    """Proportional shift, integral shift (None for no term) and FLL of a record."""
+    if locked:
+        kp, ki = TRACKING_GEARS[exponent]
+        return cfg.pll_kp_shift + kp, cfg.pll_ki_shift + ki, FLL_OFF, 0
+    gear = [row for row in ACQUISITION_GEARS[exponent] if row[0] <= acquire][-1]
+    _, kp, ki, detector, fll = gear
+    ki = None if ki is None else cfg.pll_ki_shift + ki
+    if cfg.fll_shift == 0:
+        detector = FLL_OFF
+    return cfg.pll_kp_shift + kp, ki, detector, cfg.fll_shift + fll
 
 
 def wrap_frequency(value, limit):
@@ -344,6 +390,9 @@ def _on_time(state, q, channel, overload, cfg, p, mod):
     exponent, _, soft_source, soft_shift = modulation(mod)
     offset = angle_offset(mod, state.sequence)
 
+    # Cross product before ymid is replaced
+    cross = cross_detector(q, state.ymid, state.freq, p)
+
     # Gardner detector and PI filter
     error = (state.ymid[0] * (q[0] - state.yprev[0])
              + state.ymid[1] * (q[1] - state.yprev[1]))
@@ -372,15 +421,17 @@ def _on_time(state, q, channel, overload, cfg, p, mod):
     state.psiprev = psi
     frequency_error = triangle(step) >> exponent
 
-    # Loop filter in the gear of the flag as it stands
-    locked = state.carrier_lock
-    kp = cfg.pll_kp_shift + CARRIER_GEAR_KP * locked
-    ki = cfg.pll_ki_shift + CARRIER_GEAR_KI * locked
+    # Loop filter in the gear of the flag and the record count as they stand
+    kp, ki, detector, fll_shift = carrier_gear(exponent, state.acquire, state.carrier_lock, cfg)
+    state.acquire = min(state.acquire + 1, ACQUIRE_MAX)
+    integral = 0 if ki is None else loop_term(phase_error, ki)
     fll = 0
-    if cfg.fll_shift != 0 and not locked:
-        fll = loop_term(frequency_error, cfg.fll_shift)
+    if detector == FLL_FOLDED:
+        fll = loop_term(frequency_error, fll_shift)
+    elif detector == FLL_CROSS:
+        fll = loop_term(cross, fll_shift)
     limit = 1 << (23 - exponent)
-    state.freq = wrap_frequency(state.freq + loop_term(phase_error, ki) + fll, limit)
+    state.freq = wrap_frequency(state.freq + integral + fll, limit)
     state.theta = (state.theta + state.freq + loop_term(phase_error, kp)) % PHASE_MODULO
 
     # Record with the flags as they stood
@@ -402,9 +453,12 @@ def _on_time(state, q, channel, overload, cfg, p, mod):
     state.timing_lock = hysteresis(state.timing_lock, state.tmetric >= level,
                                    state.tmetric < level - (level >> 2), level)
 
-    # Carrier lock with dwell
+    # Carrier lock with dwell, held off in a gear without integral term
     cosine = QUARTER_TURN - abs(psi)
     state.lmetric += rq(cosine - state.lmetric, LOCK_METRIC_SHIFT, LOCK_METRIC_RQ_W)
-    state.carrier_lock, state.dwell = carrier_lock_update(
-        state.carrier_lock, state.dwell, state.lmetric, cfg.carrier_lock_threshold, exponent)
+    if ki is None:
+        state.dwell = 0
+    else:
+        state.carrier_lock, state.dwell = carrier_lock_update(
+            state.carrier_lock, state.dwell, state.lmetric, cfg.carrier_lock_threshold, exponent)
     return record
