@@ -318,61 +318,55 @@ for an odd one, which removes the 45-degree turn between successive symbols. A
 loop that starts on the other parity locks 45 degrees away, on the same
 constellation, and the differential outputs are unaffected.
 
-**Gear shift.** The loop runs in the tracking gear of its order while
-``carrier_lock`` is 1, and in one of the acquisition gears of its order while
-it is 0, where ``carrier_lock`` is the flag as it stands before the record's
-own lock update (section 9). The acquisition gear is chosen by ``acquire``, the
-number of records since the restart, as it stands before the record's own
-count. It is the last row of the order ``m`` in the table below whose first
-record is at most ``acquire``. After the gear is chosen,
+**Gear shift.** Every record runs in a gear, chosen from the table of its
+order ``m`` below by ``acquire``, the number of records since the restart, as
+it stands before the record's own count. The row is the last of the order
+whose first record is at most ``acquire``. After the row is chosen,
 
 ``acquire <- min(acquire + 1, 4095)``
 
 Every record counts, whatever the flag. A loop whose flag clears therefore
 runs in the gear of its count and does not start the schedule again.
 
-Each gear adds its offsets to the loop settings of section 11, so the gain
-shifts are
+While ``carrier_lock`` is 0 the record runs in the acquisition gear of the
+row, and while it is 1 in the tracking gear of the row, where
+``carrier_lock`` is the flag as it stands before the record's own lock update
+(section 9). Each gear adds its offsets to the loop settings of section 11, so
+the gain shifts are
 
-``kp = pll_kp_shift + Dp``
+``kp = pll_kp_shift + Dp``, ``ki = pll_ki_shift + Di`` in the acquisition gear
 
-``ki = pll_ki_shift + Di``
+``kp = pll_kp_shift + Tp``, ``ki = pll_ki_shift + Ti`` in the tracking gear
 
-and a gear whose ``Di`` is marked none has no integral term. The FLL column
-names the frequency detector of the FLL term (section 8), whose shift is
-``fll_shift + Df``. The acquisition gears are listed below.
+and an acquisition gear whose ``Di`` is marked none has no integral term. The
+FLL column names the frequency detector of the acquisition gear's FLL term
+(section 8), whose shift is ``fll_shift + Df``. The tracking gears have no
+FLL. The rows are listed below.
 
-=====  ====  ==============  ====  ====  ==============  ====
-m      Gear  First record    Dp    Di    FLL detector    Df
-=====  ====  ==============  ====  ====  ==============  ====
-1, 2   0     0               0     0     Folded          0
-3      0     0               0     0     Folded          0
-3      1     320             1     none  Cross product   3
-3      2     704             1     none  Cross product   6
-3      3     1792            0     1     none            0
-3      4     2240            1     2     none            0
-3      5     2816            2     3     none            0
-3      6     3392            3     5     none            0
-=====  ====  ==============  ====  ====  ==============  ====
+=====  ===  ============  ====  ====  =============  ====  ====  ====
+m      Row  First record  Dp    Di    FLL detector   Df    Tp    Ti
+=====  ===  ============  ====  ====  =============  ====  ====  ====
+1, 2   0    0             0     0     Folded         0     1     2
+3      0    0             0     0     Folded         0     1     2
+3      1    320           1     none  Cross product  3     1     2
+3      2    704           1     none  Cross product  6     1     2
+3      3    1792          0     1     none           0     3     5
+3      4    2240          1     2     none           0     3     5
+3      5    2816          2     3     none           0     3     5
+3      6    3392          3     5     none           0     3     5
+=====  ===  ============  ====  ====  =============  ====  ====  ====
 
-The tracking gears have no FLL and the offsets below.
-
-=====  ====  ====
-m      Dp    Di
-=====  ====  ====
-1, 2   1     2
-3      3     5
-=====  ====  ====
-
-BPSK, QPSK, pi/4-QPSK and DQPSK keep one acquisition gear, and their tracking
-gear has half the proportional and a quarter of the integral gain. 8PSK starts
-in the same gear, which acquires it at 16 dB. A channel that has not locked by
-record 320 then pulls its frequency in with the cross-product FLL and a
-first-order loop, and narrows its second-order loop in four steps to the gear
-that holds the 8PSK carrier at 10 dB. The tracking gear of 8PSK is that last
-gear, because the carrier lock metric of a wider loop falls below the clear
-level at 10 dB. A gear without integral term holds the lock flag at 0
-(section 9).
+BPSK, QPSK, pi/4-QPSK and DQPSK keep one row, and their tracking gear has half
+the proportional and a quarter of the integral gain of the acquisition gear.
+8PSK starts in the same row, which acquires it at 16 dB. A channel that has
+not locked by record 320 then pulls its frequency in with the cross-product
+FLL and a first-order loop, and narrows its second-order loop in four steps to
+the gear that holds the 8PSK carrier at 10 dB. From row 3 on the tracking gear
+of 8PSK is that last gear, because the carrier lock metric of a wider loop
+falls below the clear level at 10 dB. Before row 3 it is the wider tracking
+gear of the other orders, in which a channel locked at 16 dB settles its
+frequency before the narrow gear takes over at record 1,792. An acquisition
+gear without integral term holds the lock flag at 0 (section 9).
 
 **Loop filter.** The second-order loop is
 
@@ -525,8 +519,8 @@ it is 1, using the new ``lmetric``. Then
 
 The flag therefore changes only after ``LOCK_DWELL`` (64) successive records on
 the other side of its level. A threshold of 0 holds ``carrier_lock`` and
-``dwell`` at 0 while ``lmetric`` still runs. A record whose gear has no integral
-term (section 7) never counts, so it sets ``dwell`` to 0 and the flag stays 0.
+``dwell`` at 0 while ``lmetric`` still runs. A record in an acquisition gear
+without integral term (section 7) never counts, so it sets ``dwell`` to 0 and the flag stays 0.
 A first-order loop with the cross-product FLL follows the carrier closely
 enough to set the flag while its frequency is still too far off for the
 tracking gear to hold, which then slips.

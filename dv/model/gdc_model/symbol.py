@@ -40,22 +40,20 @@ FLL_OFF    = 0
 FLL_FOLDED = 1
 FLL_CROSS  = 2
 
-# Acquisition gears per order exponent m: first record, kp and ki offsets
-# (None: no integral term), FLL detector and FLL shift offset
-ACQUISITION_GEARS = {
-    1: ((0,    0, 0,    FLL_FOLDED, 0),),
-    2: ((0,    0, 0,    FLL_FOLDED, 0),),
-    3: ((0,    0, 0,    FLL_FOLDED, 0),
-        (320,  1, None, FLL_CROSS,  3),
-        (704,  1, None, FLL_CROSS,  6),
-        (1792, 0, 1,    FLL_OFF,    0),
-        (2240, 1, 2,    FLL_OFF,    0),
-        (2816, 2, 3,    FLL_OFF,    0),
-        (3392, 3, 5,    FLL_OFF,    0)),
+# Gears per order exponent m: first record, kp and ki offsets (None: no
+# integral term), FLL detector and FLL shift offset, then the kp and ki
+# offsets of the tracking gear
+CARRIER_GEARS = {
+    1: ((0,    0, 0,    FLL_FOLDED, 0, 1, 2),),
+    2: ((0,    0, 0,    FLL_FOLDED, 0, 1, 2),),
+    3: ((0,    0, 0,    FLL_FOLDED, 0, 1, 2),
+        (320,  1, None, FLL_CROSS,  3, 1, 2),
+        (704,  1, None, FLL_CROSS,  6, 1, 2),
+        (1792, 0, 1,    FLL_OFF,    0, 3, 5),
+        (2240, 1, 2,    FLL_OFF,    0, 3, 5),
+        (2816, 2, 3,    FLL_OFF,    0, 3, 5),
+        (3392, 3, 5,    FLL_OFF,    0, 3, 5)),
 }
-
-# Tracking gear per order exponent m: kp and ki offsets
-TRACKING_GEARS = {1: (1, 2), 2: (1, 2), 3: (3, 5)}
 
 
 # -----------------------------------------------------------------------------
@@ -261,11 +259,10 @@ def cross_detector(q, ymid, freq, p=FULL):
 
 def carrier_gear(exponent, acquire, locked, cfg):
     """Proportional shift, integral shift (None for no term) and FLL of a record."""
+    row = [row for row in CARRIER_GEARS[exponent] if row[0] <= acquire][-1]
+    _, kp, ki, detector, fll, track_kp, track_ki = row
     if locked:
-        kp, ki = TRACKING_GEARS[exponent]
-        return cfg.pll_kp_shift + kp, cfg.pll_ki_shift + ki, FLL_OFF, 0
-    gear = [row for row in ACQUISITION_GEARS[exponent] if row[0] <= acquire][-1]
-    _, kp, ki, detector, fll = gear
+        return cfg.pll_kp_shift + track_kp, cfg.pll_ki_shift + track_ki, FLL_OFF, 0
     ki = None if ki is None else cfg.pll_ki_shift + ki
     if cfg.fll_shift == 0:
         detector = FLL_OFF
