@@ -520,10 +520,10 @@ it is 1, using the new ``lmetric``. Then
 The flag therefore changes only after ``LOCK_DWELL`` (64) successive records on
 the other side of its level. A threshold of 0 holds ``carrier_lock`` and
 ``dwell`` at 0 while ``lmetric`` still runs. A record in an acquisition gear
-without integral term (section 7) never counts, so it sets ``dwell`` to 0 and the flag stays 0.
-A first-order loop with the cross-product FLL follows the carrier closely
-enough to set the flag while its frequency is still too far off for the
-tracking gear to hold, which then slips.
+without integral term (section 7) never counts, so it sets ``dwell`` to 0 and
+the flag stays 0. A first-order loop with the cross-product FLL follows the
+carrier closely enough to set the flag while its frequency is still too far
+off for the tracking gear to hold, which then slips.
 
 For a folded angle spread evenly over the turn the mean of ``cl`` is 0. That is
 the case for noise alone, for a signal whose carrier is not yet acquired, and
