@@ -30,6 +30,11 @@ LOSS_TARGET = 0.5
 BLOCK       = 128
 FALSE_SER   = 0.25
 QUIET_SPAN  = 2000
+LONG_SPAN   = 5000
+SWEEP_HZ    = (0, 25, 50, 100, 150, 200, 300)
+SWEEP_SPAN  = 400
+STATS_SPAN  = 20000
+STATS_HZ    = 100
 QPSK_BITS   = np.array([0b00, 0b01, 0b11, 0b10])
 QUADRANT    = np.array([0, 1, 3, 2])
 
@@ -361,7 +366,9 @@ def analyse(case, index, soft_i, soft_q, timing_lock, carrier_lock):
                   strict, false_blocks, carrier_sets)
 
 
-def run_case(case, cfg=symbol.LoopConfig()):
+def run_case(case, cfg=symbol.LoopConfig(), gears=None):
+    if gears is not None:
+        symbol.CARRIER_GEARS[symbol.MOD_8PSK + 1] = gears
     samples, rate_step, per_job, index = stimulus(case)
     records = run_model(case, samples, rate_step, per_job, cfg)
     return analyse(case, index,
@@ -436,6 +443,70 @@ def wrong_mod_cases(symbols=QUIET_SPAN, seed=800):
                          sent_mod=symbol.MOD_8PSK)
             + offset_cases((symbol.MOD_8PSK,), (10.0, 16.0), symbols, seed + 100, 600,
                            sent_mod=symbol.MOD_QPSK))
+
+
+def long_cases(symbols=LONG_SPAN, seed=100):
+    return [case for case in lock_cases(symbols, seed, mods=(symbol.MOD_8PSK,), levels=(10.0,))]
+
+
+def sweep_cases(carrier_hz, symbols=SWEEP_SPAN, seed=900):
+    """8PSK at 10 dB in every rate column and offset sign at one carrier offset."""
+    cases = []
+    for rate_name, baud, halfbands in SETTINGS:
+        for ppm, sign in OFFSETS:
+            carrier = carrier_hz if sign > 0 else -carrier_hz
+            name = case_name(symbol.MOD_8PSK, rate_name, halfbands, 10.0, ppm, carrier)
+            cases.append(Case(name, symbol.MOD_8PSK, baud, halfbands, 10.0, ppm, carrier,
+                              symbols, seed + carrier_hz + len(cases), channel=800 + len(cases)))
+    return cases
+
+
+def folded_gears():
+    """8PSK gears with the folded detector in place of the cross product.
+
+    The folded detector's mean slope at 10 dB is about 2^-5 of the cross
+    product's (see detector_stats), so its shift offsets are 5 lower.
+    """
+    rows = []
+    for row in symbol.CARRIER_GEARS[3]:
+        if row[3] == symbol.FLL_CROSS:
+            row = row[:3] + (symbol.FLL_FOLDED, row[4] - 5) + row[5:]
+        rows.append(row)
+    return tuple(rows)
+
+
+def detector_trace(case):
+    """Both frequency detectors of every record with the carrier loop held at 0."""
+    cfg = symbol.LoopConfig(pll_kp_shift=24, pll_ki_shift=24, fll_shift=0)
+    samples, rate_step, per_job, _ = stimulus(case)
+    state = symbol.SymbolState()
+    for start in range(0, len(samples), per_job):
+        symbol.symbol_job(state, samples[start:start + per_job], case.channel, rate_step,
+                          False, start == 0, cfg, mod=case.mod)
+        if start == 0:
+            state.trace = []
+    return np.array(state.trace[200:], dtype=float)
+
+
+def detector_stats(pool):
+    """Slope and noise of both detectors for 8PSK at 10 dB, 25 kbaud."""
+    cases = [Case(f"8PSK_25k_10dB_{hz:+d}Hz_{k}", symbol.MOD_8PSK, 25000.0, 0, 10.0, 0, hz,
+                  STATS_SPAN, 1200 + 10 * k + hz % 7) for hz in (-STATS_HZ, 0, STATS_HZ)
+             for k in range(2)]
+    traces = list(pool.map(detector_trace, cases))
+    advance = STATS_HZ / 25000.0 * symbol.ANGLE_MODULO
+    lines = [f"{'detector':<14} {'slope':>7} {'noise':>7} {'deg/sym RMS':>12} "
+             f"{'symbols for 1 deg':>18} {'for 0.5 deg':>12}"]
+    for column, name in ((0, "folded"), (1, "cross product")):
+        up = np.concatenate([t[:, column] for t, c in zip(traces, cases) if c.carrier_hz > 0])
+        down = np.concatenate([t[:, column] for t, c in zip(traces, cases) if c.carrier_hz < 0])
+        still = np.concatenate([t[:, column] for t, c in zip(traces, cases) if c.carrier_hz == 0])
+        slope = (up.mean() - down.mean()) / (2 * advance)
+        noise = still.std()
+        spread = noise / slope * 360.0 / symbol.ANGLE_MODULO
+        lines.append(f"{name:<14} {slope:>7.3f} {noise:>7.0f} {spread:>12.1f} "
+                     f"{spread ** 2:>18.0f} {(2 * spread) ** 2:>12.0f}")
+    return lines
 
 
 BER_SETTINGS = (
@@ -523,6 +594,12 @@ def main():
     parser.add_argument("--jobs", type=int, default=8)
     parser.add_argument("--skip-ber", action="store_true")
     parser.add_argument("--skip-negative", action="store_true")
+    parser.add_argument("--skip-long", action="store_true",
+                        help="leave out the 8PSK 10 dB run over 5,000 symbols and the sweep")
+    parser.add_argument("--compare-detectors", action="store_true",
+                        help="8PSK 10 dB over 5,000 symbols with either FLL detector, two seeds")
+    parser.add_argument("--detector-stats", action="store_true",
+                        help="slope and noise of both frequency detectors at 8PSK 10 dB")
     parser.add_argument("--config", nargs="*", default=[], metavar="FIELD=VALUE",
                         help="loop settings other than the reset values")
     args = parser.parse_args()
@@ -535,8 +612,34 @@ def main():
         print(f"Loop settings {cfg}")
 
     case = partial(run_case, cfg=cfg)
+    if args.compare_detectors or args.detector_stats:
+        with ProcessPoolExecutor(max_workers=args.jobs) as pool:
+            if args.detector_stats:
+                print("Frequency detectors at 8PSK 10 dB, 25 kbaud, loop held, per record")
+                print("\n".join(detector_stats(pool)))
+            if args.compare_detectors:
+                cases = long_cases() + long_cases(seed=1100)
+                for name, gears in (("cross product", symbol.CARRIER_GEARS[3]),
+                                    ("folded", folded_gears())):
+                    results = list(pool.map(partial(run_case, cfg=cfg, gears=gears), cases))
+                    clean = [r for r in results if r.first_lock < r.records and r.losses == 0
+                             and r.slips == 0 and r.false_blocks == 0]
+                    locked = [r for r in results if r.first_lock < r.records
+                              and r.slips == 0 and r.false_blocks == 0]
+                    print(f"\nFLL detector {name}: 8PSK 10 dB over {LONG_SPAN} symbols")
+                    print("\n".join(lock_table(results)))
+                    print(f"{len(locked)} of {len(results)} lock without slip or false lock, "
+                          f"{len(clean)} of them without a drop")
+        return 0
+
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
         locks = list(pool.map(case, lock_cases(args.symbols) + other_cases(args.symbols)))
+        longs = []
+        sweep = []
+        if not args.skip_long:
+            longs = list(pool.map(case, long_cases()))
+            for hz in SWEEP_HZ:
+                sweep.append((hz, list(pool.map(case, sweep_cases(hz)))))
         quiet = []
         if not args.skip_negative:
             quiet = list(pool.map(case, noise_cases() + wrong_mod_cases()))
@@ -550,6 +653,25 @@ def main():
     print(f"{sum(r.missed for r in locks)} of {len(locks)} cases missed, "
           f"latest lock {max(locked) if locked else 'none'}")
     failed = sum(r.missed for r in locks + quiet)
+    if longs:
+        print(f"\n8PSK at 10 dB over {LONG_SPAN} symbols")
+        print("\n".join(lock_table(longs)))
+        locked = [r.first_lock for r in longs if r.first_lock < r.records]
+        print(f"{len(locked)} of {len(longs)} cases set both flags, latest "
+              f"{max(locked) if locked else 'none'}")
+    if sweep:
+        print(f"\n8PSK at 10 dB, cases locking within {LOCK_TARGET} symbols per carrier offset "
+              f"(12 cases of {SWEEP_SPAN} symbols each)")
+        largest = None
+        for hz, results in sweep:
+            good = sum(not r.missed for r in results)
+            first = [r.first_lock for r in results if r.first_lock < r.records]
+            print(f"{hz:>4} Hz  {good:>2} of {len(results)}  earliest lock "
+                  f"{min(first) if first else 'none'}")
+            if good == len(results):
+                largest = hz
+        print(f"largest offset at which all cases lock: "
+              f"{'none' if largest is None else f'{largest} Hz'}")
     if quiet:
         print(f"\nCarrier lock over {QUIET_SPAN} symbols of noise or a wrong modulation")
         print("\n".join(quiet_table(quiet)))

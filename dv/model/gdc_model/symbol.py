@@ -156,6 +156,7 @@ class SymbolState:
         self.dwell = 0
         self.acquire = 0
         self.timing_lock = 0
+        self.trace = None
         self.carrier_lock = 0
 
     def status_words(self):
@@ -428,6 +429,8 @@ def _on_time(state, q, channel, overload, cfg, p, mod):
     elif detector == FLL_CROSS:
         fll = loop_term(cross, fll_shift)
     limit = 1 << (23 - exponent)
+    if state.trace is not None:
+        state.trace.append((frequency_error, cross))
     state.freq = wrap_frequency(state.freq + integral + fll, limit)
     state.theta = (state.theta + state.freq + loop_term(phase_error, kp)) % PHASE_MODULO
 
