@@ -96,6 +96,7 @@ module tb_loops;
   string       test_name;
   string       folder;
   int          seed;
+  int          lock_target;
   job_t        jobs [$];
   int          sample_re [$];
   int          sample_im [$];
@@ -480,7 +481,7 @@ module tb_loops;
     foreach (channel_order[k]) begin
       channel_t entry = channels[channel_order[k]];
       ser  = entry.blocks > 0 ? real'(entry.block_errors) / real'(BLOCK * entry.blocks) : 0.0;
-      miss = entry.first_lock < 0 || entry.first_lock > LOCK_TARGET || entry.drops > 0 ||
+      miss = entry.first_lock < 0 || entry.first_lock > lock_target || entry.drops > 0 ||
              entry.slips > 0 || entry.false_blocks > 0 || entry.blocks == 0;
       $display("%-44s %5d %5d %5d %5d %6d %9.2e %9.2e %7.1e  %s", entry.name, entry.first_lock,
                entry.drops, entry.slips, entry.false_blocks, entry.blocks, ser, entry.theory_ser,
@@ -496,7 +497,7 @@ module tb_loops;
     if (missed > 0) begin
       errors++;
       $display("ERROR %0d of %0d channels missed (lock within %0d symbols, %s)", missed,
-               channel_order.size(), LOCK_TARGET, "no drop, slip or false lock");
+               channel_order.size(), lock_target, "no drop, slip or false lock");
     end
   endtask
 
@@ -607,6 +608,7 @@ module tb_loops;
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test");
     if (!$value$plusargs("vectors=%s", folder)) $fatal(1, "no +vectors");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("lock_target=%d", lock_target)) lock_target = LOCK_TARGET;
     void'($urandom(seed));
     folder = {folder, "/", test_name};
 

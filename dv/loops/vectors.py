@@ -46,6 +46,7 @@ TESTS = {
     "lock_qpsk_10":         lambda: lock_table(QPSK, 10.0),
     "lock_qpsk_16":         lambda: lock_table(QPSK, 16.0),
     "lock_8psk_10":         lambda: lock_table(PSK8, 10.0),
+    "lock_8psk_10_long":    lambda: loops.long_cases(),
     "lock_8psk_16":         lambda: lock_table(PSK8, 16.0),
     "lock_bpsk":            lambda: others(symbol.MOD_BPSK),
     "lock_pi4qpsk":         lambda: others(symbol.MOD_PI4QPSK),
