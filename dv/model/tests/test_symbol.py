@@ -184,6 +184,76 @@ def test_zero_thresholds_hold_flags_low():
 
 
 # -----------------------------------------------------------------------------
+# Acquisition schedule and cross-product detector
+# -----------------------------------------------------------------------------
+
+def test_gear_table_matches_document():
+    names = {"Folded": symbol.FLL_FOLDED, "Cross product": symbol.FLL_CROSS,
+             "none": symbol.FLL_OFF}
+    rows = re.findall(r"^(1, 2|3)\s+(\d)\s+(\d+)\s+(\d+)\s+(\d+|none)\s+"
+                      r"(Folded|Cross product|none)\s+(\d+)\s+(\d+)\s+(\d+)\s*$",
+                      DOC.read_text(), re.M)
+    table = {1: [], 2: [], 3: []}
+    for order, _, first, kp, ki, fll, df, tp, ti in rows:
+        row = (int(first), int(kp), None if ki == "none" else int(ki), names[fll], int(df),
+               int(tp), int(ti))
+        for m in ((1, 2) if order == "1, 2" else (3,)):
+            table[m].append(row)
+    assert {m: tuple(rows) for m, rows in table.items()} == symbol.CARRIER_GEARS
+
+
+def test_gear_rows_by_count_and_flag():
+    cfg = symbol.LoopConfig()
+    gear = symbol.carrier_gear
+    assert gear(3, 0, 0, cfg) == (2, 6, symbol.FLL_FOLDED, 4)
+    assert gear(3, 319, 0, cfg) == (2, 6, symbol.FLL_FOLDED, 4)
+    assert gear(3, 320, 0, cfg) == (3, None, symbol.FLL_CROSS, 7)
+    assert gear(3, 704, 0, cfg) == (3, None, symbol.FLL_CROSS, 10)
+    assert gear(3, 1791, 1, cfg) == (3, 8, symbol.FLL_OFF, 0)
+    assert gear(3, 1792, 0, cfg) == (2, 7, symbol.FLL_OFF, 4)
+    assert gear(3, 1792, 1, cfg) == (5, 11, symbol.FLL_OFF, 0)
+    assert gear(3, 4095, 0, cfg) == (5, 11, symbol.FLL_OFF, 4)
+    assert gear(2, 4095, 0, cfg) == (2, 6, symbol.FLL_FOLDED, 4)
+    assert gear(1, 4095, 1, cfg) == (3, 8, symbol.FLL_OFF, 0)
+    assert gear(3, 500, 0, symbol.LoopConfig(fll_shift=0))[2] == symbol.FLL_OFF
+
+
+def test_cross_detector_follows_the_turn_less_half_the_loop_frequency():
+    radius = 6000
+    for degrees in (-60.0, -10.0, -1.0, 1.0, 10.0, 60.0):
+        turn = np.radians(degrees)
+        q = (int(round(radius * np.cos(turn))), int(round(radius * np.sin(turn))))
+        ymid = (radius, 0)
+        observed = symbol.cross_detector(q, ymid, 0)
+        expected = radius * radius / 2 ** 13 * np.sin(turn) * 4
+        assert abs(observed - expected) <= 2 + 0.01 * abs(expected)
+
+        # A loop turning twice as far per symbol leaves nothing
+        freq = int(round(2 * degrees / 360.0 * 2 ** 24))
+        assert abs(symbol.cross_detector(q, ymid, freq)) <= 4
+
+
+def test_count_saturates_and_first_order_gears_hold_the_flag():
+    case = loops.Case("clean", symbol.MOD_8PSK, 25000.0, 0, 40.0, 0, 0, 2000, 14)
+    samples, rate_step, per_job, _ = loops.stimulus(case)
+    state = symbol.SymbolState()
+    records = symbol.symbol_job(state, samples[:per_job], 0, rate_step, False, True,
+                                mod=case.mod)
+    start = state.acquire
+    state.acquire = 320
+    for begin in range(per_job, len(samples), per_job):
+        records += symbol.symbol_job(state, samples[begin:begin + per_job], 0, rate_step,
+                                     False, False, mod=case.mod)
+    flags = [r.carrier_lock for r in records]
+    assert not any(flags[:start + 1792 - 320 + symbol.LOCK_DWELL])
+    assert any(flags)
+
+    state.acquire = symbol.ACQUIRE_MAX - 3
+    symbol.symbol_job(state, samples[:per_job], 0, rate_step, False, False, mod=case.mod)
+    assert state.acquire == symbol.ACQUIRE_MAX
+
+
+# -----------------------------------------------------------------------------
 # Reference curves and stimulus
 # -----------------------------------------------------------------------------
 
