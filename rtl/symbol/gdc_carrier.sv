@@ -56,11 +56,16 @@ module gdc_carrier
   localparam int HALF_W        = CARRIER_W + 1;
   localparam int WRAP_W        = CARRIER_W - 1;
   localparam int TRIANGLE_W    = ANGLE_W + 1;
+  localparam int CROSS_SHIFT   = 13;
+  localparam int TURN_SHIFT    = 15;
+  localparam int WIDE_W        = AGC_W + TERM_SHIFT + 1;
+  localparam int TERM_LIMIT    = 24;
 
   typedef struct packed {
     slot_t         slot;
     symbol_meta_t  meta;
     carrier_mode_t mode;
+    schedule_row_t row;
     logic          timing_lock;
     logic          carrier_lock;
   } carry_t;
@@ -115,6 +120,34 @@ module gdc_carrier
     return CARRIER_W'((half + $signed(HALF_W'(round))) >>> 1);
   endfunction
 
+  // The FLL error takes the cross-product width, whose scaled value can pass
+  // 24 bits, so its term saturates and is cleared for a shift of 24 or more
+  function automatic logic signed [WIDE_W-1:0] wide_half_shift(
+    input logic signed [AGC_W-1:0] error,
+    input logic [SHIFT_W-1:0]      shift
+  );
+    logic signed [WIDE_W-1:0] scaled;
+    scaled = WIDE_W'($signed({error, TERM_SHIFT'(0)}));
+    if (shift == '0) begin
+      return scaled <<< 1;
+    end
+    return scaled >>> (shift - 1'b1);
+  endfunction
+
+  function automatic logic signed [CARRIER_W-1:0] wide_finish_shift(
+    input logic signed [WIDE_W-1:0] half,
+    input logic                     round
+  );
+    logic signed [WIDE_W-1:0] rounded;
+    rounded = (half + $signed(WIDE_W'(round))) >>> 1;
+    if (rounded > WIDE_W'((1 << (CARRIER_W - 1)) - 1)) begin
+      return CARRIER_W'((1 << (CARRIER_W - 1)) - 1);
+    end else if (rounded < -WIDE_W'(1 << (CARRIER_W - 1))) begin
+      return CARRIER_W'(-(1 << (CARRIER_W - 1)));
+    end
+    return rounded[CARRIER_W-1:0];
+  endfunction
+
   // The frequency wraps within half the point spacing per symbol, which keeps
   // the low 24 - m bits of the sum with their top bit as the sign. The sums
   // are therefore taken modulo 2^23 only.
@@ -137,6 +170,7 @@ module gdc_carrier
   logic signed [CARRIER_W-1:0] frequency [ENGINE_SLOTS];
   agc_sample_t                 previous [ENGINE_SLOTS];
   logic signed [ANGLE_W-1:0]   folded_previous [ENGINE_SLOTS];
+  logic [ACQUIRE_W-1:0]        acquire [ENGINE_SLOTS];
 
   logic                        timing_lock;
   logic                        carrier_lock;
@@ -145,6 +179,7 @@ module gdc_carrier
   assign store_state.frequency = frequency[store_slot];
   assign store_state.previous  = previous[store_slot];
   assign store_state.folded    = folded_previous[store_slot];
+  assign store_state.acquire   = acquire[store_slot];
 
   // ===========================================================================
   // Token line
@@ -168,10 +203,21 @@ module gdc_carrier
 
   always_ff @(posedge clk) begin
     carry_at[FIRST] <= '{slot: symbol_slot, meta: symbol_meta, mode: symbol_mode,
+                         row: schedule_row(symbol_mode.order, acquire[symbol_slot]),
                          timing_lock: timing_lock, carrier_lock: carrier_lock};
     for (int stage = FIRST + 1; stage <= LAST; stage++) begin
       carry_at[stage] <= carry_at[stage-1];
     end
+  end
+
+  // ===========================================================================
+  // Records since the restart
+  // ===========================================================================
+
+  logic [ACQUIRE_W-1:0] acquire_20;
+
+  always_ff @(posedge clk) begin
+    acquire_20 <= acquire[symbol_slot];
   end
 
   // ===========================================================================
@@ -222,6 +268,64 @@ module gdc_carrier
     sum_im_27     <= SUM_W'(im_cos_26) - SUM_W'(re_sin_26);
     rotated_28.re <= round_sample(CROSS_SUM_W'(sum_re_27), ROTATE_SHIFT);
     rotated_28.im <= round_sample(CROSS_SUM_W'(sum_im_27), ROTATE_SHIFT);
+  end
+
+  // ===========================================================================
+  // Cross-product frequency detector
+  // ===========================================================================
+
+  logic [CARRIER_W-1:0]          half_frequency;
+  logic signed [SINCOS_W-1:0]    half_sine;
+  logic signed [SINCOS_W-1:0]    half_cosine;
+  agc_sample_t                   on_time_20;
+  agc_sample_t                   middle_20;
+  logic signed [CROSS_W-1:0]     on_mid_re_re_21;
+  logic signed [CROSS_W-1:0]     on_mid_im_im_21;
+  logic signed [CROSS_W-1:0]     on_mid_im_re_21;
+  logic signed [CROSS_W-1:0]     on_mid_re_im_21;
+  logic signed [CROSS_SUM_W-1:0] turn_re_22;
+  logic signed [CROSS_SUM_W-1:0] turn_im_22;
+  agc_sample_t                   turn_23;
+  agc_sample_t                   turn_24;
+  agc_sample_t                   turn_25;
+  logic signed [PRODUCT_W-1:0]   turn_im_cos_26;
+  logic signed [PRODUCT_W-1:0]   turn_re_sin_26;
+  logic signed [SUM_W-1:0]       advance_27;
+  logic signed [AGC_W-1:0]       cross_line [28:44];
+
+  // Half the loop frequency, from the frequency that stands before the
+  // record's own update
+  assign half_frequency = CARRIER_W'(frequency[symbol_slot] >>> 1);
+
+  gdc_sincos u_half_sincos (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .valid (symbol_valid),
+    .phase (half_frequency),
+    .sin   (half_sine),
+    .cos   (half_cosine)
+  );
+
+  always_ff @(posedge clk) begin
+    on_time_20      <= symbol;
+    middle_20       <= symbol_middle;
+    on_mid_re_re_21 <= CROSS_W'(on_time_20.re) * CROSS_W'(middle_20.re);
+    on_mid_im_im_21 <= CROSS_W'(on_time_20.im) * CROSS_W'(middle_20.im);
+    on_mid_im_re_21 <= CROSS_W'(on_time_20.im) * CROSS_W'(middle_20.re);
+    on_mid_re_im_21 <= CROSS_W'(on_time_20.re) * CROSS_W'(middle_20.im);
+    turn_re_22      <= CROSS_SUM_W'(on_mid_re_re_21) + CROSS_SUM_W'(on_mid_im_im_21);
+    turn_im_22      <= CROSS_SUM_W'(on_mid_im_re_21) - CROSS_SUM_W'(on_mid_re_im_21);
+    turn_23.re      <= round_sample(turn_re_22, CROSS_SHIFT);
+    turn_23.im      <= round_sample(turn_im_22, CROSS_SHIFT);
+    turn_24         <= turn_23;
+    turn_25         <= turn_24;
+    turn_im_cos_26  <= PRODUCT_W'(turn_25.im) * PRODUCT_W'(half_cosine);
+    turn_re_sin_26  <= PRODUCT_W'(turn_25.re) * PRODUCT_W'(half_sine);
+    advance_27      <= SUM_W'(turn_im_cos_26) - SUM_W'(turn_re_sin_26);
+    cross_line[28]  <= round_sample(CROSS_SUM_W'(advance_27), TURN_SHIFT);
+    for (int stage = 29; stage <= 44; stage++) begin
+      cross_line[stage] <= cross_line[stage-1];
+    end
   end
 
   // ===========================================================================
@@ -320,8 +424,12 @@ module gdc_carrier
   // Phase error terms with the gear shift
   // ===========================================================================
 
-  logic [SHIFT_W-1:0]              kp_track;
-  logic [SHIFT_W-1:0]              ki_track;
+  gear_setting_t                   setting_41;
+  logic                            integral_42;
+  fll_detector_e                   detector_42;
+  logic [2:0]                      fll_offset_42;
+  fll_detector_e                   detector_43;
+  logic [2:0]                      fll_offset_43;
   logic signed [ANGLE_W-1:0]       phase_error_42;
   logic [SHIFT_W-1:0]              kp_42;
   logic [SHIFT_W-1:0]              ki_42;
@@ -329,25 +437,33 @@ module gdc_carrier
   logic signed [HALF_W-1:0]        half_integral_43;
   logic                            round_proportional_43;
   logic                            round_integral_43;
+  logic                            integral_43;
   logic signed [CARRIER_W-1:0]     proportional_line [44:49];
   logic signed [CARRIER_W-1:0]     integral_line [44:46];
 
+  assign setting_41 = carrier_gear(carry_at[41].mode.order, carry_at[41].row,
+                                   carry_at[41].carrier_lock);
+
   always_ff @(posedge clk) begin
-    kp_track <= SHIFT_W'(kp_shift) + SHIFT_W'(CARRIER_GEAR_KP);
-    ki_track <= SHIFT_W'(ki_shift) + SHIFT_W'(CARRIER_GEAR_KI);
+    kp_42         <= SHIFT_W'(kp_shift) + SHIFT_W'(setting_41.kp_offset);
+    ki_42         <= SHIFT_W'(ki_shift) + SHIFT_W'(setting_41.ki_offset);
+    integral_42   <= setting_41.integral;
+    detector_42   <= setting_41.detector;
+    fll_offset_42 <= setting_41.fll_offset;
+    detector_43   <= detector_42;
+    fll_offset_43 <= fll_offset_42;
   end
 
   assign phase_error_42 = folded_42 >>> carry_at[42].mode.order;
-  assign kp_42          = carry_at[42].carrier_lock ? kp_track : SHIFT_W'(kp_shift);
-  assign ki_42          = carry_at[42].carrier_lock ? ki_track : SHIFT_W'(ki_shift);
 
   always_ff @(posedge clk) begin
     half_proportional_43  <= half_shift(phase_error_42, kp_42);
     half_integral_43      <= half_shift(phase_error_42, ki_42);
     round_proportional_43 <= (kp_42 != '0);
     round_integral_43     <= (ki_42 != '0);
+    integral_43           <= integral_42;
     proportional_line[44] <= finish_shift(half_proportional_43, round_proportional_43);
-    integral_line[44]     <= finish_shift(half_integral_43, round_integral_43);
+    integral_line[44]     <= integral_43 ? finish_shift(half_integral_43, round_integral_43) : '0;
     for (int stage = 45; stage <= 49; stage++) begin
       proportional_line[stage] <= proportional_line[stage-1];
     end
@@ -363,7 +479,10 @@ module gdc_carrier
   logic signed [ANGLE_W-1:0]    fold_step_43;
   logic signed [TRIANGLE_W-1:0] triangle_44;
   logic signed [ANGLE_W-1:0]    frequency_error_44;
-  logic signed [HALF_W-1:0]     half_frequency_45;
+  logic [SHIFT_W-1:0]           frequency_shift_44;
+  fll_detector_e                detector_44;
+  logic signed [AGC_W-1:0]      detector_error_44;
+  logic signed [WIDE_W-1:0]     half_frequency_45;
   logic                         frequency_enable_45;
   logic signed [CARRIER_W-1:0]  frequency_term_46;
 
@@ -384,11 +503,22 @@ module gdc_carrier
 
   assign frequency_error_44 = ANGLE_W'(triangle_44 >>> carry_at[44].mode.order);
 
-  // The FLL runs in the acquisition gear only
+  // ===========================================================================
+  // FLL term in the detector of the gear
+  // ===========================================================================
+
   always_ff @(posedge clk) begin
-    half_frequency_45   <= half_shift(frequency_error_44, SHIFT_W'(fll_shift));
-    frequency_enable_45 <= (fll_shift != '0) && !carry_at[44].carrier_lock;
-    frequency_term_46   <= frequency_enable_45 ? finish_shift(half_frequency_45, 1'b1) : '0;
+    frequency_shift_44 <= SHIFT_W'(fll_shift) + SHIFT_W'(fll_offset_43);
+    detector_44        <= (fll_shift == '0) ? FLL_OFF : detector_43;
+  end
+
+  assign detector_error_44 = (detector_44 == FLL_CROSS) ? cross_line[44] :
+                                                          AGC_W'(frequency_error_44);
+
+  always_ff @(posedge clk) begin
+    half_frequency_45   <= wide_half_shift(detector_error_44, frequency_shift_44);
+    frequency_enable_45 <= (detector_44 != FLL_OFF) && (frequency_shift_44 < SHIFT_W'(TERM_LIMIT));
+    frequency_term_46   <= frequency_enable_45 ? wide_finish_shift(half_frequency_45, 1'b1) : '0;
   end
 
   // ===========================================================================
@@ -415,6 +545,9 @@ module gdc_carrier
   end
 
   always_ff @(posedge clk) begin
+    if (valid_at[20]) begin
+      acquire[carry_at[20].slot] <= (acquire_20 == '1) ? acquire_20 : acquire_20 + 1'b1;
+    end
     if (valid_at[28]) begin
       previous[carry_at[28].slot] <= rotated_28;
     end
@@ -432,6 +565,7 @@ module gdc_carrier
       phase[load_slot]           <= load_state.phase;
       previous[load_slot]        <= load_state.previous;
       folded_previous[load_slot] <= load_state.folded;
+      acquire[load_slot]         <= load_state.acquire;
     end
   end
 
@@ -451,6 +585,7 @@ module gdc_carrier
     .fold_valid            (valid_at[42]),
     .fold_slot             (carry_at[42].slot),
     .fold_eight            (carry_at[42].mode.order == ORDER_EIGHT),
+    .fold_hold             (!integral_42),
     .folded                (folded_42),
     .flag_slot             (symbol_slot),
     .timing_lock           (timing_lock),

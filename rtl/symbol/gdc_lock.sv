@@ -21,6 +21,7 @@ module gdc_lock
   input  logic                               fold_valid,
   input  slot_t                              fold_slot,
   input  logic                               fold_eight,
+  input  logic                               fold_hold,
   input  logic signed [ANGLE_W-1:0]          folded,
 
   // Flags as they stand
@@ -191,21 +192,26 @@ module gdc_lock
   logic                              carrier_valid_1;
   slot_t                             carrier_slot_1;
   logic                              carrier_eight_1;
+  logic                              carrier_hold_1;
   logic signed [GAP_W-1:0]           closeness_1;
   logic                              carrier_valid_2;
   slot_t                             carrier_slot_2;
   logic                              carrier_eight_2;
+  logic                              carrier_hold_2;
   logic signed [GAP_W-1:0]           lock_gap_2;
   logic                              carrier_valid_3;
   slot_t                             carrier_slot_3;
   logic                              carrier_eight_3;
+  logic                              carrier_hold_3;
   logic signed [GAP_W-1:0]           lock_step_3;
   logic                              carrier_valid_4;
   slot_t                             carrier_slot_4;
   logic                              carrier_eight_4;
+  logic                              carrier_hold_4;
   logic signed [LOCK_METRIC_W-1:0]   lock_next_4;
   logic                              carrier_valid_5;
   slot_t                             carrier_slot_5;
+  logic                              carrier_hold_5;
   logic                              above_5;
   logic                              below_5;
   logic signed [LOCK_METRIC_W-1:0]   lock_next;
@@ -233,22 +239,27 @@ module gdc_lock
   always_ff @(posedge clk) begin
     carrier_slot_1  <= fold_slot;
     carrier_eight_1 <= fold_eight;
+    carrier_hold_1  <= fold_hold;
     closeness_1     <= folded[ANGLE_W-1] ? GAP_W'(ON_POINT) + GAP_W'(folded) :
                                            GAP_W'(ON_POINT) - GAP_W'(folded);
 
     carrier_slot_2  <= carrier_slot_1;
     carrier_eight_2 <= carrier_eight_1;
+    carrier_hold_2  <= carrier_hold_1;
     lock_gap_2      <= closeness_1 - GAP_W'(lock_metric[carrier_slot_1]);
 
     carrier_slot_3  <= carrier_slot_2;
     carrier_eight_3 <= carrier_eight_2;
+    carrier_hold_3  <= carrier_hold_2;
     lock_step_3     <= GAP_W'(((GAP_W + 1)'(lock_gap_2) + LOCK_HALF) >>> LOCK_METRIC_SHIFT);
 
     carrier_slot_4  <= carrier_slot_3;
     carrier_eight_4 <= carrier_eight_3;
+    carrier_hold_4  <= carrier_hold_3;
     lock_next_4     <= lock_next;
 
     carrier_slot_5  <= carrier_slot_4;
+    carrier_hold_5  <= carrier_hold_4;
     above_5         <= LEVEL_W'(lock_next_4) >= (carrier_eight_4 ? eight_set : four_set);
     below_5         <= LEVEL_W'(lock_next_4) < (carrier_eight_4 ? eight_clear : four_clear);
   end
@@ -271,10 +282,10 @@ module gdc_lock
   end
 
   // A flag changes after LOCK_DWELL successive records on the other side of
-  // its level
+  // its level. A record of a gear without integral term never counts.
   logic counts_5;
 
-  assign counts_5 = carrier_flag[carrier_slot_5] ? below_5 : above_5;
+  assign counts_5 = !carrier_hold_5 && (carrier_flag[carrier_slot_5] ? below_5 : above_5);
 
   always_ff @(posedge clk) begin
     if (carrier_valid_5) begin

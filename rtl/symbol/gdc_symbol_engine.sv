@@ -243,8 +243,10 @@ module gdc_symbol_engine
       load_timing.middle          = staging[6][35:0];
       load_carrier.lock_metric    = staging[6][51:36];
       load_carrier.dwell          = staging[6][57:52];
+      load_carrier.acquire[11:8]  = staging[6][61:58];
       load_timing.previous        = staging[7][35:0];
       load_carrier.timing_metric  = staging[7][55:36];
+      load_carrier.acquire[7:0]   = staging[7][63:56];
     end else begin
       load_timing.restart_pending = 1'b1;
     end
@@ -486,9 +488,10 @@ module gdc_symbol_engine
                                 store_timing.window[2]};
       BEAT_W'(5): store_data = {2'b00, store_carrier.folded[15:8], store_carrier.previous.im,
                                 store_timing.window[3]};
-      BEAT_W'(6): store_data = {6'h00, store_carrier.dwell, store_carrier.lock_metric,
-                                store_timing.middle};
-      default:    store_data = {8'h00, store_carrier.timing_metric, store_timing.previous};
+      BEAT_W'(6): store_data = {2'b00, store_carrier.acquire[11:8], store_carrier.dwell,
+                                store_carrier.lock_metric, store_timing.middle};
+      default:    store_data = {store_carrier.acquire[7:0], store_carrier.timing_metric,
+                                store_timing.previous};
     endcase
   end
 

@@ -50,6 +50,8 @@ package gdc_symbol_pkg;
   localparam int LOCK_METRIC_W   = 16;
   localparam int DWELL_W         = $clog2(LOCK_DWELL);
 
+  localparam int ACQUIRE_W       = 12;
+
   typedef struct packed {
     logic [CARRIER_W-1:0]               phase;
     logic signed [CARRIER_W-1:0]        frequency;
@@ -58,6 +60,7 @@ package gdc_symbol_pkg;
     logic signed [TIMING_METRIC_W-1:0]  timing_metric;
     logic signed [LOCK_METRIC_W-1:0]    lock_metric;
     logic [DWELL_W-1:0]                 dwell;
+    logic [ACQUIRE_W-1:0]               acquire;
     logic                               timing_lock;
     logic                               carrier_lock;
   } carrier_state_t;
@@ -131,6 +134,82 @@ package gdc_symbol_pkg;
       end
     endcase
     return mode;
+  endfunction
+
+  // ===========================================================================
+  // Carrier loop gears
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    FLL_OFF    = 2'd0,
+    FLL_FOLDED = 2'd1,
+    FLL_CROSS  = 2'd2
+  } fll_detector_e;
+
+  // Offsets to the loop settings. A gear without integral term holds the
+  // carrier lock flag.
+  typedef struct packed {
+    logic [1:0]    kp_offset;
+    logic [2:0]    ki_offset;
+    logic          integral;
+    fll_detector_e detector;
+    logic [2:0]    fll_offset;
+  } gear_setting_t;
+
+  // A row of the schedule takes effect at its first record since the
+  // restart, with an acquisition gear and a tracking gear
+  typedef struct packed {
+    logic [ACQUIRE_W-1:0] first;
+    gear_setting_t        acquisition;
+    gear_setting_t        tracking;
+  } gear_row_t;
+
+  localparam int EIGHT_ROWS = 7;
+
+  typedef logic [$clog2(EIGHT_ROWS)-1:0] schedule_row_t;
+
+  localparam gear_setting_t FOLDED_WIDE  = '{2'd0, 3'd0, 1'b1, FLL_FOLDED, 3'd0};
+  localparam gear_setting_t CROSS_WIDE   = '{2'd1, 3'd0, 1'b0, FLL_CROSS,  3'd3};
+  localparam gear_setting_t CROSS_NARROW = '{2'd1, 3'd0, 1'b0, FLL_CROSS,  3'd6};
+  localparam gear_setting_t TRACK_WIDE   = '{2'd1, 3'd2, 1'b1, FLL_OFF,    3'd0};
+  localparam gear_setting_t TRACK_NARROW = '{2'd3, 3'd5, 1'b1, FLL_OFF,    3'd0};
+
+  // Schedule of 8PSK, row 0 being that of the other orders
+  localparam gear_row_t [EIGHT_ROWS-1:0] EIGHT_SCHEDULE = {
+    gear_row_t'{12'd3392, '{2'd3, 3'd5, 1'b1, FLL_OFF, 3'd0}, TRACK_NARROW},
+    gear_row_t'{12'd2816, '{2'd2, 3'd3, 1'b1, FLL_OFF, 3'd0}, TRACK_NARROW},
+    gear_row_t'{12'd2240, '{2'd1, 3'd2, 1'b1, FLL_OFF, 3'd0}, TRACK_NARROW},
+    gear_row_t'{12'd1792, '{2'd0, 3'd1, 1'b1, FLL_OFF, 3'd0}, TRACK_NARROW},
+    gear_row_t'{12'd704,  CROSS_NARROW,                       TRACK_WIDE},
+    gear_row_t'{12'd320,  CROSS_WIDE,                         TRACK_WIDE},
+    gear_row_t'{12'd0,    FOLDED_WIDE,                        TRACK_WIDE}
+  };
+
+  // Last row whose first record is at most the count
+  function automatic schedule_row_t schedule_row(
+    input fold_order_t          order,
+    input logic [ACQUIRE_W-1:0] count
+  );
+    schedule_row_t row;
+    row = '0;
+    if (order == ORDER_EIGHT) begin
+      for (int index = 1; index < EIGHT_ROWS; index++) begin
+        if (count >= EIGHT_SCHEDULE[index].first) begin
+          row = schedule_row_t'(index);
+        end
+      end
+    end
+    return row;
+  endfunction
+
+  function automatic gear_setting_t carrier_gear(
+    input fold_order_t order,
+    input schedule_row_t       row,
+    input logic        locked
+  );
+    schedule_row_t index;
+    index = (order == ORDER_EIGHT) ? row : '0;
+    return locked ? EIGHT_SCHEDULE[index].tracking : EIGHT_SCHEDULE[index].acquisition;
   endfunction
 
   // Record fields that travel with an on-time interpolant
