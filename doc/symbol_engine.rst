@@ -629,7 +629,8 @@ NCO ``eta``, ``hold``             1       3        Step ``k + 1``, clocks 16 and
 Timing filter ``v``               1       26       Step ``k + 2``, clock 33 (not step ``k + 1``)
 ``integ``, ``ymid``, ``yprev``    19, 25  19, 25   Next interpolant, 16 clocks later or more
 Carrier ``theta``                 19, 49  49       Next on-time interpolant, clock 51 or later
-Carrier ``freq``                  47      48       Next on-time interpolant
+Carrier ``freq``                  19, 47  48       Next on-time interpolant, clock 51 or later
+Record count ``acquire``          19      20       Next on-time interpolant
 Differential ``zprev``            28      28       Next on-time interpolant
 Folded angle ``psiprev``          42      42       Next on-time interpolant
 Timing lock flag                  19      25       Next on-time interpolant
@@ -652,6 +653,16 @@ symbol is ready at clock 33. Every stage holds one multiply or one add, except
 the phase update, which adds ``freq`` and the proportional term to ``theta`` in
 one 24-bit stage as in the earlier release. The last write lands at clock 49,
 so a slot waits four visits after its last step before its context is stored.
+
+The row of the gear schedule is chosen at clock 20 from ``acquire`` and the
+order, and travels with the symbol. The gain shifts of the gear are formed at
+clock 42 and the FLL shift at clock 44. The cross-product detector takes ``q``
+and ``ymid`` at clock 20, forms its four products at clock 21, their sums at
+clock 22 and ``u`` at clock 23. A second sine and cosine generator takes
+``(freq >> 1) mod 2^24`` at clock 19 and gives ``s2`` and ``c2`` at clock 25,
+so the two products of ``fx`` are formed at clock 26, their difference at
+clock 27 and ``fx`` at clock 28. ``fx`` is held until clock 44, where the FLL
+takes the detector of its gear.
 
 The sample buffers of the 16 slots form one array of 1,024 words of
 ``2 COND_W`` bits in the one-read one-write RAM wrapper, written by the stream
