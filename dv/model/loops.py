@@ -35,6 +35,7 @@ SWEEP_HZ    = (0, 25, 50, 100, 150, 200, 300)
 SWEEP_SPAN  = 400
 STATS_SPAN  = 20000
 STATS_HZ    = 100
+SEED_SETS   = 4
 QPSK_BITS   = np.array([0b00, 0b01, 0b11, 0b10])
 QUADRANT    = np.array([0, 1, 3, 2])
 
@@ -446,7 +447,9 @@ def wrong_mod_cases(symbols=QUIET_SPAN, seed=800):
 
 
 def long_cases(symbols=LONG_SPAN, seed=100):
-    return [case for case in lock_cases(symbols, seed, mods=(symbol.MOD_8PSK,), levels=(10.0,))]
+    """The 8PSK 10 dB cases of the lock table, with their seeds, over more symbols."""
+    return [case for case in lock_cases(symbols, seed)
+            if case.mod == symbol.MOD_8PSK and case.esn0_db == 10.0]
 
 
 def sweep_cases(carrier_hz, symbols=SWEEP_SPAN, seed=900):
@@ -597,7 +600,7 @@ def main():
     parser.add_argument("--skip-long", action="store_true",
                         help="leave out the 8PSK 10 dB run over 5,000 symbols and the sweep")
     parser.add_argument("--compare-detectors", action="store_true",
-                        help="8PSK 10 dB over 5,000 symbols with either FLL detector, two seeds")
+                        help="8PSK 10 dB over 5,000 symbols with either FLL detector, four seeds")
     parser.add_argument("--detector-stats", action="store_true",
                         help="slope and noise of both frequency detectors at 8PSK 10 dB")
     parser.add_argument("--config", nargs="*", default=[], metavar="FIELD=VALUE",
@@ -618,7 +621,8 @@ def main():
                 print("Frequency detectors at 8PSK 10 dB, 25 kbaud, loop held, per record")
                 print("\n".join(detector_stats(pool)))
             if args.compare_detectors:
-                cases = long_cases() + long_cases(seed=1100)
+                cases = [case for seed in range(100, 100 + 1000 * SEED_SETS, 1000)
+                         for case in long_cases(seed=seed)]
                 for name, gears in (("cross product", symbol.CARRIER_GEARS[3]),
                                     ("folded", folded_gears())):
                     results = list(pool.map(partial(run_case, cfg=cfg, gears=gears), cases))
