@@ -262,7 +262,8 @@ of the channel carries the carrier lock flag.
 The tests are listed below. The rate columns are 25 kbaud with no half-band,
 12.5 kbaud with one and 6.25 kbaud with two, and the offsets take the four
 sign pairs of +/-200 ppm and +/-300 Hz. Every lock case runs for 800 symbols
-and every negative case for 2,000.
+and every negative case for 2,000, except ``lock_8psk_10_long``, whose late
+lock limit is 5,000 symbols (``+lock_target=5000``).
 
 ========================  ====================================================
 Test                      Cases
@@ -271,6 +272,7 @@ Test                      Cases
 ``lock_qpsk_16``          QPSK at 16 dB, the same 12 and one input 18 dB above
                           the AGC output level
 ``lock_8psk_10``          8PSK at 10 dB, 12 cases
+``lock_8psk_10_long``     The 12 cases of ``lock_8psk_10`` over 5,000 symbols
 ``lock_8psk_16``          8PSK at 16 dB, 12 cases and one high input
 ``lock_bpsk``             BPSK at 10 dB, 12 cases
 ``lock_pi4qpsk``          pi/4-QPSK at 10 dB, 12 cases
@@ -289,5 +291,6 @@ Test                      Cases
 
 The BER reference is the closed form Q(sqrt(2 Eb/N0)), evaluated with SciPy
 when the vectors are written. The same cases run on the model alone with
-``make model-loops``, which prints the lock table, the negative cases and the
-QPSK curve.
+``make model-loops``, which prints the lock table, the negative cases, the
+QPSK curve, the 8PSK cases at 10 dB over 5,000 symbols and the number of those
+cases that lock within 300 symbols at carrier offsets from 0 to 300 Hz.
