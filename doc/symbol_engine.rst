@@ -508,7 +508,8 @@ linearly to -16,384 at the midpoint between two points:
 with ``LOCK_METRIC_SHIFT`` = 5, a time constant of 32 symbols. With
 ``L = carrier_lock_threshold``, the set level is ``Ls = L`` for ``m`` of 1 or 2
 and ``Ls = L >> 1`` for ``m`` of 3, and the clear level is
-``Lc = Ls - (Ls >> 2)``. A record counts against the flag when
+``Lc = Ls - (Ls >> 2)`` for ``m`` of 1 or 2 and ``Lc = Ls >> 1`` for ``m`` of 3.
+A record counts against the flag when
 ``lmetric >= Ls`` while ``carrier_lock`` is 0, or when ``lmetric < Lc`` while
 it is 1, using the new ``lmetric``. Then
 
@@ -524,6 +525,10 @@ without integral term (section 7) never counts, so it sets ``dwell`` to 0 and
 the flag stays 0. A first-order loop with the cross-product FLL follows the
 carrier closely enough to set the flag while its frequency is still too far
 off for the tracking gear to hold, which then slips.
+
+The metric of a held 8PSK carrier at 10 dB, about 2,500 in the narrowest gear,
+lies within one RMS of the 8PSK set level, so the clear level of 8PSK is half
+its set level, to keep the flag of a held carrier from clearing.
 
 For a folded angle spread evenly over the turn the mean of ``cl`` is 0. That is
 the case for noise alone, for a signal whose carrier is not yet acquired, and

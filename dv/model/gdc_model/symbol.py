@@ -316,8 +316,12 @@ def carrier_lock_update(flag, dwell, lmetric, threshold, order_exponent):
     """Flag and dwell after one record, from the record's new lmetric."""
     if threshold == 0:
         return 0, 0
-    set_level = threshold >> 1 if order_exponent == 3 else threshold
-    clear_level = set_level - (set_level >> 2)
+    if order_exponent == 3:
+        set_level = threshold >> 1
+        clear_level = set_level >> 1
+    else:
+        set_level = threshold
+        clear_level = set_level - (set_level >> 2)
     counts = lmetric < clear_level if flag else lmetric >= set_level
     if not counts:
         return flag, 0

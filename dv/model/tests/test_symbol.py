@@ -147,11 +147,12 @@ def test_carrier_lock_dwell():
     flag, dwell = symbol.carrier_lock_update(0, 40, 4095, 4096, 2)
     assert (flag, dwell) == (0, 0)
 
-    # Clear below three quarters of the set level, and half levels for m of 3
+    # Clear below three quarters of the set level, for m of 3 half set and clear levels
     assert symbol.carrier_lock_update(1, 63, 3072, 4096, 2) == (1, 0)
     assert symbol.carrier_lock_update(1, 63, 3071, 4096, 2) == (0, 0)
     assert symbol.carrier_lock_update(0, 63, 2048, 4096, 3) == (1, 0)
-    assert symbol.carrier_lock_update(1, 10, 1535, 4096, 3) == (1, 11)
+    assert symbol.carrier_lock_update(1, 10, 1023, 4096, 3) == (1, 11)
+    assert symbol.carrier_lock_update(1, 10, 1024, 4096, 3) == (1, 0)
     assert symbol.carrier_lock_update(1, 10, 5000, 0, 2) == (0, 0)
 
 
