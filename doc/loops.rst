@@ -8,12 +8,15 @@ Loop Performance
 
 The carrier loop of the symbol engine measures the angle of every derotated
 symbol and folds it by the number of constellation points, so its phase
-detector, its frequency detector and its lock detector are free of the data
-and of the signal level. The loop acquires with a wide second-order loop and an
-FLL, and shifts to a narrower loop without the FLL once the carrier lock flag
-is set. The Symbol Engine section, Carrier Loop to Lock Detectors, gives the
-arithmetic. This section gives the reasons for the design, the conditions of
-the measurements and their results.
+detector, its folded frequency detector and its lock detector are free of the
+data and of the signal level. BPSK and the 4-point modulations acquire with a
+wide second-order loop and an FLL, and shift to a narrower loop without the FLL
+once the carrier lock flag is set. 8PSK starts in the same gear and, if it has
+not locked by symbol 320, follows a schedule of gears by symbol count: a
+cross-product FLL with a first-order loop, then second-order loops that narrow
+in four steps. The Symbol Engine section, Carrier Loop to Lock Detectors, gives
+the arithmetic. This section gives the reasons for the design, the conditions
+of the measurements and their results.
 
 The requirements are lock within 300 symbols for QPSK and 8PSK at Es/N0 of 10
 and 16 dB with +/-200 ppm rate offset and +/-300 Hz carrier offset, and a QPSK
@@ -22,31 +25,101 @@ bit error rate after lock within 0.5 dB of theory at 1e-3.
 1 Design
 ========
 
-**Frequency detector.** The largest offset of the requirements, 300 Hz at
-6.25 kbaud, turns the carrier by 17.3 degrees per symbol. The earlier loop
-took a hard decision on the phase step between successive symbols and used the
-distance to the decided step as the frequency error. For 8PSK at 10 dB the
-phase step carries the noise of two symbols, about 18 degrees RMS, against a
-decision sector of plus or minus 22.5 degrees, so the decided step is often
-wrong and the mean error is nearly flat in the offset. The folded angle
-removes the data without a decision, and the triangle of the folded step gives
-a step near the sector edge, which is as likely to be noise as offset, almost
-no weight. Both detectors keep their sign up to half the point spacing per
-symbol. At 10 dB the folded 8PSK angle is itself spread over nearly the whole
-turn (eight times 12.8 degrees RMS), and every detector that compares
-successive symbols is then mostly noise. A frequency estimate at this level
-needs a coherent average over many symbols, which the offset prevents until it
-has been removed.
+**Frequency detectors.** The largest offset of the requirements, 300 Hz at
+6.25 kbaud, turns the carrier by 17.3 degrees per symbol. The folded detector
+takes the triangle of the step of the folded angle between successive
+symbols. It needs no decision, but it keeps its sign only up to half the point
+spacing per symbol, and at 8PSK 10 dB the folded angle is spread over nearly
+the whole turn (eight times 12.8 degrees RMS), so the step of two such angles
+is mostly noise. The cross-product detector multiplies the on-time interpolant
+by the conjugate of the mid interpolant half a symbol earlier. The data term
+of that product has no mean for any constellation, so its mean follows the
+offset up to half a turn per symbol without folding, and its noise is mostly
+the data term itself, whatever the level.
 
-**Gear shift.** The acquisition gear has four times the integral gain and
-twice the proportional gain of the tracking gear, and the FLL. The tracking
-gear keeps the phase jitter, and with it the QPSK loss, low. The carrier lock
-flag selects the gear, so the gear changes with the same dwell as the flag.
+The table gives both detectors with the carrier loop held, for 8PSK at 10 dB
+and 25 kbaud (``python3 dv/model/loops.py --detector-stats``). The slope is the
+mean output per unit of phase advance, taken between -100 and +100 Hz, and the
+spread is the RMS output at 0 Hz divided by the slope.
+
+=============  =====  ======  ==============  ==================  ==================
+Detector       Slope  Noise   Spread          Symbols for 1 deg   Symbols for 0.5 deg
+=============  =====  ======  ==============  ==================  ==================
+Folded         0.043  1,186   152 deg/symbol  23,040              92,158
+Cross product  1.522  24,567  89 deg/symbol   7,859               31,436
+=============  =====  ======  ==============  ==================  ==================
+
+**Estimation limit.** A frequency estimate from N independent outputs has an
+RMS error of the spread divided by the square root of N. With the cross
+product, 300 symbols give 5.1 degrees per symbol RMS, more than the whole
+offset at 25 kbaud (4.3 degrees per symbol) and a third of it at 6.25 kbaud.
+The narrowest gear that holds the 8PSK carrier at 10 dB (``pll_kp_shift`` 5,
+``pll_ki_shift`` 11) pulls in 0.3 to 0.7 degrees per symbol, and the next
+wider one (4, 9) about 1.4 degrees per symbol, in runs of the model outside the
+make targets. The cross product reaches 1 degree RMS only after about 7,900
+symbols, and the folded detector after about 23,000. The carrier lock flag needs its 64-record dwell on top of that,
+with the held metric (about 2,500 in the narrow gear) little above its set
+level of 2,048, and took 466 and 611 symbols from restart at 25 kbaud with no
+offset at all and the narrow gear from the start, in runs of the model outside
+the make targets. At this level no detector that compares symbols within one
+symbol of each other leaves any part of 300 symbols for the lock, and the
+estimate needs more than one order of magnitude more symbols than the target.
+
+**Acquisition schedule.** The gear steps by the count of symbols since the
+restart while the carrier lock flag is 0, and the flag still selects the
+tracking gear. The steps for 8PSK, with the loop settings at their reset
+values, are listed below.
+
+=======  ==============  =========  =========  ================  =============
+Row      First symbol    kp shift   ki shift   FLL               Tracking
+=======  ==============  =========  =========  ================  =============
+0        0               2          6          Folded, 2^-4      3, 8
+1        320             3          none       Cross, 2^-7       3, 8
+2        704             3          none       Cross, 2^-10      3, 8
+3        1,792           2          7          none              5, 11
+4        2,240           3          8          none              5, 11
+5        2,816           4          9          none              5, 11
+6        3,392           5          11         none              5, 11
+=======  ==============  =========  =========  ================  =============
+
+Row 0 is the gear of the earlier loop, which acquires 8PSK at 16 dB within 300
+symbols, so those lock times do not change. Rows 1 and 2 pull the frequency in
+with the cross product, first fast and then with a longer average. Their
+first-order loop keeps the lock flag from being set, because such a loop
+follows the carrier closely enough to set it while the frequency error is
+still beyond the reach of the tracking gear. Rows 3 to 6 narrow the
+second-order loop, each pulling in what the wider one left, to the gear that
+holds the carrier. The tracking gear narrows at row 3, so a channel locked at
+16 dB in row 0 settles its frequency in the wider tracking gear first. BPSK,
+QPSK, pi/4-QPSK and DQPSK keep the single gear of the earlier loop, so their
+records are unchanged.
+
+The step points and gains were chosen on the model over 5,000 symbols. In runs
+outside the make targets on 24 cases, step points moved by 250 to 500 symbols
+or a third cross-product stage gave 10 to 11 locks without slip against 12 for
+the table, a difference smaller than the spread between seed sets, so the
+schedule is not fitted to the cases of the tests.
+
+**Detector comparison.** The schedule was run with each detector in rows 1
+and 2, the folded one with its FLL shifts 5 lower to make up for its slope
+(``python3 dv/model/loops.py --compare-detectors``, 24 cases over 5,000
+symbols, four seed sets of the 12 lock cases, 48 cases in all). The table
+counts the cases that set both flags without a slip or a false lock in the
+5,000 symbols, and among them those whose flags never dropped afterwards.
+
+=============  ==================  ===============
+FLL detector   Locked, no slip     Also no drop
+=============  ==================  ===============
+Cross product  24 of 48            8
+Folded         14 of 48            5
+=============  ==================  ===============
+
+The cross-product detector acquires more cases and is kept.
 
 **Frequency wrap.** The loop frequency wraps within half the point spacing per
 symbol. A loop whose frequency is one point spacing per symbol away from the
 signal turns every symbol by exactly one point, and every per-symbol statistic
-then looks locked. That false lock set both flags of the earlier loop at
+then looks locked. That false lock set both flags of an earlier loop at
 8PSK, 16 dB, 6.25 kbaud, +200 ppm and +300 Hz with a symbol error rate of
 0.78. In the wrapped range the state does not exist. A clamp at the same limit
 was tried first on the model, and a loop that noise had pushed the wrong way
@@ -101,8 +174,9 @@ The lock time is the number of the first record that carries both the timing
 lock and the carrier lock flag, counted from the restart record 0. The miss
 rules (late lock, drop, slip and false lock) are those of the Test Plan, Loop
 Tests. Every case ran for 800 symbols on the RTL of ``gdc_symbol_engine`` in
-the loop testbench (``make test``), and every record and final status beat
-matched the transaction model.
+the loop testbench (the ``loops`` tests of ``make test``, run as
+``python3 dv/run_tests.py loops``) with the acquisition schedule, and every
+record and final status beat matched the transaction model.
 
 The table gives the lock time in symbols per case, at the reset values of
 the loop settings. None marks a case that never set both flags. No case
@@ -148,8 +222,52 @@ and 163 symbols.
 
 QPSK at 10 and 16 dB, 8PSK at 16 dB and BPSK meet the 300-symbol target in
 every case, with 292 symbols as the latest (8PSK, 16 dB, 6.25 kbaud,
-+200 ppm, +300 Hz, the false lock of the earlier loop). 8PSK at 10 dB never
-locks, one pi/4-QPSK case and two DQPSK cases lock late (section 5).
++200 ppm, +300 Hz, the false lock of an earlier loop). 8PSK at 10 dB does not
+lock within 800 symbols, and one pi/4-QPSK case and two DQPSK cases lock late
+(section 5). The schedule leaves BPSK, QPSK, pi/4-QPSK and DQPSK in their
+single gear, and their lock times, run again after the change, are those of
+the earlier loop. 8PSK at 16 dB locks in row 0, before the schedule steps,
+and its lock times are also unchanged.
+
+**8PSK at 10 dB over 5,000 symbols.** The same 12 cases ran for 5,000 symbols
+on the RTL (test ``lock_8psk_10_long`` of ``python3 dv/run_tests.py loops``),
+and every record and status beat matched the model. The table gives the lock
+time in symbols, and for the cases that locked the number of later drops of
+a flag, of slips and of blocks with a false lock. The rate column is the
+offset of ``rate_step`` in ppm.
+
+===========  ======  ========  =====  =====  =====  =====
+Symbol rate  Rate    Carrier   Lock   Drops  Slips  False
+===========  ======  ========  =====  =====  =====  =====
+25 kbaud     +200    +300 Hz   none
+25 kbaud     -200    -300 Hz   none
+25 kbaud     +200    -300 Hz   none
+25 kbaud     -200    +300 Hz   2,084  1      1      2
+12.5 kbaud   +200    +300 Hz   none
+12.5 kbaud   -200    -300 Hz   2,073  1      0      0
+12.5 kbaud   +200    -300 Hz   2,910  0      0      0
+12.5 kbaud   -200    +300 Hz   2,677  1      2      2
+6.25 kbaud   +200    +300 Hz   2,640  0      0      0
+6.25 kbaud   -200    -300 Hz   none
+6.25 kbaud   +200    -300 Hz   2,316  0      0      0
+6.25 kbaud   -200    +300 Hz   3,296  1      0      0
+===========  ======  ========  =====  =====  =====  =====
+
+Seven of the 12 cases set both flags within 5,000 symbols, from symbol 2,073
+to 3,296. Three of them hold both flags from then on without a slip, which
+passes the rule of the test with a 5,000-symbol limit. Two clear a flag once
+after lock while the carrier stays held, and two slip. The other five do not
+lock in 5,000 symbols.
+
+**Carrier offset at 300 symbols.** The model ran the 12 cases of 8PSK at
+10 dB (both rate offsets, both carrier signs, the three rate columns) at
+carrier offsets of 0, 25, 50, 100, 150, 200 and 300 Hz over 400 symbols
+(``make model-loops``). No case locked within 300 symbols at any offset, so
+there is no carrier offset, not even 0 Hz, at which all cases lock within
+300 symbols. The estimation limit of section 1 explains the miss at the
+larger offsets. At 0 Hz the 320 symbols of row 0, whose wide loop slips at
+this level, and the 64-record dwell of the flag, whose metric lies close to
+its set level, leave no room in 300 symbols.
 
 Noise alone, in every modulation setting and rate column (15 channels), and
 an 8PSK signal read as QPSK at 10 and 16 dB (24 cases) set no carrier lock
@@ -185,24 +303,21 @@ symbols gave 58 errors in 75,552 bits (7.68e-4), below the 1e-3 limit.
 The cases below miss the lock target and are listed in the known issues of
 the testbench.
 
-**8PSK at 10 dB** (``lock_8psk_10``, 0 of 12 cases). The carrier is not
-acquired at any rate, and the carrier lock flag is never set. The figures of
-this paragraph come from runs of the model outside the make targets. The loop
-was run on the model with the acquisition gear held (carrier lock threshold 0)
-and the offsets removed: at the reset gains it slips, and only a gear of
-``pll_kp_shift`` 5 and ``pll_ki_shift`` 11 or narrower holds the carrier,
-which then cannot pull in even 50 Hz at 25 kbaud. Two designs were tried on
-the model beyond the one specified: the FLL at ``fll_shift`` 0 to 8 with
-acquisition gears of ``pll_kp_shift`` 2 to 5, and a phase detector on the
-angle of a running mean of the folded vector over 4 to 16 symbols, which
-averages the noise before the angle is taken. Neither acquired a single case.
-At this level the folded 8PSK angle is spread over most of the turn, so any
-detector that needs no decision sees mostly noise, and one that takes
-decisions is wrong too often while the carrier still turns. The mean of the
-lock metric of a held carrier, at most about 2,700 (Symbol Engine section,
-Lock Detectors), also lies within three times the RMS noise of the metric for
-a spread angle, about 1,200, so a flag at this level would also set on
-noise. Best figure: none of the 12 cases locks.
+**8PSK at 10 dB** (``lock_8psk_10``, 0 of 12 cases, and
+``lock_8psk_10_long``, 3 of 12). No case locks within 300 symbols, or within
+the 800 symbols of ``lock_8psk_10``, at any carrier offset from 0 to 300 Hz
+(``make model-loops``). The miss is set by the estimation limit of section 1.
+A frequency estimate at this level needs about 7,900 symbols of the
+cross-product detector for an error of 1 degree per symbol RMS, against the
+300 symbols of the target, and the lock flag needs a further 64-record dwell
+on a metric close to its set level. Over 5,000 symbols the schedule locks 7
+of the 12 cases on the RTL (``python3 dv/run_tests.py loops``, test
+``lock_8psk_10_long``), 3 of them without a later drop or slip. Two designs
+before the schedule were tried on the model and acquired no case: the FLL at
+``fll_shift`` 0 to 8 with acquisition gears of ``pll_kp_shift`` 2 to 5, and a
+phase detector on the angle of a running mean of the folded vector over 4 to
+16 symbols. Best figures: 0 of 12 within 300 symbols, 7 of 12 within 5,000
+symbols (3 of 12 without a drop or slip), earliest lock at symbol 2,073.
 
 **pi/4-QPSK at 10 dB** (``lock_pi4qpsk``, 11 of 12). The 25 kbaud case at
 -200 ppm and -300 Hz locks at symbol 455. Its timing lock flag is first set
@@ -221,19 +336,28 @@ DQPSK case comes from the timing loop, whose gains were left as they were.
 
 The table lists the runs that produced these figures.
 
-=================================  ==================================================
-Command                            Result
-=================================  ==================================================
-``make test``                      Loop testbench among the others, figures of
-                                   sections 3 and 4 from its ``loops`` tests
-``python3 dv/run_tests.py loops``  The loop tests alone, with the build
-``make model-loops``               The same cases on the model alone
-=================================  ==================================================
+=================================================  ========================================
+Command                                            Result
+=================================================  ========================================
+``make test``                                      Loop testbench among the others, figures
+                                                   of sections 3 and 4 from its ``loops``
+                                                   tests
+``python3 dv/run_tests.py loops``                  The loop tests alone, with the build
+``make model-loops``                               The same cases on the model alone, the
+                                                   8PSK 10 dB cases over 5,000 symbols and
+                                                   the carrier offset sweep of section 3
+``python3 dv/model/loops.py --detector-stats``     Slope and noise of both frequency
+                                                   detectors (section 1)
+``python3 dv/model/loops.py --compare-detectors``  The schedule with either frequency
+                                                   detector, 48 cases over 5,000 symbols
+                                                   (section 1)
+=================================================  ========================================
 
 The loop tests are ``lock_qpsk_10``, ``lock_qpsk_16``, ``lock_8psk_10``,
-``lock_8psk_16``, ``lock_bpsk``, ``lock_pi4qpsk``, ``lock_dqpsk``,
-``no_lock_noise``, ``no_lock_8psk_as_qpsk``, ``no_lock_qpsk_as_8psk``,
-``ber`` and ``ber_curve``, as described in the Test Plan, Loop Tests. Other
+``lock_8psk_10_long``, ``lock_8psk_16``, ``lock_bpsk``, ``lock_pi4qpsk``,
+``lock_dqpsk``, ``no_lock_noise``, ``no_lock_8psk_as_qpsk``,
+``no_lock_qpsk_as_8psk``, ``ber`` and ``ber_curve``, as described in the Test
+Plan, Loop Tests. Other
 loop settings are given to the model as ``--config FIELD=VALUE``, for example
 ``python3 dv/model/loops.py --config pll_kp_shift=3``.
 
