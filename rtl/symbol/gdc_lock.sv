@@ -103,14 +103,14 @@ module gdc_lock
     end
   end
 
-  // Eight-point constellations take half the level
+  // Eight-point constellations take half the level, and clear at half that
   always_ff @(posedge clk) begin
     timing_set   <= THRESHOLD_W'(timing_threshold);
     timing_clear <= THRESHOLD_W'(timing_threshold) - THRESHOLD_W'(timing_threshold >> 2);
     four_set     <= LEVEL_W'(carrier_threshold);
     four_clear   <= LEVEL_W'(carrier_threshold) - LEVEL_W'(carrier_threshold >> 2);
     eight_set    <= LEVEL_W'(carrier_threshold >> 1);
-    eight_clear  <= LEVEL_W'(carrier_threshold >> 1) - LEVEL_W'(carrier_threshold >> 3);
+    eight_clear  <= LEVEL_W'(carrier_threshold >> 2);
   end
 
   // ===========================================================================
