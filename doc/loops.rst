@@ -110,8 +110,8 @@ counts the cases that set both flags without a slip or a false lock in the
 =============  ==================  ===============
 FLL detector   Locked, no slip     Also no drop
 =============  ==================  ===============
-Cross product  24 of 48            8
-Folded         14 of 48            5
+Cross product  24 of 48            15
+Folded         15 of 48            12
 =============  ==================  ===============
 
 The cross-product detector acquires more cases and is kept.
