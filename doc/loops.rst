@@ -130,7 +130,12 @@ instead.
 It is 0 for an angle spread over the turn, whatever its cause: noise alone, a
 carrier not yet acquired, or a modulation with more points than the setting.
 The flag changes only after 64 successive records on the other side of its
-level, and its clear level is three quarters of its set level. A lock on a
+level, and its clear level is three quarters of its set level, or half of it
+for 8PSK. The metric of a held 8PSK carrier at 10 dB lies within one RMS of
+the set level, and with the clear level at three quarters the flag of a held
+carrier cleared in five of the seven cases of ``lock_8psk_10_long`` that
+locked. With the clear level at half, 15 rather than 8 of the 48 cases of the
+detector comparison held both flags to the end. A lock on a
 constellation turned by a multiple of the point spacing, and a lock of a
 constellation whose points are a subset of those of the setting, cannot be
 told from a correct lock and are not flagged as false. In the second case the
