@@ -324,6 +324,12 @@ phase detector on the angle of a running mean of the folded vector over 4 to
 16 symbols. Best figures: 0 of 12 within 300 symbols, 7 of 12 within 5,000
 symbols (3 of 12 without a drop or slip), earliest lock at symbol 2,073.
 
+**Acquisition after a lost lock.** The schedule runs once from each restart,
+and its count saturates. An 8PSK carrier lost after symbol 3,392 is acquired
+again only in the narrowest gear, which pulls in 0.3 to 0.7 degrees per
+symbol, so a larger frequency step needs a restart. This follows from the
+specification and was not tested.
+
 **pi/4-QPSK at 10 dB** (``lock_pi4qpsk``, 11 of 12). The 25 kbaud case at
 -200 ppm and -300 Hz locks at symbol 455. Its timing lock flag is first set
 at symbol 367, and the carrier locks 88 symbols later.
