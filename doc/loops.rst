@@ -54,16 +54,17 @@ RMS error of the spread divided by the square root of N. With the cross
 product, 300 symbols give 5.1 degrees per symbol RMS, more than the whole
 offset at 25 kbaud (4.3 degrees per symbol) and a third of it at 6.25 kbaud.
 The narrowest gear that holds the 8PSK carrier at 10 dB (``pll_kp_shift`` 5,
-``pll_ki_shift`` 11) pulls in 0.3 to 0.7 degrees per symbol, and the next
-wider one (4, 9) about 1.4 degrees per symbol, in runs of the model outside the
-make targets. The cross product reaches 1 degree RMS only after about 7,900
-symbols, and the folded detector after about 23,000. The carrier lock flag needs its 64-record dwell on top of that,
-with the held metric (about 2,500 in the narrow gear) little above its set
-level of 2,048, and took 466 and 611 symbols from restart at 25 kbaud with no
-offset at all and the narrow gear from the start, in runs of the model outside
-the make targets. At this level no detector that compares symbols within one
-symbol of each other leaves any part of 300 symbols for the lock, and the
-estimate needs more than one order of magnitude more symbols than the target.
+``pll_ki_shift`` 11) pulls in 0.3 to 0.7 degrees per symbol, and the next wider
+one (4, 9) about 1.4 degrees per symbol, in runs of the model outside the make
+targets. The cross product reaches 1 degree RMS only after about 7,900 symbols,
+and the folded detector after about 23,000. The carrier lock flag needs its
+64-record dwell on top of that, with the held metric (about 2,500 in the narrow
+gear) little above its set level of 2,048, and took 466 and 611 symbols from
+restart at 25 kbaud with no offset at all and the narrow gear from the start,
+in runs of the model outside the make targets. At this level no detector that
+compares symbols within one symbol of each other leaves any part of 300 symbols
+for the lock, and the estimate needs more than one order of magnitude more
+symbols than the target.
 
 **Acquisition schedule.** The gear steps by the count of symbols since the
 restart while the carrier lock flag is 0, and the flag still selects the
@@ -102,8 +103,8 @@ schedule is not fitted to the cases of the tests.
 
 **Detector comparison.** The schedule was run with each detector in rows 1
 and 2, the folded one with its FLL shifts 5 lower to make up for its slope
-(``python3 dv/model/loops.py --compare-detectors``, 24 cases over 5,000
-symbols, four seed sets of the 12 lock cases, 48 cases in all). The table
+(``python3 dv/model/loops.py --compare-detectors``, four seed sets of the 12
+lock cases, 48 cases over 5,000 symbols). The table
 counts the cases that set both flags without a slip or a false lock in the
 5,000 symbols, and among them those whose flags never dropped afterwards.
 
@@ -131,14 +132,14 @@ It is 0 for an angle spread over the turn, whatever its cause: noise alone, a
 carrier not yet acquired, or a modulation with more points than the setting.
 The flag changes only after 64 successive records on the other side of its
 level, and its clear level is three quarters of its set level, or half of it
-for 8PSK. The metric of a held 8PSK carrier at 10 dB lies within one RMS of
-the set level, and with the clear level at three quarters the flag of a held
-carrier cleared in five of the seven cases of ``lock_8psk_10_long`` that
-locked. With the clear level at half, 15 rather than 8 of the 48 cases of the
-detector comparison held both flags to the end. A lock on a
+for 8PSK. The metric of a held 8PSK carrier at 10 dB lies within one RMS of the
+set level. With the clear level at three quarters, the flag cleared after lock
+in six of the seven cases of ``lock_8psk_10_long`` that locked, four of them
+without a slip. With the clear level at half, 15 rather than 8 of the 48 cases
+of the detector comparison held both flags to the end. A lock on a
 constellation turned by a multiple of the point spacing, and a lock of a
-constellation whose points are a subset of those of the setting, cannot be
-told from a correct lock and are not flagged as false. In the second case the
+constellation whose points are a subset of those of the setting, cannot be told
+from a correct lock and are not flagged as false. In the second case the
 decisions are correct.
 
 2 Conditions
