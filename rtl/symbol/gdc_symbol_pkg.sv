@@ -203,12 +203,15 @@ package gdc_symbol_pkg;
   endfunction
 
   function automatic gear_setting_t carrier_gear(
-    input fold_order_t order,
-    input schedule_row_t       row,
-    input logic        locked
+    input fold_order_t   order,
+    input schedule_row_t row,
+    input logic          locked
   );
     schedule_row_t index;
-    index = (order == ORDER_EIGHT) ? row : '0;
+
+    // A row past the schedule, which the count never selects, reads as row 0
+    // so that no state of the row register leaves the table
+    index = ((order == ORDER_EIGHT) && (row < schedule_row_t'(EIGHT_ROWS))) ? row : '0;
     return locked ? EIGHT_SCHEDULE[index].tracking : EIGHT_SCHEDULE[index].acquisition;
   endfunction
 
