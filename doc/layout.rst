@@ -73,19 +73,20 @@ Unit           Cells    Macros  Area um2  Setup WC  Hold WC  Setup BC  Hold BC  
 ``spectrum``   14,411   36      14,072    +437.8    +56.3    +670.4    +20.9    0    proved
 ``condition``  49,932   0       6,684     +295.4    +74.6    +1002.7   +24.3    0    proved
 ``scheduler``  95,577   19      74,088    +7.9      +55.8    +256.5    +12.8    0    proved
-``symbol``     107,592  8       16,341    +125.3    +62.4    +891.3    +24.7    0    proved
+``symbol``     119,511  8       17,916    +132.7    +48.8    +874.4    +25.2    0    proved
 ``output``     29,952   4       16,756    +112.5    +64.0    +297.8    +0.8     0    proved
 ``regs``       3,140    0       344       +456.4    +44.4    +786.2    +29.3    0    proved
 =============  =======  ======  ========  ========  =======  ========  =======  ===  ===========
 
 Slacks are in picoseconds. Every unit reached GDS with every net routed, no
 antenna violation and no global route overflow, and every routed netlist was
-proved equal to its RTL. The scheduler and the symbol engine are the largest
-units, at about 100,000 cells each with their hold buffers. The scheduler has
-the least setup slack (+7.9 ps at WC), on an input port whose hold chain is
-long because of the scheduler's clock insertion delay of about 490 ps, and it
-is laid out with a hold margin of 20 ps for that reason. The output formatter
-has the least hold slack (+0.8 ps at BC), on a register to macro data path.
+proved equal to its RTL. The symbol engine and the scheduler are the largest
+units, at about 120,000 and 96,000 cells with their hold buffers. The
+scheduler has the least setup slack (+7.9 ps at WC), on an input port whose
+hold chain is long because of the scheduler's clock insertion delay of about
+490 ps, and it is laid out with a hold margin of 20 ps for that reason. The
+output formatter has the least hold slack (+0.8 ps at BC), on a register to
+macro data path.
 
 5 Full-Size Synthesis
 =====================
