@@ -26,12 +26,34 @@ HALF_TURN         = 1 << (ANGLE_W - 1)
 QUARTER_TURN      = 1 << (ANGLE_W - 2)
 CORDIC_STEPS      = 12
 CORDIC_ANGLES     = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5)
-CARRIER_GEAR_KP   = 1
-CARRIER_GEAR_KI   = 2
 LOCK_METRIC_SHIFT = 5
 LOCK_METRIC_RQ_W  = 17
 LOCK_DWELL        = 64
 LOOP_TERM_SCALE   = 256
+ACQUIRE_W         = 12
+ACQUIRE_MAX       = (1 << ACQUIRE_W) - 1
+CROSS_SHIFT       = 13
+CROSS_OUT_SHIFT   = 15
+
+# FLL detector of a gear
+FLL_OFF    = 0
+FLL_FOLDED = 1
+FLL_CROSS  = 2
+
+# Gears per order exponent m: first record, kp and ki offsets (None: no
+# integral term), FLL detector and FLL shift offset, then the kp and ki
+# offsets of the tracking gear
+CARRIER_GEARS = {
+    1: ((0,    0, 0,    FLL_FOLDED, 0, 1, 2),),
+    2: ((0,    0, 0,    FLL_FOLDED, 0, 1, 2),),
+    3: ((0,    0, 0,    FLL_FOLDED, 0, 1, 2),
+        (320,  1, None, FLL_CROSS,  3, 1, 2),
+        (704,  1, None, FLL_CROSS,  6, 1, 2),
+        (1792, 0, 1,    FLL_OFF,    0, 3, 5),
+        (2240, 1, 2,    FLL_OFF,    0, 3, 5),
+        (2816, 2, 3,    FLL_OFF,    0, 3, 5),
+        (3392, 3, 5,    FLL_OFF,    0, 3, 5)),
+}
 
 
 # -----------------------------------------------------------------------------
@@ -132,7 +154,9 @@ class SymbolState:
         self.psiprev = 0
         self.lmetric = 0
         self.dwell = 0
+        self.acquire = 0
         self.timing_lock = 0
+        self.trace = None
         self.carrier_lock = 0
 
     def status_words(self):
@@ -226,6 +250,26 @@ def loop_term(error, shift):
     return rq(LOOP_TERM_SCALE * error, shift, 24)
 
 
+def cross_detector(q, ymid, freq, p=FULL):
+    """Turn of q against the mid interpolant, less half the loop frequency."""
+    u_re = rq(q[0] * ymid[0] + q[1] * ymid[1], CROSS_SHIFT, p.AGC_W)
+    u_im = rq(q[1] * ymid[0] - q[0] * ymid[1], CROSS_SHIFT, p.AGC_W)
+    sin, cos = sincos((freq >> 1) % PHASE_MODULO)
+    return rq(u_im * int(cos) - u_re * int(sin), CROSS_OUT_SHIFT, p.AGC_W)
+
+
+def carrier_gear(exponent, acquire, locked, cfg):
+    """Proportional shift, integral shift (None for no term) and FLL of a record."""
+    row = [row for row in CARRIER_GEARS[exponent] if row[0] <= acquire][-1]
+    _, kp, ki, detector, fll, track_kp, track_ki = row
+    if locked:
+        return cfg.pll_kp_shift + track_kp, cfg.pll_ki_shift + track_ki, FLL_OFF, 0
+    ki = None if ki is None else cfg.pll_ki_shift + ki
+    if cfg.fll_shift == 0:
+        detector = FLL_OFF
+    return cfg.pll_kp_shift + kp, ki, detector, cfg.fll_shift + fll
+
+
 def wrap_frequency(value, limit):
     """((v + F) mod 2F) - F, so that the frequency stays from -F to F - 1."""
     return (value + limit) % (2 * limit) - limit
@@ -272,8 +316,12 @@ def carrier_lock_update(flag, dwell, lmetric, threshold, order_exponent):
     """Flag and dwell after one record, from the record's new lmetric."""
     if threshold == 0:
         return 0, 0
-    set_level = threshold >> 1 if order_exponent == 3 else threshold
-    clear_level = set_level - (set_level >> 2)
+    if order_exponent == 3:
+        set_level = threshold >> 1
+        clear_level = set_level >> 1
+    else:
+        set_level = threshold
+        clear_level = set_level - (set_level >> 2)
     counts = lmetric < clear_level if flag else lmetric >= set_level
     if not counts:
         return flag, 0
@@ -344,6 +392,9 @@ def _on_time(state, q, channel, overload, cfg, p, mod):
     exponent, _, soft_source, soft_shift = modulation(mod)
     offset = angle_offset(mod, state.sequence)
 
+    # Cross product before ymid is replaced
+    cross = cross_detector(q, state.ymid, state.freq, p)
+
     # Gardner detector and PI filter
     error = (state.ymid[0] * (q[0] - state.yprev[0])
              + state.ymid[1] * (q[1] - state.yprev[1]))
@@ -372,15 +423,19 @@ def _on_time(state, q, channel, overload, cfg, p, mod):
     state.psiprev = psi
     frequency_error = triangle(step) >> exponent
 
-    # Loop filter in the gear of the flag as it stands
-    locked = state.carrier_lock
-    kp = cfg.pll_kp_shift + CARRIER_GEAR_KP * locked
-    ki = cfg.pll_ki_shift + CARRIER_GEAR_KI * locked
+    # Loop filter in the gear of the flag and the record count as they stand
+    kp, ki, detector, fll_shift = carrier_gear(exponent, state.acquire, state.carrier_lock, cfg)
+    state.acquire = min(state.acquire + 1, ACQUIRE_MAX)
+    integral = 0 if ki is None else loop_term(phase_error, ki)
     fll = 0
-    if cfg.fll_shift != 0 and not locked:
-        fll = loop_term(frequency_error, cfg.fll_shift)
+    if detector == FLL_FOLDED:
+        fll = loop_term(frequency_error, fll_shift)
+    elif detector == FLL_CROSS:
+        fll = loop_term(cross, fll_shift)
     limit = 1 << (23 - exponent)
-    state.freq = wrap_frequency(state.freq + loop_term(phase_error, ki) + fll, limit)
+    if state.trace is not None:
+        state.trace.append((frequency_error, cross))
+    state.freq = wrap_frequency(state.freq + integral + fll, limit)
     state.theta = (state.theta + state.freq + loop_term(phase_error, kp)) % PHASE_MODULO
 
     # Record with the flags as they stood
@@ -402,9 +457,12 @@ def _on_time(state, q, channel, overload, cfg, p, mod):
     state.timing_lock = hysteresis(state.timing_lock, state.tmetric >= level,
                                    state.tmetric < level - (level >> 2), level)
 
-    # Carrier lock with dwell
+    # Carrier lock with dwell, held off in a gear without integral term
     cosine = QUARTER_TURN - abs(psi)
     state.lmetric += rq(cosine - state.lmetric, LOCK_METRIC_SHIFT, LOCK_METRIC_RQ_W)
-    state.carrier_lock, state.dwell = carrier_lock_update(
-        state.carrier_lock, state.dwell, state.lmetric, cfg.carrier_lock_threshold, exponent)
+    if ki is None:
+        state.dwell = 0
+    else:
+        state.carrier_lock, state.dwell = carrier_lock_update(
+            state.carrier_lock, state.dwell, state.lmetric, cfg.carrier_lock_threshold, exponent)
     return record
