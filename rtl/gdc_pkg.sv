@@ -53,9 +53,9 @@ package gdc_pkg;
   // Formal build time base, in clocks, in the full build's ratios
 `ifdef GDC_FORMAL
   localparam bit TIME_SCALED         = 1'b1;
-  localparam int SLOT_CLOCKS         = 30;
-  localparam int FWD_JOB_CLOCKS      = 16;
-  localparam int FWD_SPECTRUM_CLOCKS = 32;
+  localparam int SLOT_CLOCKS         = 22;
+  localparam int FWD_JOB_CLOCKS      = 12;
+  localparam int FWD_SPECTRUM_CLOCKS = 24;
   localparam int CHANNEL_JOB_CLOCKS  = 2;
   localparam int SYMBOL_JOB_CLOCKS   = 6;
 `else
@@ -186,8 +186,8 @@ package gdc_pkg;
   // Admission load check time base, in clocks after the slot start
 `ifdef GDC_FORMAL
   localparam int ADMIT_SLOT_CLOCKS  = SLOT_CLOCKS;
-  localparam int ADMIT_CLAIM_CLOCKS = 16;
-  localparam int ADMIT_READY_CLOCKS = 40;
+  localparam int ADMIT_CLAIM_CLOCKS = FWD_SPECTRUM_CLOCKS - FWD_JOB_CLOCKS;
+  localparam int ADMIT_READY_CLOCKS = FWD_SPECTRUM_CLOCKS + 8;
   localparam int ADMIT_JOB_CLOCKS   = CHANNEL_JOB_CLOCKS;
   localparam int ADMIT_WALK_CLOCKS  = 16;
   localparam int RETRY_MARGIN_H     = 11;

@@ -63,7 +63,7 @@ def test_rejection_keeps_the_active_plan():
 SPEC_CONSTANTS = {
     "full":    (1916, 1040, 2120, 129, 0, 48),
     "reduced": (15328, 1040, 2120, 129, 0, 21),
-    "formal":  (30, 16, 40, 2, 16, 11),
+    "formal":  (22, 12, 32, 2, 16, 11),
 }
 
 
@@ -114,7 +114,7 @@ def test_margin_only_with_a_move():
     formal = params.build("formal")
     model = Admission(formal, pool=1, margin=30)
     first = as_plan(plans.fill({1: 4}, formal))
-    assert model.commit(first).applied and model.carried == (4,)
+    assert model.commit(first).applied and model.carried == (12,)
     moved = as_plan(plans.fill({0: 1, 1: 1}, formal))
     assert admission.moves_a_channel(model.active, moved)
     assert not model.check(moved, run=True)[0].applied

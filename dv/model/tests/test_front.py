@@ -24,7 +24,7 @@ def test_params_builds():
     reduced = params.build("reduced")
     assert reduced.SUBBANDS == 32 and reduced.SLOT_PFB_FRAMES == 16 and reduced.SUBBAND_W == 5
     formal = params.build("formal")
-    assert formal.SUBBANDS == 4 and formal.SLOT_CLOCKS == 30 and formal.TIME_SCALED == 1
+    assert formal.SUBBANDS == 4 and formal.SLOT_CLOCKS == 22 and formal.TIME_SCALED == 1
 
 
 def test_rq_and_neg():
