@@ -1,4 +1,5 @@
 +define+GDC_FORMAL
++define+GDC_CREDIT_HOLD_CLOCKS=(16*gdc_pkg::SLOTS*gdc_pkg::SLOT_CLOCKS)
 rtl/gdc_pkg.sv
 rtl/if/gdc_slot_if.sv
 rtl/if/gdc_spectrum_if.sv

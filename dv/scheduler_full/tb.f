@@ -1,4 +1,5 @@
 rtl/gdc_pkg.sv
++define+GDC_CREDIT_HOLD_CLOCKS=(16*gdc_pkg::SLOTS*gdc_pkg::SLOT_CLOCKS)
 rtl/if/gdc_slot_if.sv
 rtl/if/gdc_spectrum_if.sv
 rtl/if/gdc_job_if.sv

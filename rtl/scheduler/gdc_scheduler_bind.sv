@@ -2,7 +2,14 @@
 // gdc_scheduler_bind.sv : binds the scheduler checkers
 // =============================================================================
 
-bind gdc_scheduler gdc_scheduler_checker u_checker (
+// An engine model that holds credits longer than the engine may sets its own bound
+`ifndef GDC_CREDIT_HOLD_CLOCKS
+`define GDC_CREDIT_HOLD_CLOCKS (gdc_pkg::ENGINE_SLOTS * gdc_pkg::CHANNEL_JOB_CLOCKS)
+`endif
+
+bind gdc_scheduler gdc_scheduler_checker #(
+  .CREDIT_HOLD_CLOCKS (`GDC_CREDIT_HOLD_CLOCKS)
+) u_checker (
   .clk                  (clk),
   .rst_n                (rst_n),
   .run                  (run),

@@ -5,7 +5,8 @@
 module gdc_scheduler_checker
   import gdc_pkg::*;
 #(
-  parameter int CREDIT_BOUND = 200000
+  parameter int CREDIT_BOUND       = 200000,
+  parameter int CREDIT_HOLD_CLOCKS = ENGINE_SLOTS * CHANNEL_JOB_CLOCKS
 ) (
   input logic                      clk,
   input logic                      rst_n,
@@ -82,6 +83,8 @@ module gdc_scheduler_checker
   logic [SPEC_POOL-1:0]      spectrum_ready;
   int unsigned               credit_wait;
   int unsigned               outstanding;
+  longint unsigned           clock_count;
+  longint unsigned           issue_clock [CHANNELS];
 
   assign handshake        = job_valid && job_ready;
   assign job_active       = (job_plan == active_buffer);
@@ -101,7 +104,10 @@ module gdc_scheduler_checker
         last_frame[channel] <= '0;
       end
       credit_wait <= 0;
+      clock_count <= 0;
     end else begin
+      clock_count <= clock_count + 1;
+
       outstanding <= outstanding + (handshake ? 1 : 0) - (credit_valid ? 1 : 0);
 
       if (spectrum_complete) begin
@@ -146,9 +152,10 @@ module gdc_scheduler_checker
       end
 
       if (handshake) begin
-        issued[job_desc.channel]     <= 1'b1;
-        frame_seen[job_desc.channel] <= 1'b1;
-        last_frame[job_desc.channel] <= job_desc.frame;
+        issued[job_desc.channel]      <= 1'b1;
+        issue_clock[job_desc.channel] <= clock_count;
+        frame_seen[job_desc.channel]  <= 1'b1;
+        last_frame[job_desc.channel]  <= job_desc.frame;
       end
     end
   end
@@ -178,6 +185,11 @@ module gdc_scheduler_checker
 
   a_credit_returned: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     credit_wait < CREDIT_BOUND);
+
+  // The retry margin of the load check assumes this hold bound
+  a_credit_hold: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+    credit_valid && issued[credit_channel]
+    |-> clock_count - issue_clock[credit_channel] <= CREDIT_HOLD_CLOCKS);
 
   // ===========================================================================
   // Epochs and restarts
