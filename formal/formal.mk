@@ -11,13 +11,12 @@ FORMAL_RUNS ?= record_fifo:prove \
                record_fifo:cover \
                output:prove \
                issue:bmc \
-               issue:reach \
+               issue:scenario \
                issue:flight \
                scheduler:bmc \
                scheduler:flight \
                scheduler:admitted \
-               scheduler:scenario \
-               scheduler:reach
+               scheduler:scenario
 
 # Deeper bounded runs, too slow for every merge and kept out of make formal
 FORMAL_DEEP_RUNS    ?= scheduler:admitted_deep
@@ -30,14 +29,29 @@ FORMAL_DEEP_TARGETS := $(foreach run,$(FORMAL_DEEP_RUNS),formal-$(subst :,-,$(ru
 
 $(FORMAL_DEEP_TARGETS): FORMAL_TIMEOUT = $(FORMAL_DEEP_TIMEOUT)
 
-# A run passes when the tool reports its expected result, so a timeout fails it
+# A run passes when the tool reports its expected result, so a timeout fails
+# it. A bounded run whose set has a <task>_cover task passes only when that
+# task, at the same depth, finds one trace that meets every one of its covers.
 $(FORMAL_TARGETS) $(FORMAL_DEEP_TARGETS): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
-	@if timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_BUILD)/$* \
-	     formal/$(word 1,$(subst -, ,$*)).sby $(word 2,$(subst -, ,$*)) \
-	     > $(FORMAL_BUILD)/$*.log 2>&1; \
-	then echo "pass formal $*" > $(FORMAL_BUILD)/$*.result; \
-	else echo "fail formal $* (see $(FORMAL_BUILD)/$*.log)" > $(FORMAL_BUILD)/$*.result; fi
+	@set=$(word 1,$(subst -, ,$*)); task=$(word 2,$(subst -, ,$*)); \
+	 verdict=pass; note=""; \
+	 timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_BUILD)/$* formal/$$set.sby $$task \
+	   > $(FORMAL_BUILD)/$*.log 2>&1 || verdict=fail; \
+	 if sby --dumptasks formal/$$set.sby | grep -qx "$${task}_cover"; then \
+	   depth=$$(sby --dumpcfg formal/$$set.sby $$task | awk '$$1 == "depth" {print $$2}'); \
+	   cover_depth=$$(sby --dumpcfg formal/$$set.sby $${task}_cover | awk '$$1 == "depth" {print $$2}'); \
+	   covers=reached; \
+	   timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_BUILD)/$*_cover formal/$$set.sby $${task}_cover \
+	     > $(FORMAL_BUILD)/$*_cover.log 2>&1 || covers=unreached; \
+	   if [ -z "$$depth" ] || [ "$$depth" != "$$cover_depth" ]; then covers=unreached; fi; \
+	   clock=$$(sed -n 's/.*failed assertion .*a_reach_covers.* step \([0-9]*\).*/\1/p' \
+	     $(FORMAL_BUILD)/$*_cover.log | head -n 1); \
+	   [ -n "$$clock" ] || covers=unreached; \
+	   [ $$covers = reached ] || verdict=fail; \
+	   note=" depth $$depth, covers $$covers by clock $${clock:-none} "; \
+	 fi; \
+	 echo "$$verdict formal $*$$note(see $(FORMAL_BUILD)/$*.log)" > $(FORMAL_BUILD)/$*.result
 
 formal: $(FORMAL_TARGETS)
 	@mkdir -p $(RESULTS)

@@ -143,6 +143,8 @@ module gdc_formal_issue
   logic                      issue_plan;
   logic                      issue_idle;
   logic                      forward_busy;
+  logic                      claim;
+  logic                      claim_full;
 
   gdc_formal_plans u_plans (
     .clk            (clk),
@@ -181,7 +183,9 @@ module gdc_formal_issue
     .job_ready_free  (job_ready_free),
     .job_ready       (job.ready),
     .job_desc        (job.desc),
-    .forward_busy    (forward_busy)
+    .forward_busy    (forward_busy),
+    .claim           (claim),
+    .claim_full      (claim_full)
   );
 
   gdc_scheduler_issue u_issue (
@@ -435,6 +439,7 @@ module gdc_formal_issue
   assign credit_channel = credit_channel_free;
 `endif
 
+
   // ===========================================================================
   // Symbol-engine credits
   // ===========================================================================
@@ -571,13 +576,83 @@ module gdc_formal_issue
       a_plan_held_1 : assert (!plan_used[1] || plan_busy[1]);
       a_plan_released_0 : assert (busy_age[0] < AGE_W'(BUSY_LIMIT));
       a_plan_released_1 : assert (busy_age[1] < AGE_W'(BUSY_LIMIT));
-
-`ifdef GDC_FORMAL_REACH
-      a_reach_switch_retry : assert (!((switches != '0) && (boundaries == 2'd2) && handshake
-                                       && retried));
-`endif
     end
   end
+
+  // ===========================================================================
+  // Covers
+  // ===========================================================================
+
+  // The timeline numbers its first frame 0, so frame 1 is the second
+  logic [CHANNELS-1:0] second_paid;
+  logic                second_plan;
+  logic                second_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      second_paid <= '0;
+      second_plan <= 1'b0;
+      second_seen <= 1'b0;
+    end else begin
+      if (handshake && (job.desc.frame == FRAME_NUMBER_W'(1))) begin
+        second_paid[job_channel] <= 1'b1;
+      end
+      if ((boundaries == 2'd2) && !second_seen) begin
+        second_plan <= current_plan;
+        second_seen <= 1'b1;
+      end
+    end
+  end
+
+  logic second_frame_paid;
+  logic retry_in_flight;
+  logic switch_owed;
+  logic job_paid;
+
+  assign second_frame_paid = second_seen && (plan_enable[second_plan] != '0)
+                          && ((second_paid | ~plan_enable[second_plan]) == '1);
+  assign retry_in_flight   = handshake && retried;
+  assign switch_owed       = slot.start && (slot.slot == '0) && switch_plan
+                          && !plan_busy[!current_plan] && (plan_used != '0);
+  assign job_paid          = handshake && (owed_count[job_channel] != '0);
+
+  always_ff @(posedge clk) begin
+    if (rst_n && started) begin
+      c_second_frame : cover (second_frame_paid);
+      c_retry_in_flight : cover (retry_in_flight);
+      c_switch_owed : cover (switch_owed);
+      c_job_paid : cover (job_paid);
+    end
+  end
+
+  // A reach run passes when every cover of its set has been met on one trace
+  logic [3:0] hits;
+  logic [3:0] covered;
+  logic [3:0] reach_set;
+
+  assign hits = {job_paid, switch_owed, retry_in_flight, second_frame_paid};
+
+`ifdef GDC_FORMAL_SCENARIO_REACH
+  assign reach_set = 4'b0111;
+`else
+  assign reach_set = 4'b1000;
+`endif
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      covered <= '0;
+    end else begin
+      covered <= covered | hits;
+    end
+  end
+
+`ifdef GDC_FORMAL_REACH
+  always_ff @(posedge clk) begin
+    if (rst_n && started) begin
+      a_reach_covers : assert (((covered | hits) & reach_set) != reach_set);
+    end
+  end
+`endif
 
   for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
     always_ff @(posedge clk) begin

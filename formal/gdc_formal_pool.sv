@@ -5,7 +5,8 @@
 module gdc_formal_pool
   import gdc_pkg::*;
 #(
-  parameter int READY_WAIT_LIMIT = 4
+  parameter int READY_WAIT_LIMIT = 4,
+  parameter int POOL             = SPEC_POOL
 ) (
   input  logic                      clk,
   input  logic                      rst_n,
@@ -22,7 +23,9 @@ module gdc_formal_pool
   output logic                      job_ready,
   input  job_desc_t                 job_desc,
 
-  output logic                      forward_busy
+  output logic                      forward_busy,
+  output logic                      claim,
+  output logic                      claim_full
 );
 
   // Claim at the first output write, complete at the last
@@ -36,14 +39,14 @@ module gdc_formal_pool
   // Forward jobs in progress
   // ===========================================================================
 
-  logic [SPEC_POOL-1:0]        held;
+  logic [POOL-1:0]             held;
   logic [FORWARD_MAX-1:0]      busy;
   logic [AGE_W-1:0]            age      [FORWARD_MAX];
   logic [SUBBAND_W-1:0]        subband  [FORWARD_MAX];
   logic [FRAME_NUMBER_W-1:0]   frame    [FORWARD_MAX];
   logic [FORWARD_MAX-1:0]      claimed;
   logic [SPEC_BUF_W-1:0]       buffer   [FORWARD_MAX];
-  logic [SPEC_POOL-1:0]        filling;
+  logic [POOL-1:0]             filling;
   logic                        any_free;
   logic [SPEC_BUF_W-1:0]       free_buffer;
   logic                        release_now;
@@ -52,13 +55,35 @@ module gdc_formal_pool
   always_comb begin
     any_free    = 1'b0;
     free_buffer = '0;
-    for (int index = SPEC_POOL - 1; index >= 0; index--) begin
+    for (int index = POOL - 1; index >= 0; index--) begin
       if (!held[index] && !filling[index]) begin
         any_free    = 1'b1;
         free_buffer = SPEC_BUF_W'(index);
       end
     end
   end
+
+  // A claim that takes the last free buffer leaves the whole pool busy
+  logic claim_due;
+  logic last_free;
+
+  always_comb begin
+    claim_due = 1'b0;
+    for (int index = 0; index < FORWARD_MAX; index++) begin
+      if (busy[index] && (age[index] == AGE_W'(CLAIM_CLOCKS - 1))) begin
+        claim_due = 1'b1;
+      end
+    end
+    last_free = 1'b1;
+    for (int index = 0; index < POOL; index++) begin
+      if (!held[index] && !filling[index] && (SPEC_BUF_W'(index) != free_buffer)) begin
+        last_free = 1'b0;
+      end
+    end
+  end
+
+  assign claim      = claim_due && any_free;
+  assign claim_full = claim && last_free;
 
   logic [FORWARD_INDEX_W-1:0] start_index;
 

@@ -30,6 +30,16 @@ module gdc_formal_scheduler
   localparam int AGE_W        = 9;
   localparam int WORD_W       = $clog2(CHAN_WORD_STRIDE);
 
+`ifdef GDC_FORMAL_ADMITTED
+  // The load check assumes descriptor ready held high and credits returned
+  // within SYMBOL_JOB_CLOCKS, and only two buffers make it reject for load
+  localparam int CREDIT_WINDOW = SYMBOL_JOB_CLOCKS;
+  localparam int POOL          = 2;
+`else
+  localparam int CREDIT_WINDOW = CREDIT_LIMIT;
+  localparam int POOL          = SPEC_POOL;
+`endif
+
   // Entry fields travel on one path, so two bits of FINE_FREQ stand for all
   localparam int SIGNATURE_W  = 2;
 
@@ -86,6 +96,8 @@ module gdc_formal_scheduler
   logic                       forward_busy;
   logic [SUBBAND_W-1:0]       issue_subband;
   logic [FRAME_NUMBER_W-1:0]  issue_frame;
+  logic                       claim;
+  logic                       claim_full;
 
   gdc_subband_timer u_timer (
     .clk             (clk),
@@ -103,7 +115,9 @@ module gdc_formal_scheduler
 
   assign slot.done = 1'b0;
 
-  gdc_formal_pool u_pool (
+  gdc_formal_pool #(
+    .POOL (POOL)
+  ) u_pool (
     .clk             (clk),
     .rst_n           (rst_n),
     .forward_issue   (slot.issue),
@@ -114,10 +128,14 @@ module gdc_formal_scheduler
     .job_ready_free  (job_ready_free),
     .job_ready       (job.ready),
     .job_desc        (job.desc),
-    .forward_busy    (forward_busy)
+    .forward_busy    (forward_busy),
+    .claim           (claim),
+    .claim_full      (claim_full)
   );
 
-  gdc_scheduler u_scheduler (
+  gdc_scheduler #(
+    .ADMIT_POOL (POOL)
+  ) u_scheduler (
     .clk             (clk),
     .rst_n           (rst_n),
     .run             (run),
@@ -452,19 +470,15 @@ module gdc_formal_scheduler
       assume (flight_age[credit_channel] >= AGE_W'(SYMBOL_JOB_CLOCKS - 1));
     end
     for (int channel = 0; channel < CHANNELS; channel++) begin
-      assume (!(flight[channel] && (flight_age[channel] >= AGE_W'(CREDIT_LIMIT))));
+      assume (!(flight[channel] && (flight_age[channel] >= AGE_W'(CREDIT_WINDOW))));
     end
   end
 
 `ifdef GDC_FORMAL_SCENARIO
-  // Cover run: channels 1 and 5 are committed with RUN at 0, then channel 1
-  // moves from the last slot's sub-band to that of slot 0. The script drives
-  // the unit directly, since assumptions on free inputs slow the engine down
-  // at this depth.
+  // Cover trace of the free run: channel 1 is written and committed with RUN
+  // at 0, so the plan is applied as soon as it is built and checked. The
+  // write is made while the shadow table is cleared after reset.
   localparam int SCRIPT_CREDIT = 24;
-
-  // The first commit is built and checked with RUN at 0 before the rest starts
-  localparam int SCRIPT_SHIFT  = 20;
 
   logic [AGE_W-1:0] clock_count;
 
@@ -477,16 +491,13 @@ module gdc_formal_scheduler
   end
 
   assign job_ready_free = 1'b1;
-  assign run            = (clock_count >= AGE_W'(95 + SCRIPT_SHIFT));
-  assign commit_request = (clock_count == AGE_W'(46))
-                       || (clock_count == AGE_W'(100 + SCRIPT_SHIFT));
-  assign chan_start     = (clock_count == AGE_W'(1)) || (clock_count == AGE_W'(16))
-                       || (clock_count == AGE_W'(31))
-                       || (clock_count == AGE_W'(86 + SCRIPT_SHIFT));
-  assign chan_channel   = (clock_count == AGE_W'(16)) ? CHANNEL_W'(5) : CHANNEL_W'(1);
-  assign chan_word      = (clock_count == AGE_W'(31));
+  assign run            = 1'b0;
+  assign commit_request = (clock_count == AGE_W'(12));
+  assign chan_start     = (clock_count == AGE_W'(1));
+  assign chan_channel   = CHANNEL_W'(1);
+  assign chan_word      = 1'b0;
   assign chan_enable    = 1'b1;
-  assign chan_subband   = (clock_count == AGE_W'(1)) ? 3'(SLOTS - 1) : 3'd0;
+  assign chan_subband   = 3'd0;
   assign chan_signature = 2'd1;
 
   always_comb begin
@@ -500,39 +511,105 @@ module gdc_formal_scheduler
     end
   end
 `elsif GDC_FORMAL_ADMITTED
-  // Frame run: every channel is written once with a free ENABLE and SUBBAND,
-  // one commit follows with RUN at 0, and RUN is set once it is applied. The
-  // register side then stays quiet, so the depth is spent on frames of the
-  // admitted plan.
-  logic [CHANNEL_W:0] written;
-  logic               commit_sent;
+  // Admitted run: the first half of the channels is written in channel order
+  // with a free ENABLE and SUBBAND, and the first commit follows with RUN at 0.
+  // RUN is set once that plan is applied and held at 1. Two more CHAN writes
+  // of free channels and fields and a second commit follow, after which the
+  // register side stays quiet.
+  localparam int FIRST_WRITES  = CHANNELS / 2;
+  localparam int SECOND_WRITES = 2;
+  localparam int FIRST_W       = $clog2(FIRST_WRITES + 1);
+
+  logic [FIRST_W-1:0] first_count;
+  logic [1:0]         second_count;
+  logic [1:0]         commits_sent;
+  logic               first_round;
+  logic               first_commit;
+  logic               second_commit;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      written     <= '0;
-      commit_sent <= 1'b0;
+      first_count  <= '0;
+      second_count <= '0;
+      commits_sent <= '0;
     end else begin
       if (chan_access.req && chan_access.done) begin
-        written <= written + 1'b1;
+        if (first_round) begin
+          first_count <= first_count + 1'b1;
+        end else begin
+          second_count <= second_count + 1'b1;
+        end
       end
       if (commit_request) begin
-        commit_sent <= 1'b1;
+        commits_sent <= commits_sent + 1'b1;
       end
     end
   end
 
+  logic                 enable_choice;
+  logic [2:0]           subband_choice;
+  logic [1:0]           signature_choice;
+  logic [CHANNEL_W-1:0] channel_choice;
+  logic                 word_choice;
+
+`ifdef GDC_FORMAL_SCRIPT
+  // Cover trace: channel 0 in slot 0, channel 1 in slot 1 and channels 2 and 3
+  // in slot 2, so that neighbouring slots hold both buffers. The second commit
+  // moves channel 1 from slot 1 to slot 0 and changes the FINE_FREQ bits of
+  // channel 0.
+  logic [2:0] first_subband;
+
+  always_comb begin
+    case (first_count)
+      FIRST_W'(1): first_subband = 3'd2;
+      FIRST_W'(2): first_subband = 3'd1;
+      FIRST_W'(3): first_subband = 3'd1;
+      default:     first_subband = 3'd0;
+    endcase
+  end
+
+  assign enable_choice    = 1'b1;
+  assign subband_choice   = first_round ? first_subband : 3'd0;
+  assign signature_choice = 2'd1;
+  assign channel_choice   = (second_count == '0) ? CHANNEL_W'(1) : CHANNEL_W'(0);
+  assign word_choice      = (second_count != '0);
+`else
+  assign enable_choice    = chan_enable_free;
+  assign subband_choice   = chan_subband_free;
+  assign signature_choice = chan_signature_free;
+  assign channel_choice   = chan_channel_free;
+  assign word_choice      = chan_word_free;
+`endif
+
+  assign first_round    = (commits_sent == '0);
+  assign first_commit   = first_round && !chan_access.req && !commit_pending
+                       && (first_count == FIRST_W'(FIRST_WRITES));
+  assign second_commit  = (commits_sent == 2'd1) && (second_count == 2'(SECOND_WRITES))
+                       && !chan_access.req && !commit_pending;
   assign run            = (applied_count != '0);
-  assign commit_request = (written == (CHANNEL_W + 1)'(CHANNELS)) && !chan_access.req
-                       && !commit_sent;
-  assign chan_start     = (written < (CHANNEL_W + 1)'(CHANNELS)) && !chan_access.req;
-  assign chan_channel   = CHANNEL_W'(written);
-  assign chan_word      = 1'b0;
-  assign chan_enable    = chan_enable_free;
-  assign chan_subband   = chan_subband_free;
-  assign chan_signature = '0;
-  assign job_ready_free = ready_free;
-  assign credit_valid   = credit_valid_free;
-  assign credit_channel = credit_channel_free;
+  assign commit_request = first_commit || second_commit;
+  assign chan_start     = !chan_access.req && !commit_pending
+                       && (first_round ? (first_count != FIRST_W'(FIRST_WRITES))
+                                       : ((commits_sent == 2'd1) && (applied_count != '0)
+                                          && (second_count != 2'(SECOND_WRITES))));
+  assign chan_channel   = first_round ? CHANNEL_W'(first_count) : channel_choice;
+  assign chan_word      = first_round ? 1'b0 : word_choice;
+  assign chan_enable    = enable_choice;
+  assign chan_subband   = subband_choice;
+  assign chan_signature = signature_choice;
+  assign job_ready_free = 1'b1;
+
+  // Every credit comes back SYMBOL_JOB_CLOCKS after its descriptor
+  always_comb begin
+    credit_valid   = 1'b0;
+    credit_channel = '0;
+    for (int channel = CHANNELS - 1; channel >= 0; channel--) begin
+      if (flight[channel] && (flight_age[channel] == AGE_W'(SYMBOL_JOB_CLOCKS - 1))) begin
+        credit_valid   = 1'b1;
+        credit_channel = CHANNEL_W'(channel);
+      end
+    end
+  end
 `else
   assign run            = run_free;
   assign commit_request = commit_free;
@@ -755,12 +832,100 @@ module gdc_formal_scheduler
       a_no_overrun : assert (!spectrum.overrun);
       a_commit_progress : assert (commit_wait < (AGE_W + 1)'(COMMIT_LIMIT));
 
-`ifdef GDC_FORMAL_REACH
-      a_reach_commit_retry : assert (!((applied_count != '0) && (boundaries == 2'd2) && handshake
-                                       && retried));
-`endif
     end
   end
+
+  // ===========================================================================
+  // Covers
+  // ===========================================================================
+
+  // The timeline numbers the first frame of a run 0, so frame 1 is the second
+  localparam logic [FRAME_NUMBER_W-1:0] SECOND_FRAME = FRAME_NUMBER_W'(1);
+
+  logic [CHANNELS-1:0] second_enabled;
+  logic [CHANNELS-1:0] second_paid;
+  logic                switched;
+
+  always_comb begin
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      second_enabled[channel] = from_previous(SECOND_FRAME) ? previous[channel].enable
+                                                            : active[channel].enable;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      second_paid <= '0;
+      switched    <= 1'b0;
+    end else begin
+      if (handshake && (job.desc.frame == SECOND_FRAME)) begin
+        second_paid[job_channel] <= 1'b1;
+      end
+      if (applied_now && activation_boundary && !no_work_seen) begin
+        switched <= 1'b1;
+      end
+    end
+  end
+
+  logic commit_applied_now;
+  logic second_frame_paid;
+  logic commit_in_flight;
+  logic restart_taken;
+  logic switch_admitted;
+  logic claim_after_switch;
+
+  assign commit_applied_now = applied_now;
+  assign second_frame_paid  = active_valid && (second_enabled != '0)
+                           && ((second_paid | ~second_enabled) == '1);
+  assign commit_in_flight   = applied_now && run_seen && (flight != '0);
+  assign restart_taken      = handshake && job.desc.restart && restart_owed;
+  assign switch_admitted    = applied_now && activation_boundary && !no_work_seen
+                           && (applied_count == 2'd1);
+  assign claim_after_switch = claim && switched;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && started) begin
+      c_commit_applied : cover (commit_applied_now);
+      c_second_frame : cover (second_frame_paid);
+      c_commit_in_flight : cover (commit_in_flight);
+      c_restart_taken : cover (restart_taken);
+      c_switch_admitted : cover (switch_admitted);
+      c_claim_full : cover (claim_full && (applied_count != '0));
+      c_claim_after_switch : cover (claim_after_switch);
+    end
+  end
+
+  // A reach run passes when every cover of its set has been met on one trace
+  logic [6:0] hits;
+  logic [6:0] covered;
+  logic [6:0] reach_set;
+
+  assign hits = {commit_applied_now, second_frame_paid, commit_in_flight, restart_taken,
+                 switch_admitted, claim_full && (applied_count != '0), claim_after_switch};
+
+`ifdef GDC_FORMAL_DEEP
+  assign reach_set = 7'b011_1111;
+`elsif GDC_FORMAL_ADMITTED
+  assign reach_set = 7'b001_1110;
+`else
+  assign reach_set = 7'b100_0000;
+`endif
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      covered <= '0;
+    end else begin
+      covered <= covered | hits;
+    end
+  end
+
+`ifdef GDC_FORMAL_REACH
+  always_ff @(posedge clk) begin
+    if (rst_n && started) begin
+      a_reach_covers : assert (((covered | hits) & reach_set) != reach_set);
+    end
+  end
+`endif
 
   for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
     always_ff @(posedge clk) begin
