@@ -16,10 +16,11 @@ FORMAL_RUNS ?= record_fifo:prove \
                scheduler:bmc \
                scheduler:flight \
                scheduler:admitted \
-               scheduler:scenario
+               scheduler:restart
 
 # Deeper bounded runs, too slow for every merge and kept out of make formal
-FORMAL_DEEP_RUNS    ?= scheduler:admitted_deep
+FORMAL_DEEP_RUNS    ?= scheduler:admitted_deep \
+                       scheduler:scenario
 FORMAL_DEEP_TIMEOUT ?= 3600
 
 FORMAL_TARGETS      := $(foreach run,$(FORMAL_RUNS),formal-$(subst :,-,$(run)))
@@ -32,6 +33,8 @@ $(FORMAL_DEEP_TARGETS): FORMAL_TIMEOUT = $(FORMAL_DEEP_TIMEOUT)
 # A run passes when the tool reports its expected result, so a timeout fails
 # it. A bounded run whose set has a <task>_cover task passes only when that
 # task, at the same depth, finds one trace that meets every one of its covers.
+# The clocked assertion of a cover task fails one step after the clock that
+# meets its last cover, so that clock is reported.
 $(FORMAL_TARGETS) $(FORMAL_DEEP_TARGETS): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
 	@set=$(word 1,$(subst -, ,$*)); task=$(word 2,$(subst -, ,$*)); \
@@ -45,13 +48,14 @@ $(FORMAL_TARGETS) $(FORMAL_DEEP_TARGETS): formal-%:
 	   timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_BUILD)/$*_cover formal/$$set.sby $${task}_cover \
 	     > $(FORMAL_BUILD)/$*_cover.log 2>&1 || covers=unreached; \
 	   if [ -z "$$depth" ] || [ "$$depth" != "$$cover_depth" ]; then covers=unreached; fi; \
-	   clock=$$(sed -n 's/.*failed assertion .*a_reach_covers.* step \([0-9]*\).*/\1/p' \
+	   step=$$(sed -n 's/.*failed assertion .*a_reach_covers.* step \([0-9]*\).*/\1/p' \
 	     $(FORMAL_BUILD)/$*_cover.log | head -n 1); \
-	   [ -n "$$clock" ] || covers=unreached; \
+	   [ -n "$$step" ] || covers=unreached; \
+	   clock=$${step:+$$((step - 1))}; \
 	   [ $$covers = reached ] || verdict=fail; \
-	   note=" depth $$depth, covers $$covers by clock $${clock:-none} "; \
+	   note=" depth $$depth, covers $$covers by clock $${clock:-none}"; \
 	 fi; \
-	 echo "$$verdict formal $*$$note(see $(FORMAL_BUILD)/$*.log)" > $(FORMAL_BUILD)/$*.result
+	 echo "$$verdict formal $*$$note (see $(FORMAL_BUILD)/$*.log)" > $(FORMAL_BUILD)/$*.result
 
 formal: $(FORMAL_TARGETS)
 	@mkdir -p $(RESULTS)

@@ -903,10 +903,10 @@ module gdc_formal_scheduler
   assign hits = {commit_applied_now, second_frame_paid, commit_in_flight, restart_taken,
                  switch_admitted, claim_full && (applied_count != '0), claim_after_switch};
 
-`ifdef GDC_FORMAL_DEEP
+`ifdef GDC_FORMAL_SCENARIO_REACH
   assign reach_set = 7'b011_1111;
 `elsif GDC_FORMAL_ADMITTED
-  assign reach_set = 7'b001_1110;
+  assign reach_set = 7'b001_1111;
 `else
   assign reach_set = 7'b100_0000;
 `endif

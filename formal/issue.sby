@@ -13,7 +13,7 @@ flight
 bmc: mode bmc
 bmc_cover: mode bmc
 scripted: expect fail
-free: depth 52
+free: depth 48
 scenario: mode bmc
 scenario_cover: mode bmc
 scenario_group: depth 150

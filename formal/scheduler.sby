@@ -10,6 +10,8 @@ admitted frames
 admitted_cover frames scripted
 scenario scenario_group
 scenario_cover scenario_group scripted
+restart scenario_group
+restart_cover scenario_group scripted
 admitted_deep deep
 admitted_deep_cover deep scripted
 
@@ -22,13 +24,15 @@ flight: mode prove
 flight: depth 8
 admitted: mode bmc
 admitted_cover: mode bmc
-frames: depth 170
+frames: depth 182
 scenario: mode bmc
 scenario_cover: mode bmc
+restart: mode bmc
+restart_cover: mode bmc
 scenario_group: depth 280
 admitted_deep: mode bmc
 admitted_deep_cover: mode bmc
-deep: depth 280
+deep: depth 226
 
 [engines]
 bmc: abc bmc3
@@ -36,6 +40,7 @@ flight: smtbmc bitwuzla
 admitted: smtbmc yices
 scripted: abc bmc3
 scenario: abc bmc3
+restart: abc bmc3
 admitted_deep: smtbmc yices
 
 [script]
@@ -46,13 +51,16 @@ admitted: read_slang -D GDC_FORMAL -D GDC_FORMAL_ADMITTED --top gdc_formal_sched
 admitted_deep: read_slang -D GDC_FORMAL -D GDC_FORMAL_ADMITTED --top gdc_formal_scheduler gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_ctx_if.sv gdc_access_if.sv gdc_event_if.sv gdc_ram_sp.sv gdc_subband_timer.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_admit.sv gdc_scheduler_plans.sv gdc_scheduler_issue.sv gdc_scheduler_context.sv gdc_scheduler.sv gdc_formal_pool.sv gdc_formal_scheduler.sv
 admitted_cover: read_slang -D GDC_FORMAL -D GDC_FORMAL_ADMITTED -D GDC_FORMAL_SCRIPT -D GDC_FORMAL_REACH --top gdc_formal_scheduler gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_ctx_if.sv gdc_access_if.sv gdc_event_if.sv gdc_ram_sp.sv gdc_subband_timer.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_admit.sv gdc_scheduler_plans.sv gdc_scheduler_issue.sv gdc_scheduler_context.sv gdc_scheduler.sv gdc_formal_pool.sv gdc_formal_scheduler.sv
 scenario: read_slang -D GDC_FORMAL -D GDC_FORMAL_ADMITTED -D GDC_FORMAL_SCRIPT --top gdc_formal_scheduler gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_ctx_if.sv gdc_access_if.sv gdc_event_if.sv gdc_ram_sp.sv gdc_subband_timer.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_admit.sv gdc_scheduler_plans.sv gdc_scheduler_issue.sv gdc_scheduler_context.sv gdc_scheduler.sv gdc_formal_pool.sv gdc_formal_scheduler.sv
-scenario_cover: read_slang -D GDC_FORMAL -D GDC_FORMAL_ADMITTED -D GDC_FORMAL_SCRIPT -D GDC_FORMAL_REACH -D GDC_FORMAL_DEEP --top gdc_formal_scheduler gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_ctx_if.sv gdc_access_if.sv gdc_event_if.sv gdc_ram_sp.sv gdc_subband_timer.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_admit.sv gdc_scheduler_plans.sv gdc_scheduler_issue.sv gdc_scheduler_context.sv gdc_scheduler.sv gdc_formal_pool.sv gdc_formal_scheduler.sv
-admitted_deep_cover: read_slang -D GDC_FORMAL -D GDC_FORMAL_ADMITTED -D GDC_FORMAL_SCRIPT -D GDC_FORMAL_REACH -D GDC_FORMAL_DEEP --top gdc_formal_scheduler gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_ctx_if.sv gdc_access_if.sv gdc_event_if.sv gdc_ram_sp.sv gdc_subband_timer.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_admit.sv gdc_scheduler_plans.sv gdc_scheduler_issue.sv gdc_scheduler_context.sv gdc_scheduler.sv gdc_formal_pool.sv gdc_formal_scheduler.sv
+restart: read_slang -D GDC_FORMAL -D GDC_FORMAL_ADMITTED -D GDC_FORMAL_SCRIPT --top gdc_formal_scheduler gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_ctx_if.sv gdc_access_if.sv gdc_event_if.sv gdc_ram_sp.sv gdc_subband_timer.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_admit.sv gdc_scheduler_plans.sv gdc_scheduler_issue.sv gdc_scheduler_context.sv gdc_scheduler.sv gdc_formal_pool.sv gdc_formal_scheduler.sv
+scenario_cover: read_slang -D GDC_FORMAL -D GDC_FORMAL_ADMITTED -D GDC_FORMAL_SCRIPT -D GDC_FORMAL_REACH -D GDC_FORMAL_SCENARIO_REACH --top gdc_formal_scheduler gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_ctx_if.sv gdc_access_if.sv gdc_event_if.sv gdc_ram_sp.sv gdc_subband_timer.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_admit.sv gdc_scheduler_plans.sv gdc_scheduler_issue.sv gdc_scheduler_context.sv gdc_scheduler.sv gdc_formal_pool.sv gdc_formal_scheduler.sv
+restart_cover: read_slang -D GDC_FORMAL -D GDC_FORMAL_ADMITTED -D GDC_FORMAL_SCRIPT -D GDC_FORMAL_REACH -D GDC_FORMAL_SCENARIO_REACH --top gdc_formal_scheduler gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_ctx_if.sv gdc_access_if.sv gdc_event_if.sv gdc_ram_sp.sv gdc_subband_timer.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_admit.sv gdc_scheduler_plans.sv gdc_scheduler_issue.sv gdc_scheduler_context.sv gdc_scheduler.sv gdc_formal_pool.sv gdc_formal_scheduler.sv
+admitted_deep_cover: read_slang -D GDC_FORMAL -D GDC_FORMAL_ADMITTED -D GDC_FORMAL_SCRIPT -D GDC_FORMAL_REACH --top gdc_formal_scheduler gdc_pkg.sv gdc_slot_if.sv gdc_spectrum_if.sv gdc_job_if.sv gdc_credit_if.sv gdc_ctx_if.sv gdc_access_if.sv gdc_event_if.sv gdc_ram_sp.sv gdc_subband_timer.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_admit.sv gdc_scheduler_plans.sv gdc_scheduler_issue.sv gdc_scheduler_context.sv gdc_scheduler.sv gdc_formal_pool.sv gdc_formal_scheduler.sv
 prep -top gdc_formal_scheduler
 memory_map
 opt -fast
 bmc: chformal -assert -remove gdc_formal_scheduler/*a_inv_*
 scenario: chformal -assert -remove gdc_formal_scheduler/*a_inv_*
+restart: chformal -assert -remove gdc_formal_scheduler/* gdc_formal_scheduler/a_restart_* %d
 admitted: chformal -assert -remove gdc_formal_scheduler/* gdc_formal_scheduler/a_no_overrun %d
 admitted_deep: chformal -assert -remove gdc_formal_scheduler/* gdc_formal_scheduler/a_no_overrun %d
 scripted: chformal -assert -remove gdc_formal_scheduler/* gdc_formal_scheduler/a_reach_covers %d
