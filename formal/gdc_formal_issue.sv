@@ -285,7 +285,6 @@ module gdc_formal_issue
   owed_t                job_owed;
   logic                 retried;
   logic [1:0]           boundaries;
-  logic [1:0]           switches;
 
   assign handshake   = job.valid && job.ready;
   assign job_channel = job.desc.channel;
@@ -308,7 +307,6 @@ module gdc_formal_issue
       walk_seq     <= '0;
       walk_paid    <= '0;
       boundaries   <= '0;
-      switches     <= '0;
       for (int channel = 0; channel < CHANNELS; channel++) begin
         owed_count[channel] <= '0;
         owed[channel][0]    <= '0;
@@ -322,10 +320,6 @@ module gdc_formal_issue
       end
       if (slot.start && (slot.slot == '0) && (boundaries != '1)) begin
         boundaries <= boundaries + 1'b1;
-      end
-      if (slot.start && (slot.slot == '0) && switch_plan && !plan_busy[!current_plan]
-          && (switches != '1)) begin
-        switches <= switches + 1'b1;
       end
 
       if (handshake) begin

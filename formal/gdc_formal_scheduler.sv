@@ -194,7 +194,6 @@ module gdc_formal_scheduler
   logic                      run_seen;
   logic [AGE_W-1:0]          run_age;
   logic [AGE_W-1:0]          run_age_seen;
-  logic [1:0]                boundaries;
 
   initial started = 1'b0;
 
@@ -211,7 +210,6 @@ module gdc_formal_scheduler
       run_seen      <= 1'b0;
       run_age       <= '0;
       run_age_seen  <= '0;
-      boundaries    <= '0;
     end else begin
       start_seen    <= slot.start;
       slot_seen     <= slot.slot;
@@ -220,9 +218,6 @@ module gdc_formal_scheduler
       run_seen      <= run;
       run_age       <= !run ? '0 : (run_age == AGE_W'(RUN_SETTLE)) ? run_age : run_age + 1'b1;
       run_age_seen  <= run_age;
-      if (slot.start && (slot.slot == '0) && (boundaries != '1)) begin
-        boundaries <= boundaries + 1'b1;
-      end
     end
   end
 
