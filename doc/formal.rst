@@ -8,12 +8,12 @@ Formal Proofs
 
 The scheduler, its job issue and the record path of the output formatter are
 checked with SymbiYosys on the formal build (``+define+GDC_FORMAL``), which
-has 4 sub-bands and 8 channels. Its time base is scaled down and priming is taken as done, so a
-slot lasts 30 clocks and a frame 120. The datapath is left out and replaced
-by an abstract environment. Each proof set has one harness in ``formal/`` and
-one ``.sby`` file. ``make formal`` runs every proof set and writes one line
-per run to ``build/results/formal.txt``, and ``make formal-deep`` adds a
-deeper bounded run (section 4).
+has 4 sub-bands and 8 channels. Its time base is scaled down and priming is
+taken as done, so a slot lasts 22 clocks and a frame 88 (section 2.1). The
+datapath is left out and replaced by an abstract environment. Each proof set
+has one harness in ``formal/`` and one ``.sby`` file. ``make formal`` runs
+every proof set and writes one line per run to ``build/results/formal.txt``,
+and ``make formal-deep`` adds deeper bounded runs (section 4).
 
 1 Proof Sets
 ============
@@ -47,25 +47,85 @@ marks the chosen one in its reserved bit and finds it again in
 2 Environment
 =============
 
-2.1 Spectrum Pool
+2.1 Time Base
+-------------
+
+The formal build counts slots in clocks and starts primed, so that three
+frames and a commit fit into a proof depth. Its constants are set in
+``gdc_pkg`` and listed in the table, with the full build's values for
+comparison.
+
+=======================  ======  ======  =================================================
+Constant                 Formal  Full    Use
+=======================  ======  ======  =================================================
+``SLOT_CLOCKS``          22      1,920   Slot length, 4 slots to a frame of 88 clocks
+``FWD_JOB_CLOCKS``       12      1,024   Sub-band buffer reads of one forward job
+``FWD_SPECTRUM_CLOCKS``  24      2,074   Forward job start to complete spectrum
+``CHANNEL_JOB_CLOCKS``   2       128     Issue pacing of channel jobs
+``SYMBOL_JOB_CLOCKS``    6       300     Shortest credit return after a descriptor
+``ADMIT_SLOT_CLOCKS``    22      1,916   Slot length of the load check
+``ADMIT_CLAIM_CLOCKS``   12      1,040   Claim time of the load check
+``ADMIT_READY_CLOCKS``   32      2,120   First job time of the load check
+``ADMIT_WALK_CLOCKS``    16      0       Walk restart time of the load check
+``RETRY_MARGIN_H``       11      48      Retry margin of the load check, in jobs
+=======================  ======  ======  =================================================
+
+The values keep every relation that the scheduler and the load check rely on.
+The relations are the following.
+
+* A forward job is shorter than a slot (12 against 22 clocks), so that one
+  forward job starts per slot and its sub-band buffer reads end before the
+  next one starts.
+* A spectrum takes longer than a slot (24 against 22 clocks), as in the full
+  build, so that two forward jobs can be in the pool at once and the forward
+  queue holds more than one job.
+* The engine time that a plan can ask for in a frame, ``CHANNELS *
+  ADMIT_JOB_CLOCKS + SLOTS * ADMIT_WALK_CLOCKS`` (80 clocks), is less than a
+  frame (88 clocks), which the carried state of the load check needs.
+* ``ADMIT_CLAIM_CLOCKS`` is ``FWD_SPECTRUM_CLOCKS - FWD_JOB_CLOCKS`` and the
+  pool stand-in claims one clock later, 13 clocks after the slot start, so
+  the check's claim is never late.
+* ``ADMIT_READY_CLOCKS`` is ``FWD_SPECTRUM_CLOCKS + 8``. The first job of a
+  walk that finds the engine idle is taken 44 clocks after the slot start and
+  frees a one-job spectrum 3 clocks later, which ``ADMIT_READY_CLOCKS +
+  ADMIT_JOB_CLOCKS + ADMIT_WALK_CLOCKS`` (50 clocks) covers.
+* ``CHANNEL_JOB_CLOCKS``, ``SYMBOL_JOB_CLOCKS``, ``ADMIT_WALK_CLOCKS`` and
+  ``RETRY_MARGIN_H`` keep their earlier values, because they follow from the
+  issue pacing and the walk of the RTL, which do not scale.
+
+2.2 Spectrum Pool
 -----------------
 
 ``gdc_formal_pool`` stands in for ``gdc_spectrum_select``. It claims the
 lowest free buffer when the first output of a forward job would be written,
-16 clocks after the job starts, and reports ``complete`` at 32 clocks. When no
-buffer is free at the claim it reports ``overrun`` and drops the job. The last
-channel job of a spectrum frees its buffer ``CHANNEL_JOB_CLOCKS`` after the
-descriptor is taken.
+12 clocks after the job starts, and reports ``complete`` at 24 clocks. When
+no buffer is free at the claim it reports ``overrun`` and drops the job. The
+last channel job of a spectrum frees its buffer ``CHANNEL_JOB_CLOCKS`` after
+the descriptor is taken. The pool holds ``SPEC_POOL`` (4) buffers, except in
+the admitted runs of the scheduler set, where it holds 2 and the load check is
+given the same pool (``ADMIT_POOL``). With 4 buffers the 8 channels of the
+formal build never fill the pool, so only 2 make the check reject for load
+and let ``a_no_overrun`` test it.
 
-2.2 Symbol Engine and Bin Selector
+2.3 Symbol Engine and Bin Selector
 ----------------------------------
 
-A credit comes back for a channel with a job in flight, at most one per
-clock, no earlier than ``SYMBOL_JOB_CLOCKS`` and no later than 40 clocks after
-the descriptor handshake. Descriptor ready may be low for at most 4
-consecutive clocks while a descriptor waits.
+In the free runs a credit comes back for a channel with a job in flight, at
+most one per clock, no earlier than ``SYMBOL_JOB_CLOCKS`` and no later than
+40 clocks after the descriptor handshake, and descriptor ready may be low for
+at most 4 consecutive clocks while a descriptor waits. In the admitted runs
+of the scheduler set every credit comes back exactly ``SYMBOL_JOB_CLOCKS``
+after its descriptor and ready is held high, which is what the load check
+assumes (Channel Scheduler and Context Manager, section 4.4.4).
 
-2.3 Register Side
+The credit-hold bound of that section (``ENGINE_SLOTS *
+CHANNEL_JOB_CLOCKS``, 32 clocks in the formal build), which
+``a_credit_hold`` checks in simulation, has no twin in the harnesses. A
+harness returns the credits itself, so the bound would only restate its own
+assumption, which is wider (40 clocks) in the free runs and narrower (6
+clocks) in the admitted runs.
+
+2.4 Register Side
 -----------------
 
 Only one APB access is in progress at a time, so a COMMIT write never
@@ -76,15 +136,16 @@ shadow table to the descriptor, so these two bits stand for all of them.
 Context ports, STATUS reads and the event output are tied off.
 
 In the admitted runs of the scheduler set (``GDC_FORMAL_ADMITTED``) the
-register side is scripted instead. Every channel is written once, in
-channel order, with ``ENABLE`` and ``SUBBAND`` chosen by the solver, one
-COMMIT follows with RUN at 0, and RUN is set once the commit is applied and
-held at 1. No later access is made, so a plan that the range check or the
-load check rejects leaves the unit idle, and every forward job of these runs
-belongs to an admitted plan. RUN rises at clock 91 at the earliest. Credits
-and descriptor ready stay free within the bounds of section 2.2.
+register side is scripted instead. Channels 0 to 3 are written once, in
+channel order, with ``ENABLE`` and ``SUBBAND`` chosen by the solver, and one
+COMMIT follows with RUN at 0. RUN is set once that commit is applied and held
+at 1. Two more CHAN writes follow, each to a channel, word and fields chosen
+by the solver, and then a second COMMIT, which is applied at a frame boundary
+or rejected. No later access is made, so every forward job of these runs
+belongs to an admitted plan. The first commit is applied at clock 77, and the
+second can become active at the boundary of the second frame, at clock 168.
 
-2.4 Record Port
+2.5 Record Port
 ---------------
 
 The output set drives ``valid``, the record and ``job_end`` of the record
@@ -92,7 +153,7 @@ port freely, in reset as well, and ``tready`` freely. The event sources and
 the event access port are tied off, since no record property depends on
 them.
 
-2.5 Plans in the Issue Set
+2.6 Plans in the Issue Set
 --------------------------
 
 ``gdc_formal_plans`` holds two plan buffers whose entries (enable, sub-band
@@ -151,7 +212,7 @@ Property                    Sets          Statement
 ``a_plan_held_1``                         spectrum or an owed job uses it
 ``a_plan_released_0``,      issue         An inactive plan buffer is released within 160
 ``a_plan_released_1``                     clocks
-``a_commit_progress``       scheduler     A commit is applied or rejected within 360
+``a_commit_progress``       scheduler     A commit is applied or rejected within 264
                                           clocks (three frames) while RUN is 1
 ``a_restart_taken``         scheduler     The first job of a changed channel under its
                                           new entry carries the restart mark
@@ -240,55 +301,118 @@ through the record counts of the top-level tests.
 4 Runs and Results
 ==================
 
-The runs of ``make formal`` and their results are listed below, with the
-time each took. The flight and admitted runs give wall time on a machine
-that other jobs kept loaded about twice over, and the others processor
-time. A bounded run states its depth in clocks from reset, and a run with
-no depth is unbounded. A run that times out (``FORMAL_TIMEOUT``, 900 s by
-default) fails. A reach run passes when its trace is found. The longest run
-is scheduler-admitted, so ``make formal -j8`` is expected to take about 6
-minutes of wall time.
+4.1 Kinds of Run
+----------------
 
-==================  ============  =====  ============================================
-Run                 Engine        Depth  Result
-==================  ============  =====  ============================================
-record_fifo-prove   abc pdr       none   Proved, unbounded, in 69 s
-record_fifo-cover   smtbmc        40     Both covers reached at clock 11, in under 1 s
-output-prove        abc pdr       none   Proved, unbounded, in 76 s
-issue-bmc           abc bmc3      52     No failure to depth 52, in 121 s
-issue-reach         abc bmc3      200    Cover trace found at clock 181, in 18 s
-issue-flight        smtbmc        8      ``a_one_in_flight`` and ``a_inv_*`` proved,
-                    bitwuzla             unbounded, by k-induction of depth 8, in 12 s
-scheduler-bmc       abc bmc3      50     No failure to depth 50, in 53 s
-scheduler-flight    smtbmc        8      ``a_one_in_flight`` and ``a_inv_*`` proved,
-                    bitwuzla             unbounded, by k-induction of depth 8, in 24 s
-scheduler-admitted  smtbmc        232    No failure of ``a_no_overrun`` to depth 232
-                    yices                in the admitted run, through the fifth
-                                         claim of a buffer (section 6), in 357 s
-scheduler-scenario  abc bmc3      310    No failure of the restart assertions along
-                                         the scripted scenario, in 131 s
-scheduler-reach     abc bmc3      320    Cover trace found at clock 296, in 69 s
-==================  ============  =====  ============================================
+A prove run is unbounded. A bounded run (bmc) checks its assertions on every
+trace of its environment up to its depth, counted in clocks from reset, and
+every bounded run of the issue and scheduler sets has a cover task of the
+same depth (section 5), which must meet all of its covers on one trace within
+that depth. ``formal/formal.mk`` runs the cover task after its bounded run and
+fails the run when the cover task finds no such trace, when its depth differs
+from that of the run, or when its result line cannot be read. A run that
+times out (``FORMAL_TIMEOUT``, 1,500 s by default) fails.
 
-The depth given for a k-induction run is that of its induction step. The
-base case is checked to the same depth, and the proof holds for every depth.
-The ``a_inv_*`` assertions are proved by the flight runs and are left out
-of the bmc runs.
+Three kinds of bounded run are used in the issue and scheduler sets:
 
-``make formal-deep`` runs the deeper bounded proofs, which take too long
-for every merge and are not part of ``make formal``. Its timeout is
+* A free run (bmc) leaves every input of section 2 free and checks every
+  assertion except the ``a_inv_*`` assertions, which the flight runs prove.
+* The admitted run (admitted) takes the register script of section 2.4 with
+  free entries and checks ``a_no_overrun``.
+* A scenario run (scenario) follows one scripted trace, the trace of its own
+  cover task, and checks every assertion along it. It shows the assertions on
+  the jobs, switches and restarts of that trace only, not on every trace.
+  The restart run of the scheduler set follows the same trace and checks the
+  ``a_restart_*`` assertions only, which is fast enough for ``make formal``.
+
+The assertions on descriptors and owed jobs are in the free runs and the
+scenario runs only. Every environment tried slows to minutes per clock from
+the first descriptor on when one of them is checked (section 4.3).
+``a_no_overrun`` slows at each claim that can find the pool full, which with
+2 buffers is every claim from the first one under load.
+
+4.2 Results
+-----------
+
+The runs of ``make formal`` are listed below with their depth in clocks and
+in frames of 88 clocks, counted from reset, and the wall time of the run and
+its cover task. The times were taken with ``make -j2 formal`` beside a
+deeper run and the jobs of other users, on a machine loaded about twice over.
+The depth given for a k-induction run is that of its induction step. The base
+case is checked to the same depth, and the proof holds for every depth.
+
+==================  ============  ===========  ================================================
+Run                 Engine        Depth        Result
+==================  ============  ===========  ================================================
+record_fifo-prove   abc pdr       unbounded    Proved, in 243 s
+record_fifo-cover   smtbmc        40           Both covers reached at clock 11, in 2 s
+output-prove        abc pdr       unbounded    Proved, in 266 s
+issue-bmc           abc bmc3      48 (0.5)     No failure, in 247 s, covers met by clock 45
+                                               in 24 s
+issue-scenario      abc bmc3      150 (1.7)    No failure along the scripted trace, in
+                                               602 s, covers met by clock 148 in 52 s
+issue-flight        smtbmc        8            ``a_one_in_flight`` and ``a_inv_*`` proved,
+                    bitwuzla                   unbounded, in 55 s
+scheduler-bmc       abc bmc3      72 (0.8)     No failure, in 408 s, covers met by clock 70
+                                               in 43 s
+scheduler-flight    smtbmc        8            ``a_one_in_flight`` and ``a_inv_*`` proved,
+                    bitwuzla                   unbounded, in 83 s
+scheduler-admitted  smtbmc        182 (2.1)    No failure of ``a_no_overrun``, in 707 s,
+                    yices                      covers met by clock 180 in 144 s
+scheduler-restart   abc bmc3      280 (3.2)    No failure of ``a_restart_*`` along the
+                                               scripted trace, in 200 s, covers met by
+                                               clock 257 in 112 s
+==================  ============  ===========  ================================================
+
+The longest run is scheduler-admitted, 851 s with its cover task, so ``make
+-j8 formal`` takes about 15 minutes of wall time on such a machine.
+
+``make formal-deep`` runs the deeper bounded runs, which take too long for
+every merge and are not part of ``make formal``. Its timeout is
 ``FORMAL_DEEP_TIMEOUT`` (3,600 s by default), and it writes
-``build/results/formal-deep.txt``. Its run is listed below.
+``build/results/formal-deep.txt``. Its runs are listed below, with the wall
+time of each on the same machine.
 
-=======================  ========  =====  ==========================================
-Run                      Engine    Depth  Result
-=======================  ========  =====  ==========================================
-scheduler-admitted_deep  smtbmc    260    No failure of ``a_no_overrun`` to depth 260
-                         yices            in the admitted run, in 468 s
-=======================  ========  =====  ==========================================
+=======================  ========  ===========  ================================================
+Run                      Engine    Depth        Result
+=======================  ========  ===========  ================================================
+scheduler-admitted_deep  smtbmc    226 (2.6)    No failure of ``a_no_overrun``, in 1,258 s,
+                         yices                  covers met by clock 180 in 58 s
+scheduler-scenario       abc bmc3  280 (3.2)    Not finished: clock 192 reached in 32 minutes
+=======================  ========  ===========  ================================================
 
-The tries below gave no result and are not part of either target. Each is
-listed with its engine and the time it was given.
+4.3 Tries Without a Result
+--------------------------
+
+The tries below, on the time base of section 2.1, gave no result within the
+time shown and are not part of either target.
+
+==========================================  ============  ====================================
+Try                                         Engine        Outcome
+==========================================  ============  ====================================
+Issue set, every assertion, free inputs     abc bmc3      Depth 43 in 59 s, slowing by about
+                                                          8 s a clock
+Issue set, every assertion, RUN held at 1,  smtbmc        Depth 51 in 3 minutes, at the first
+one reload, one credit delay, ready high    yices         descriptors
+The same                                    smtbmc        Depth 33 in 84 s
+                                            bitwuzla
+The same                                    abc pdr       No decision in 3 minutes
+The same environment, ``a_no_overrun``,     smtbmc        Depth 53 in 2.5 minutes, at the
+``a_plan_*`` and ``a_owed_*``               yices         first descriptors
+The same environment, ``a_no_overrun``      smtbmc        Depth 127 in 160 s, then no
+alone                                       yices         decision on clock 127, the sixth
+                                                          claim, in 9 minutes
+Admitted run with all 8 channels written    smtbmc        Depth 98 in 290 s
+first, every assertion                      yices
+The same, ``a_no_overrun`` with             smtbmc        Depth 129 in 524 s
+``a_forward_*``, ``a_activation_boundary``  yices
+and ``a_commit_progress``
+The same, ``a_no_overrun`` alone            smtbmc        Depth 162 in 467 s
+                                            yices
+==========================================  ============  ====================================
+
+The tries below were made on the earlier time base (slots of 30 clocks,
+spectra of 32) and are kept for the engines and the assertions they show.
 
 =================================  ===============  ==================================
 Try                                Engine           Outcome
@@ -306,19 +430,6 @@ Scheduler set,                     smtbmc,          Induction step fails
 ``a_activation_boundary``          depth 20
 Scheduler set,                     smtbmc,          Induction step fails
 ``a_forward_needed``               depth 20
-Issue set, order and frame         abc bmc3         Depth 56 in 270 s, against 52 in
-assertions alone                                    121 s for the whole set
-Issue set, ``a_no_overrun`` alone  abc bmc3         Depth 70 in 320 s
-Admitted run, ``a_job_owed``,      abc bmc3         Depth 142 in 152 s, then no
-``a_job_frame`` and                                 further clock in 3 minutes, at the
-``a_job_spectrum`` alone                            first descriptors
-Admitted run, ``a_restart_*``      abc bmc3         Depth 149 in 280 s, slowing at
-alone                                               the first descriptors
-Admitted run, ``a_no_overrun``     abc bmc3         Depth 229 in 5 minutes, then
-alone                                               no decision on the next clock, at
-                                                    the fifth claim, in 7 minutes
-Admitted run, ``a_no_overrun``     smtbmc yices     No decision on clock 260, at the
-alone, clocks 228 to 261                            sixth claim, in 14 minutes
 =================================  ===============  ==================================
 
 The induction steps of the order and frame assertions fail from states in
@@ -327,49 +438,75 @@ does not owe, or owes a job that no queue of the unit holds. An inductive
 proof needs invariants that tie each owed job of the harness to the walk
 queue, the walk in progress (its position, its read pipeline and its
 deferred channels) and the plan buffer it reads, and the plan buffer in use
-to the unit's count of outstanding forward jobs. ``a_activation_boundary``
-would need the same invariants, since an immediate activation is allowed
-only while the harness owes no job. ``a_one_in_flight`` needs none of them,
-because the in-flight mark is set at the decision and held until the
-credit, whatever the walk did.
+to the unit's count of outstanding forward jobs. These invariants are not
+written. ``a_activation_boundary`` would need the same invariants, since an
+immediate activation is allowed only while the harness owes no job.
+``a_one_in_flight`` needs none of them, because the in-flight mark is set at
+the decision and held until the credit, whatever the walk did.
 
 5 Covers
 ========
 
 The record FIFO covers are ordinary cover statements, run in cover mode.
-The scheduler covers need close to 200 and 300 clocks, which the cover
-engine does not reach in the time allowed. They are therefore run as reach
-tasks, in which the harness asserts that the cover condition never holds and
-the run passes when the engine finds a trace that breaks it (``expect
-fail``). In a reach task all other assertions are removed and a script
-drives the unit in place of the free inputs, with every credit returned 24
-clocks after its descriptor. Assumptions on free inputs would serve as well
-but make the engine far slower at this depth.
 
-The scenario task of the scheduler set runs the same script with the restart
-assertions kept and every other assertion removed, so that the restart marks
-are checked through two activations and a rise of RUN.
+In the issue and scheduler sets every cover is a cover statement in the
+harness and a bit of a sticky register. A cover task drives a script in
+place of the free inputs and asserts that not every cover of its set has
+been met (``a_reach_covers``), with every other assertion removed. It passes
+when abc bmc3 finds the trace that breaks this assertion within the depth of
+its run (``expect fail``). The script keeps within the environment of its
+run, so the trace is one that the run explores, and the run therefore reaches
+each of its covers. A script, rather than free inputs, lets the engine find
+a trace of 280 clocks in about a minute.
 
-The covers and the clock at which each trace reaches them are listed below.
+The scripts are the following. In the issue set, channels 1 and 5 are
+enabled, channel 1 in the sub-band of slot 3 and channel 5 in that of slot 0,
+RUN is held at 1, the inactive buffer is loaded at clock 40 with channel 1
+moved to the sub-band of slot 0, the switch takes effect at the second frame
+boundary, and every credit comes back 24 clocks after its descriptor. In the
+free run of the scheduler set, channel 1 is written and committed with RUN at
+0. In the admitted and scenario runs of the scheduler set, channel 0 is placed
+in slot 0, channel 1 in slot 1 and channels 2 and 3 in slot 2, and the second
+commit moves channel 1 to slot 0 and changes the ``FINE_FREQ`` bits of
+channel 0.
 
-============================  ===========  =====  ===============================================
-Cover                         Set          Clock  Trace
-============================  ===========  =====  ===============================================
-``c_mark_after_drop``         record_fifo  11     The marked record leaves after the FIFO has
-                                                  dropped a record
-``c_mark_dropped``            record_fifo  11     The marked record is dropped
-``a_reach_switch_retry``      issue        181    Channel 1 moves from sub-band 3 (slot 3) to
-                                                  sub-band 0 at the second frame boundary,
-                                                  channel 5 stays in sub-band 0, and channel 1
-                                                  is retried after channel 5 in the first new
-                                                  spectrum
-``a_reach_commit_retry``      scheduler    296    Channels 1 and 5 are committed with RUN at 0
-                                                  and applied once the load check has passed,
-                                                  RUN is set, a second commit applied at the
-                                                  second frame boundary moves channel 1 from
-                                                  sub-band 3 to sub-band 0, and channel 1 is
-                                                  retried after channel 5
-============================  ===========  =====  ===============================================
+The covers, the runs that carry them and the clock at which each trace meets
+them are listed below.
+
+==========================  =====================  =====  ==============================================
+Cover                       Runs                   Clock  Event
+==========================  =====================  =====  ==============================================
+``c_job_paid``              issue-bmc              45     A descriptor pays an owed job
+``c_switch_owed``           issue-scenario         90     A plan switch at a frame boundary while the
+                                                          old plan still owes work
+``c_retry_in_flight``       issue-scenario         147    A channel passed over while its job of the
+                                                          old plan is in flight is retried
+``c_second_frame``          issue-scenario         148    Every channel enabled in the plan of the
+                                                          second frame has been paid a job of it
+``c_commit_applied``        scheduler-bmc          70     A commit is applied
+``c_claim_full``            scheduler-admitted,    114    A claim under an admitted plan takes the last
+                            scheduler-restart,            free buffer, so that all buffers are busy
+                            scheduler-scenario
+``c_restart_taken``         scheduler-admitted,    122    A job takes an owed restart mark
+                            scheduler-restart,
+                            scheduler-scenario
+``c_switch_admitted``       scheduler-admitted,    168    The second admitted plan becomes active at a
+                            scheduler-restart,            frame boundary while work is outstanding
+                            scheduler-scenario
+``c_commit_in_flight``      scheduler-admitted,    168    A commit is applied with RUN at 1 and jobs in
+                            scheduler-restart,            flight
+                            scheduler-scenario
+``c_claim_after_switch``    scheduler-admitted,    180    A claim of the new plan after that switch
+                            scheduler-restart,
+                            scheduler-scenario
+``c_second_frame``          scheduler-restart,     257    Every channel enabled in the plan of the
+                            scheduler-scenario            second frame has been paid a job of it
+==========================  =====================  =====  ==============================================
+
+A claim that finds all buffers busy is an overrun, which an admitted plan
+must never cause, so ``c_claim_full`` covers the tightest claim that the load
+check allows, the one that takes the last free buffer. The
+scheduler-admitted_deep run carries the covers of scheduler-admitted.
 
 6 Limits
 ========
@@ -377,33 +514,31 @@ Cover                         Set          Clock  Trace
 The record path is proved unbounded, at the port of the symbol engine and at
 the output stream. That no channel has two jobs in flight is proved
 unbounded in the issue and scheduler sets, under the credit bounds of
-section 2.2.
+section 2.3.
 
-The other properties of the issue and scheduler sets are bounded, and their
-depths fall short of three frames and the commit bound (720 clocks). The
-issue depth of 52 clocks reaches the first forward job, its spectrum, its
-walk and the first descriptor. The scheduler depth of 50 reaches CHAN
-writes, a commit and its build, rejection or immediate activation, but no
-job, since writing, building and checking a plan takes about 100 clocks
-from reset and its first spectrum 32 more. Job order, retry, epoch and
-restart properties are therefore shown at depth only along the scripted
-traces and in simulation, and ``a_commit_progress``, ``a_forward_issue``,
-``a_owed_served`` and the release bounds cannot fail within these depths.
+The other properties of the issue and scheduler sets are bounded. Over every
+trace of their environments, the assertions on descriptors and owed jobs
+hold to the first job of the first frame (issue-bmc, 48 clocks) and to the
+first commit applied with RUN at 0 (scheduler-bmc, 72 clocks), and no job,
+second frame, restart or plan switch is reached there. The jobs of the second
+frame, the retry of a channel in flight, the restart marks and the plan
+switch are checked along the scripted traces of the scenario runs only
+(issue-scenario in ``make formal``, scheduler-scenario in ``make
+formal-deep``), and in simulation. In ``make formal`` the scheduler's restart
+assertions are checked along its trace by scheduler-restart. ``a_owed_served`` (120 and 160 clocks),
+``a_plan_released_*`` (160 clocks), ``a_forward_issue`` (after 120 clocks of
+RUN) and ``a_commit_progress`` (264 clocks) cannot fail within the depths of
+the free runs, so they are shown along the scenario traces only.
 
-The scheduler set takes its plans through the commit path of the unit,
-with the range check and the load check of the admission, so
-``a_no_overrun`` covers exactly the admitted plans, under the environment
-bounds of section 2. The admitted runs spend their depth on the frames of
-one plan. Its first forward job starts at clock 93 at the earliest and the
-next ones a slot apart, so the fifth forward job, the first that can find
-all four buffers of the pool taken, claims its buffer at about clock 229,
-and the sixth at about clock 259. scheduler-admitted covers the fifth
-claim, and scheduler-admitted_deep runs on to clock 259, just before the
-result of the sixth claim shows. The step that checks a claim takes far
-longer than the others. A try to depth 262 that skipped the first 228
-clocks gave no decision on clock 260, the step of the sixth claim, in
-14 minutes. Neither run reaches a second commit, so a plan change under
-load is not covered. In the issue set the plans bypass the admission, and
-``a_no_overrun`` holds there to depth 52 for every plan.
+``a_no_overrun`` is checked over every admitted plan pair of the admitted
+run, with 2 buffers, to 182 clocks in ``make formal``. That depth reaches
+the second plan becoming active at the frame boundary while work of the
+first is outstanding (clock 168) and the first claim of the new plan (clock
+180). The deep run takes it to 226 clocks, through the claims of slots 1
+and 2 of the new plan's first frame. The first plan of the admitted run has
+up to 4 channels, and the second commit changes at most two entries. The run follows the credit and ready timing that the load check
+assumes (section 2.3), so later credits and held-off descriptors are not
+covered by it. In the issue set the plans bypass the admission, and
+``a_no_overrun`` holds there to depth 48 for every plan.
 
 STATUS and the events are not covered by these proofs.

@@ -289,9 +289,9 @@ gives their values.
 =======================  ======  ========  =======
 Constant                 Full    Reduced   Formal
 =======================  ======  ========  =======
-``ADMIT_SLOT_CLOCKS``    1,916   15,328    30
-``ADMIT_CLAIM_CLOCKS``   1,040   1,040     16
-``ADMIT_READY_CLOCKS``   2,120   2,120     40
+``ADMIT_SLOT_CLOCKS``    1,916   15,328    22
+``ADMIT_CLAIM_CLOCKS``   1,040   1,040     12
+``ADMIT_READY_CLOCKS``   2,120   2,120     32
 ``ADMIT_JOB_CLOCKS``     129     129       2
 ``ADMIT_WALK_CLOCKS``    0       0         16
 ``RETRY_MARGIN_H``       48      21        11
@@ -310,14 +310,14 @@ The reasons are the following.
   its first output leaves 1,051 clocks later, and the pool claims a buffer one
   clock after that, 1,058 clocks after the slot start. The check takes 18
   clocks less for the timing of input samples around the slot start. In the
-  formal build the pool stand-in claims 17 clocks after the slot start.
+  formal build the pool stand-in claims 13 clocks after the slot start.
 * ``ADMIT_READY_CLOCKS`` is late of the first bin read of a walk that finds
   the engine idle. The spectrum is complete 2,082 clocks after the slot start,
   and the walk, the plan reads and the issue queue put the first job into the
   bin selector, whose first bin read is 2,101 clocks after the slot start. The
-  check adds 19 clocks. In the formal build the first job is taken 51 clocks
+  check adds 19 clocks. In the formal build the first job is taken 44 clocks
   after the slot start and frees a one-job spectrum 3 clocks later, which
-  ``ADMIT_READY_CLOCKS + ADMIT_JOB_CLOCKS + ADMIT_WALK_CLOCKS`` (58) covers.
+  ``ADMIT_READY_CLOCKS + ADMIT_JOB_CLOCKS + ADMIT_WALK_CLOCKS`` (50) covers.
 * ``ADMIT_JOB_CLOCKS`` is ``CHANNEL_JOB_CLOCKS`` plus one clock in the full and
   reduced builds, because a profile access that waits at the end of a window
   holds the next job for one clock. The formal pool stand-in has no profile
@@ -369,7 +369,8 @@ Symbol-engine credits     Not checked. A job holds its credit from its load unti
                           is stored, at most 2,048 clocks (bin selection 136, inverse
                           transform 280, conditioning about 40, 64 visits of 16 clocks, the
                           drain and the stores about 70). At one load per 128 clocks no more
-                          than 16 credits are ever taken, so issue never waits for one.
+                          than 16 credits are ever taken, so issue never waits for one. The
+                          hold bound is asserted by ``a_credit_hold`` (section 12).
 Back-end sample rate      Not checked. Conditioning takes 64 samples per job at one per clock,
                           and a job starts at most once per ``CHANNEL_JOB_CLOCKS``.
 Record rate               Not checked. A job yields at most 32 records, one per slot visit
@@ -574,8 +575,10 @@ compares against an all-disabled plan, so every enabled channel restarts.
 The unit builds in the full, reduced and formal configurations of
 ``gdc_pkg``. The scheduler counts no slot time of its own. It follows
 ``slot.start`` and paces jobs by ``CHANNEL_JOB_CLOCKS``, which is 2 in the
-formal build, so the formal build's scaled time base reaches several frames
-and commits within a short proof depth.
+formal build. The formal build's scaled time base (a slot of 22 clocks and a
+frame of 88) reaches several frames and commits within a short proof depth.
+Its constants and the relations they keep are given in the Formal Proofs
+document, section 2.1.
 
 12 Assertions
 =============
@@ -591,6 +594,9 @@ Property                          Statement
 ``a_credit_count``                At most ``ENGINE_SLOTS`` jobs in flight
 ``a_credit_returned``             With jobs in flight, a credit returns at least every
                                   ``CREDIT_BOUND`` clocks
+``a_credit_hold``                 A credit returns within ``CREDIT_HOLD_CLOCKS`` of its
+                                  descriptor, by default ``ENGINE_SLOTS *
+                                  CHANNEL_JOB_CLOCKS`` (section 4.4.5)
 ``a_job_from_complete_spectrum``  A job reads only a complete, unreleased spectrum
 ``a_job_frame_order``             A channel's job frames strictly increase within a run
 ``a_activation_boundary``         A plan activates at a slot-0 start, or at once when idle with
@@ -637,6 +643,14 @@ symbol engine (context loads checked against the last write-back, stores,
 status and a credit after a programmable delay). Its reference computes every
 expected forward job, job list, descriptor, restart bit and STATUS value from
 the entries it writes, and checks the order rule of section 6.3.
+
+The engine stub holds a credit for its programmable delay, up to two
+stretched slots, and for its own queue, which is far longer than the bound of
+section 4.4.5, so that in-flight retries are reached. The scheduler
+testbenches therefore bind the checker with ``CREDIT_HOLD_CLOCKS`` set to 16
+frames of the build's time base, and ``a_credit_hold`` checks the specified
+bound only where the symbol engine itself returns the credits. At that bound
+it held in ``top_load/throughput``, all 2,048 channels at full load.
 
 The tests are listed in the table. All passed in their last run with the
 checker bound, the random tests on eleven and four fixed seeds. The reduced
