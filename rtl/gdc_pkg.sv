@@ -357,6 +357,15 @@ package gdc_pkg;
   localparam int RAM_FLOP_MAX_BITS = 4096;
   localparam int RAM_READ_LATENCY  = 3;
 
+  // Distribution registers the requests into copies of at most
+  // RAM_GROUP_MACROS macros each and adds a group stage to the read
+  localparam int RAM_GROUP_MACROS        = 8;
+  localparam int RAM_DISTRIBUTION_STAGES = 2;
+
+  function automatic int ram_read_latency(input bit distributed);
+    return RAM_READ_LATENCY + (distributed ? RAM_DISTRIBUTION_STAGES : 0);
+  endfunction
+
   // ===========================================================================
   // Global configuration from the register file
   // ===========================================================================
