@@ -24,7 +24,8 @@ module gdc_subband_buffer
   localparam int QUEUE_W     = $clog2(SUB_QUEUE_DEPTH);
   localparam int AGE_W       = RING_W + 1;
   localparam int BRANCH_W    = $clog2(PFB_BRANCHES);
-  localparam int OUTPUT_DELAY = RAM_READ_LATENCY + 1;
+  localparam int READ_LATENCY = ram_read_latency(1'b1);
+  localparam int OUTPUT_DELAY = READ_LATENCY + 1;
 
   // The scaled build keeps the job timing and leaves the sample memory out
   localparam int JOB_LENGTH = TIME_SCALED ? FWD_JOB_CLOCKS : SUB_DEPTH;
@@ -264,10 +265,12 @@ module gdc_subband_buffer
     assign bank_full[bank]          = count == (QUEUE_W + 1)'(SUB_QUEUE_DEPTH);
     assign bank_write_address[bank] = queue[head].address;
 
+    // A full-size bank tiles 64 macros, so its requests are distributed
     gdc_ram_sp #(
-      .DEPTH (BANK_DEPTH),
-      .WIDTH (SAMPLE_W),
-      .MACRO ("2048x39")
+      .DEPTH       (BANK_DEPTH),
+      .WIDTH       (SAMPLE_W),
+      .MACRO       ("2048x39"),
+      .DISTRIBUTED (1'b1)
     ) u_ram (
       .clk        (clk),
       .enable     (read_this || pop),
@@ -306,7 +309,7 @@ module gdc_subband_buffer
     end
   end
 
-  assign data_ctrl  = read_pipe[RAM_READ_LATENCY-1];
+  assign data_ctrl  = read_pipe[READ_LATENCY-1];
   assign job_sample = bank_data[data_ctrl.bank];
 
   always_ff @(posedge clk) begin
