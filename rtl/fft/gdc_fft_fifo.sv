@@ -18,7 +18,7 @@ module gdc_fft_fifo #(
   localparam int ADDRESS_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int COUNT_W   = $clog2(DEPTH + 1);
 
-  logic [WIDTH-1:0]     memory [DEPTH];
+  logic [WIDTH-1:0]     memory_head;
   logic [ADDRESS_W-1:0] write_pointer;
   logic [ADDRESS_W-1:0] read_pointer;
   logic [COUNT_W-1:0]   count;
@@ -60,12 +60,32 @@ module gdc_fft_fifo #(
   // Storage
   // ===========================================================================
 
-  always_ff @(posedge clk) begin
-    if (store) begin
-      memory[write_pointer] <= push_data;
+  // A one-entry memory is a plain register, so no pointer indexes it
+  if (DEPTH > 1) begin : g_memory
+    logic [WIDTH-1:0] memory [DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (store) begin
+        memory[write_pointer] <= push_data;
+      end
     end
+
+    assign memory_head = memory[read_pointer];
+  end else begin : g_word
+    logic [WIDTH-1:0] word;
+
+    always_ff @(posedge clk) begin
+      if (store) begin
+        word <= push_data;
+      end
+    end
+
+    assign memory_head = word;
+  end
+
+  always_ff @(posedge clk) begin
     if (from_memory) begin
-      head_data <= memory[read_pointer];
+      head_data <= memory_head;
     end else if (bypass) begin
       head_data <= push_data;
     end
