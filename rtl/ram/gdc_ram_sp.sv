@@ -127,14 +127,21 @@ module gdc_ram_sp #(
       logic [LOCAL_W-1:0]      row_stage [2];
       logic [PADDED_W-1:0]     row_data;
 
-      // Request copies
+      // Request copies. Each copy loads only for its own group, which keeps
+      // the copies from being merged into one register by synthesis.
       if (DISTRIBUTED) begin : g_request
+        logic group_hit;
+
+        assign group_hit = enable && (group == GROUP_W'(g));
+
         always_ff @(posedge clk) begin
-          request_enable  <= enable && (group == GROUP_W'(g));
-          request_write   <= write;
-          request_row     <= local_row;
-          request_address <= macro_address;
-          request_data    <= padded_write;
+          request_enable <= group_hit;
+          if (group_hit) begin
+            request_write   <= write;
+            request_row     <= local_row;
+            request_address <= macro_address;
+            request_data    <= padded_write;
+          end
         end
       end else begin : g_direct
         assign request_enable  = enable;
