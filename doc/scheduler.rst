@@ -277,7 +277,7 @@ Plan B committed while plan A is active, ``run`` at 1               Rejected at 
                                                                     sub-band 64
 ==================================================================  ===========================
 
-Plan A carries ``q = (0, 2712, 6840, 10968)``. Plan B is rejected from it
+Plan A carries ``q = (0, 2718, 6846, 10974)``. Plan B is rejected from it
 whether or not a channel moves, and it is admitted from it when ``run`` is 0.
 
 4.4.4 Constants
@@ -290,8 +290,8 @@ gives their values.
 Constant                 Full    Reduced   Formal
 =======================  ======  ========  =======
 ``ADMIT_SLOT_CLOCKS``    1,916   15,328    30
-``ADMIT_CLAIM_CLOCKS``   1,040   1,040     16
-``ADMIT_READY_CLOCKS``   2,120   2,120     40
+``ADMIT_CLAIM_CLOCKS``   1,046   1,046     16
+``ADMIT_READY_CLOCKS``   2,126   2,126     40
 ``ADMIT_JOB_CLOCKS``     129     129       2
 ``ADMIT_WALK_CLOCKS``    0       0         16
 ``RETRY_MARGIN_H``       48      21        11
@@ -306,15 +306,16 @@ The reasons are the following.
   source shortens them. The formal build counts slots in clocks and uses
   ``SLOT_CLOCKS``.
 * ``ADMIT_CLAIM_CLOCKS`` is early of the claim. In the full build the first
-  forward sample reaches the 1,024-point engine 6 clocks after the slot start,
-  its first output leaves 1,051 clocks later, and the pool claims a buffer one
-  clock after that, 1,058 clocks after the slot start. The check takes 18
-  clocks less for the timing of input samples around the slot start. In the
-  formal build the pool stand-in claims 17 clocks after the slot start.
+  forward sample reaches the 1,024-point engine 8 clocks after the slot start
+  (the distributed sub-band buffer banks read in 5 clocks), its first output
+  leaves 1,055 clocks later, and the pool claims a buffer one clock after
+  that, 1,064 clocks after the slot start. The check takes 18 clocks less for
+  the timing of input samples around the slot start. In the formal build the
+  pool stand-in claims 17 clocks after the slot start.
 * ``ADMIT_READY_CLOCKS`` is late of the first bin read of a walk that finds
-  the engine idle. The spectrum is complete 2,082 clocks after the slot start,
+  the engine idle. The spectrum is complete 2,088 clocks after the slot start,
   and the walk, the plan reads and the issue queue put the first job into the
-  bin selector, whose first bin read is 2,101 clocks after the slot start. The
+  bin selector, whose first bin read is 2,107 clocks after the slot start. The
   check adds 19 clocks. In the formal build the first job is taken 51 clocks
   after the slot start and frees a one-job spectrum 3 clocks later, which
   ``ADMIT_READY_CLOCKS + ADMIT_JOB_CLOCKS + ADMIT_WALK_CLOCKS`` (58) covers.
@@ -367,7 +368,7 @@ Forward transform         Not plan dependent. At most one forward job of 1,024 p
                           than the job.
 Symbol-engine credits     Not checked. A job holds its credit from its load until its status
                           is stored, at most 2,048 clocks (bin selection 136, inverse
-                          transform 280, conditioning about 40, 64 visits of 16 clocks, the
+                          transform 283, conditioning about 40, 64 visits of 16 clocks, the
                           drain and the stores about 70). At one load per 128 clocks no more
                           than 16 credits are ever taken, so issue never waits for one.
 Back-end sample rate      Not checked. Conditioning takes 64 samples per job at one per clock,
