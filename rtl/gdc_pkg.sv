@@ -193,15 +193,15 @@ package gdc_pkg;
   localparam int RETRY_MARGIN_H     = 11;
 `elsif GDC_REDUCED
   localparam int ADMIT_SLOT_CLOCKS  = 15328;
-  localparam int ADMIT_CLAIM_CLOCKS = 1040;
-  localparam int ADMIT_READY_CLOCKS = 2120;
+  localparam int ADMIT_CLAIM_CLOCKS = 1046;
+  localparam int ADMIT_READY_CLOCKS = 2126;
   localparam int ADMIT_JOB_CLOCKS   = CHANNEL_JOB_CLOCKS + 1;
   localparam int ADMIT_WALK_CLOCKS  = 0;
   localparam int RETRY_MARGIN_H     = 21;
 `else
   localparam int ADMIT_SLOT_CLOCKS  = 1916;
-  localparam int ADMIT_CLAIM_CLOCKS = 1040;
-  localparam int ADMIT_READY_CLOCKS = 2120;
+  localparam int ADMIT_CLAIM_CLOCKS = 1046;
+  localparam int ADMIT_READY_CLOCKS = 2126;
   localparam int ADMIT_JOB_CLOCKS   = CHANNEL_JOB_CLOCKS + 1;
   localparam int ADMIT_WALK_CLOCKS  = 0;
   localparam int RETRY_MARGIN_H     = 48;
