@@ -61,8 +61,8 @@ def test_rejection_keeps_the_active_plan():
 # -----------------------------------------------------------------------------
 
 SPEC_CONSTANTS = {
-    "full":    (1916, 1040, 2120, 129, 0, 48),
-    "reduced": (15328, 1040, 2120, 129, 0, 21),
+    "full":    (1916, 1046, 2126, 129, 0, 48),
+    "reduced": (15328, 1046, 2126, 129, 0, 21),
     "formal":  (30, 16, 40, 2, 16, 11),
 }
 
@@ -97,7 +97,7 @@ def test_switch_pair():
     first, second = (as_plan(entries) for entries in plans.switch_pair(FULL))
     model = Admission(FULL)
     assert model.commit(first, run=True).applied
-    assert model.carried == (0, 2712, 6840, 10968)
+    assert model.carried == (0, 2718, 6846, 10974)
     outcome, result = model.check(second, run=True)
     assert (outcome.reason, result.overrun_step, result.overrun_subband) == (REJECT_LOAD, 2, 64)
     assert outcome.channel == min(ch for ch, e in second.items() if e.subband == 64)
@@ -107,7 +107,7 @@ def test_switch_pair():
 
     # A rejection leaves the carried state, so the same commit is rejected again
     assert not model.commit(second, run=True).applied
-    assert model.carried == (0, 2712, 6840, 10968)
+    assert model.carried == (0, 2718, 6846, 10974)
 
 
 def test_margin_only_with_a_move():
