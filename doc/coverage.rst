@@ -182,8 +182,8 @@ without a waiver. It is listed below.
 ==========================================  =======================================
 Code                                        Why it is not measured
 ==========================================  =======================================
-``g_macro`` in ``gdc_ram_sp.sv`` and        Macro tiling, built with ``GDC_MACROS``
-``gdc_ram_1r1w.sv``                         for synthesis only
+``g_macro`` in ``gdc_ram_1r1w.sv``          Macro tiling, built with ``GDC_MACROS``
+                                            for synthesis only
 Twiddle tables ``g_128_forward``,           No FFT instance uses these sizes and
 ``g_256_forward``, ``g_1024_inverse``       directions
 ``gdc_top.sv``                              Instances and continuous assignments,

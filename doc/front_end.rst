@@ -265,6 +265,13 @@ every clock in which the job does not read that bank. Writes to one bank
 arrive at most every second clock, except across a frame boundary
 (``k`` = 255 to ``k`` = 0 of the next frame), and two entries cover that case.
 
+A full-size bank tiles 64 macros, so each bank is a distributed
+``gdc_ram_sp`` (design description, section 6). Its requests are
+registered into eight group copies before they reach the macros, and its read
+latency is ``ram_read_latency(1)`` = 5 clocks in every build. Reads and
+writes pass the same request registers, so their order at the macros is the
+order in which the bank takes them.
+
 2.4 Slot Timeline
 -----------------
 
@@ -292,7 +299,7 @@ out during priming with ``primed`` at 0, and the scheduler must not issue them.
 The start pulse carries slot, sub-band, frame number and primed for one clock.
 The scheduler answers with ``issue`` in the next clock. The job then begins in
 the clock after ``issue``, so it reads its first sample 2 clocks after the
-start and its first point leaves 7 clocks after the ``last`` point of PFB
+start and its first point leaves 9 clocks after the ``last`` point of PFB
 frame ``P - 1`` (measured).
 
 2.5 Forward Jobs

@@ -225,24 +225,38 @@ Every array over 4,096 bits goes through the RAM wrapper ``gdc_ram_sp`` (or
 ``gdc_ram_1r1w`` where a register-file macro fits). For synthesis the wrapper
 tiles the array onto the ASAP7 fakeram macros, which have one port and no
 write mask. A macro output passes only through a register before the tile
-multiplexer, and every wrapper has a read latency of three clocks. The
-behavioural model of the wrapper is used in simulation, and the macro models
-of the testbench check the tiling.
+multiplexer, and a wrapper has a read latency of ``RAM_READ_LATENCY`` (3)
+clocks.
 
-The table lists the large memories of the full build.
+A tiling of more than ``RAM_GROUP_MACROS`` (8) macros is built with the
+``DISTRIBUTED`` parameter of ``gdc_ram_sp``. The macro rows are then split
+into groups of at most 8 macros, the address, write data and enables are
+registered into a copy of their own for each group, and the read multiplexer
+becomes a registered tree of one 8-way stage per group and one across the
+groups. This adds ``RAM_DISTRIBUTION_STAGES`` (2) clocks, and the user takes
+its latency from ``ram_read_latency(DISTRIBUTED)`` in ``gdc_pkg``. The
+behavioural model of the wrapper, used in simulation and formal proofs, has
+the same latency as the tiling for the same parameters, and a unit testbench
+compares both against a reference at that latency with the macro models of
+the testbench.
 
-=====================================  ==========================  ===========================
-Memory                                 Full build                  Reduced build
-=====================================  ==========================  ===========================
-PFB delay line and coefficients        3,200 x 32, 3,072 x 18      same
-Sub-band buffer                        256 x 1,024 x 38            32 sub-bands
-Spectrum pool                          4 x 1,024 x 48              same
-Profiles                               8 x 128 x 16                same
-Plans, job lists, shadow table         2,048 entries each          256 entries
-Contexts and status                    2,048 channels              256 channels
-Symbol-engine sample buffers           16 x 64 x 48                same
-Record FIFO                            4,096 x 64                  same
-=====================================  ==========================  ===========================
+The table lists the large memories of the full build and the macros that one
+wrapper instance tiles there. Only the sub-band buffer banks tile more than 8
+macros, so they alone are distributed.
+
+=====================================  ==========================  ===========================  ==================
+Memory                                 Full build                  Reduced build                Macros, full build
+=====================================  ==========================  ===========================  ==================
+PFB delay line and coefficients        3,200 x 32, 3,072 x 18      same                         2 and 3 per bank
+Sub-band buffer                        256 x 1,024 x 38            32 sub-bands                 64 per bank
+Spectrum pool                          4 x 1,024 x 48              same                         8 per buffer
+Profiles                               8 x 128 x 16                same                         4
+Plans, job lists, shadow table         2,048 entries each          256 entries                  2 at most
+Contexts and status                    2,048 channels              256 channels                 4 per bank
+Symbol-engine sample buffers           16 x 64 x 48                same                         8
+Record FIFO                            4,096 x 64                  same                         4
+FFT delay FIFOs and reorder banks      1,024-point first stage     same                         4 at most
+=====================================  ==========================  ===========================  ==================
 
 7 Reset and Run Control
 =======================

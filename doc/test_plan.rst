@@ -36,6 +36,12 @@ The table lists the unit tests and what each covers.
 =====================  ==============================================================
 Testbench              Cases
 =====================  ==============================================================
+``dv/ram``             The single-port RAM wrapper with the macro models: a
+                       distributed full-size sub-band bank (64 macros), a
+                       distributed and a plain 256x32 tiling of two columns, and
+                       two flop arrays, each read checked against a reference
+                       at exactly ``ram_read_latency``, with random and
+                       back-to-back reads and writes
 ``dv/fft``             Impulses, a tone in every bin, full-scale and low-level
                        random, back-to-back transforms, random input gaps and the
                        flush after the last transform, for the 256-point inverse,
