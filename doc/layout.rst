@@ -65,11 +65,11 @@ equivalence.
 =============  =======  ======  ========  ========  =======  ========  =======  ===  ===========
 Unit           Cells    Macros  Area um2  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Equivalence
 =============  =======  ======  ========  ========  =======  ========  =======  ===  ===========
-``fft256``     55,643   6       9,406     +705.1    +76.1    +1200.8   +22.6    0    proved
-``fft1024``    68,433   8       11,998    +645.0    +79.2    +1135.1   +22.8    0    proved
+``fft256``     55,677   6       9,403     +666.1    +76.0    +1202.2   +25.6    0    proved
+``fft1024``    69,092   8       12,043    +635.6    +78.5    +1145.3   +24.8    0    proved
 ``fft128``     60,469   2       8,891     +319.3    +73.6    +1099.9   +27.6    0    proved
 ``pfb``        22,244   28      12,336    +332.8    +57.0    +679.3    +24.2    0    proved
-``subband``    15,391   16      55,238    +736.7    +69.7    +1163.5   +21.3    0    proved
+``subband``    15,334   16      55,332    +784.5    +78.6    +1186.4   +24.2    0    proved
 ``spectrum``   14,411   36      14,072    +437.8    +56.3    +670.4    +20.9    0    proved
 ``condition``  49,932   0       6,684     +295.4    +74.6    +1002.7   +24.3    0    proved
 ``scheduler``  95,577   19      74,088    +7.9      +55.8    +256.5    +12.8    0    proved
@@ -97,26 +97,53 @@ to compare with a layout. The bare figure times the netlist with ideal clocks
 and unbuffered nets, so a net with a large fan-out shows there as far
 negative. The table gives the results.
 
-=====================================  ====================================  ==========================
-Figure                                 Result                                Make target
-=====================================  ====================================  ==========================
-Cells, registers                       452,140, 102,791                      ``make synth``
-Area                                   804,438 um\ :sup:`2`                  ``make synth``
-Worst slack, estimate                  +26 ps (twiddle multiply)             ``make synth``
-Worst slack, bare netlist              -575.8 ps (sub-band buffer address)   ``make synth``
-Scheduler worst slack, bare netlist    above +200 ps (no endpoint listed)    ``make synth``
-=====================================  ====================================  ==========================
+=====================================  ==========================================  ===============
+Figure                                 Result                                      Make target
+=====================================  ==========================================  ===============
+Cells, registers                       466,446, 106,559                            ``make synth``
+Area                                   806,216 um\ :sup:`2`                        ``make synth``
+Worst slack, estimate                  +2 ps (Farrow product of the timing loop)   ``make synth``
+Worst slack, bare netlist              -359.7 ps (Farrow product of the timing     ``make synth``
+                                       loop), not met
+Sub-band buffer worst slack, bare      above +200 ps (no endpoint listed)          ``make synth``
+=====================================  ==========================================  ===============
 
-Each context memory of the scheduler is split into banks of two macro rows,
-each with request registers of its own (Channel Scheduler and Context Manager,
-section 8.1), so no context address or data net drives more than four macros,
-and no context endpoint is among the endpoints below 200 ps of ``make synth``.
-Before the split the context address multiplexer drove 52 macros and showed
--1,914 ps on the bare netlist. The sub-band buffer address still shows -575.8
-ps on the bare netlist, because one address net drives the 64 macros of a
-bank, and meets the clock only by the estimate. The scheduler alone was last
-synthesized before the admission check was added (+57.7 ps bare, +46 ps
-estimate, ``make synth-scheduler``).
+The estimate path runs from ``u_symbol.u_timing.u_farrow_re.mu_line[7][2]``
+to ``u_symbol.u_timing.u_farrow_re.product_9[41]``, and the bare path is the
+same. Synthesis spends the slack of every path on area at this clock, so the
+estimate of the latest path lands within a few picoseconds of the clock
+whatever its depth, and it moves by some tens of picoseconds from one run to
+the next.
+
+Each sub-band buffer bank tiles 64 macros and is distributed (design
+description, section 6). Its requests are registered into eight group
+copies, each loaded only for its own group so that synthesis keeps them
+apart, and no request register drives more than 8 macros. Before this the
+bank address net drove all 64 macros and showed -575.8 ps on the bare
+netlist. No sub-band buffer endpoint is now below +200 ps. Each context
+memory of the scheduler is split into banks of two macro rows with request
+registers of their own (Channel Scheduler and Context Manager, section 8.1),
+so no context net drives more than four macros.
+
+The bare netlist still misses the clock in seven instances. The table gives
+the worst bare endpoint of each instance below +200 ps. Each is a product or a
+sum in a datapath, where an operand or a valid register drives tens of
+unbuffered loads, and each meets the clock by the estimate. They lie outside
+the memories and were not changed, so the bare figure is not met.
+
+===============  ========  ======================================================================
+Instance         Slack ps  Endpoint, from
+===============  ========  ======================================================================
+``u_symbol``     -359.7    ``u_timing.u_farrow_re.product_9``, from ``mu_line``
+``u_fft128``     -218.4    ``g_stage[5]`` twiddle ``out_re``, from ``low_re``
+``u_spectrum``   -205.0    window product ``product_im``, from the profile RAM read register
+``u_condition``  -191.3    ``u_stage2.product_re``, from ``u_stage2.phase``
+``u_fft256``     -190.3    ``g_stage[3]`` twiddle ``upper_rr``, from ``data_re_1``
+``u_pfb``        -115.8    lane ``recent_re``, from ``product_first``
+``u_fft1024``    -100.5    ``g_stage[9]`` butterfly ``out_im``, from ``g_stage[8]`` ``out_valid``
+``u_scheduler``  +4.1      ``u_issue.deferred_count``, from ``u_plans.walk_list_channel``
+``u_regs``       +177.8    ``counter``, from ``paddr``
+===============  ========  ======================================================================
 
 6 Gate-Level Test
 =================
