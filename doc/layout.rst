@@ -72,7 +72,7 @@ Unit           Cells    Macros  Area um2  Setup WC  Hold WC  Setup BC  Hold BC  
 ``subband``    15,334   16      55,332    +784.5    +78.6    +1186.4   +24.2    0    proved
 ``spectrum``   14,411   36      14,072    +437.8    +56.3    +670.4    +20.9    0    proved
 ``condition``  49,932   0       6,684     +295.4    +74.6    +1002.7   +24.3    0    proved
-``scheduler``  95,577   19      74,088    +7.9      +55.8    +256.5    +12.8    0    proved
+``scheduler``  96,206   19      74,070    +22.0     +31.9    +274.7    -13.4    0    proved
 ``symbol``     107,592  8       16,341    +125.3    +62.4    +891.3    +24.7    0    proved
 ``output``     29,952   4       16,756    +112.5    +64.0    +297.8    +0.8     0    proved
 ``regs``       3,140    0       344       +456.4    +44.4    +786.2    +29.3    0    proved
@@ -81,11 +81,19 @@ Unit           Cells    Macros  Area um2  Setup WC  Hold WC  Setup BC  Hold BC  
 Slacks are in picoseconds. Every unit reached GDS with every net routed, no
 antenna violation and no global route overflow, and every routed netlist was
 proved equal to its RTL. The scheduler and the symbol engine are the largest
-units, at about 100,000 cells each with their hold buffers. The scheduler has
-the least setup slack (+7.9 ps at WC), on an input port whose hold chain is
-long because of the scheduler's clock insertion delay of about 490 ps, and it
-is laid out with a hold margin of 20 ps for that reason. The output formatter
-has the least hold slack (+0.8 ps at BC), on a register to macro data path.
+units, at about 100,000 cells each with their hold buffers. The scheduler is
+laid out with a hold margin of 20 ps, because the hold chains on its input
+ports are long with its clock insertion delay of about 490 ps, and a larger
+margin breaks setup on ``slot_start``. The output formatter has the least
+hold slack of the other units (+0.8 ps at BC), on a register to macro data
+path.
+
+The scheduler does not pass ``make pnr-scheduler``. With the load-check
+constants of section 4.4.4 of the Channel Scheduler and Context Manager it
+misses hold at BC by 13.4 ps on the input port ``sym_store_valid`` to
+``u_sym_context.store_base_valid`` (one violation), and its least setup slack
+is +22.0 ps at WC, from ``slot_start``. A second run with another detailed
+routing seed gave the same hold slack. The row gives the first run.
 
 5 Full-Size Synthesis
 =====================
