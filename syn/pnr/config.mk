@@ -50,8 +50,13 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION  = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
-export PLACE_DENSITY     = 0.60
+export PLACE_DENSITY     = $(or $(PLACE_DENSITY_$(PNR_UNIT)),0.60)
 export MACRO_PLACE_HALO  = 2 2
+
+# The scheduler is placed more loosely. Its hold repair inserts about 22,000
+# buffers, and at 0.60 the rows beside its input ports were too full for them,
+# so one port path missed hold at BC.
+PLACE_DENSITY_scheduler = 0.50
 
 # Hold is over-fixed by 30 ps, because detailed routing later takes up to
 # about 22 ps off the register to macro paths at the fast corner. The
