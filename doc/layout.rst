@@ -72,7 +72,7 @@ Unit           Cells    Macros  Area um2  Setup WC  Hold WC  Setup BC  Hold BC  
 ``subband``    15,334   16      55,332    +784.5    +78.6    +1186.4   +24.2    0    proved
 ``spectrum``   14,411   36      14,072    +437.8    +56.3    +670.4    +20.9    0    proved
 ``condition``  49,932   0       6,684     +295.4    +74.6    +1002.7   +24.3    0    proved
-``scheduler``  96,206   19      74,070    +22.0     +31.9    +274.7    -13.4    0    proved
+``scheduler``  94,500   19      74,010    +17.8     +35.7    +261.6    +6.1     0    proved
 ``symbol``     107,592  8       16,341    +125.3    +62.4    +891.3    +24.7    0    proved
 ``output``     29,952   4       16,756    +112.5    +64.0    +297.8    +0.8     0    proved
 ``regs``       3,140    0       344       +456.4    +44.4    +786.2    +29.3    0    proved
@@ -88,12 +88,12 @@ margin breaks setup on ``slot_start``. The output formatter has the least
 hold slack of the other units (+0.8 ps at BC), on a register to macro data
 path.
 
-The scheduler does not pass ``make pnr-scheduler``. With the load-check
-constants of section 4.4.4 of the Channel Scheduler and Context Manager it
-misses hold at BC by 13.4 ps on the input port ``sym_store_valid`` to
-``u_sym_context.store_base_valid`` (one violation), and its least setup slack
-is +22.0 ps at WC, from ``slot_start``. A second run with another detailed
-routing seed gave the same hold slack. The row gives the first run.
+The scheduler is placed at a density of 0.50 against 0.60 for the other
+units. Its hold repair inserts about 22,000 buffers, and at 0.60 the repair
+ran short of room beside the input ports, so the path from ``sym_store_valid``
+to ``u_sym_context.store_base_valid`` missed hold at BC by 13.4 ps (a second
+routing seed gave the same). At 0.50 its least setup slack is +17.8 ps at WC,
+from ``slot_start``, and its least hold slack +6.1 ps at BC.
 
 5 Full-Size Synthesis
 =====================
