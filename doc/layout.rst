@@ -67,7 +67,7 @@ Unit           Cells    Macros  Area um2  Setup WC  Hold WC  Setup BC  Hold BC  
 =============  =======  ======  ========  ========  =======  ========  =======  ===  ===========
 ``fft256``     55,677   6       9,403     +666.1    +76.0    +1202.2   +25.6    0    proved
 ``fft1024``    69,092   8       12,043    +635.6    +78.5    +1145.3   +24.8    0    proved
-``fft128``     60,469   2       8,891     +319.3    +73.6    +1099.9   +27.6    0    proved
+``fft128``     61,094   2       8,938     +252.1    +79.9    +1072.4   +23.2    0    proved
 ``pfb``        22,244   28      12,336    +332.8    +57.0    +679.3    +24.2    0    proved
 ``subband``    15,334   16      55,332    +784.5    +78.6    +1186.4   +24.2    0    proved
 ``spectrum``   14,411   36      14,072    +437.8    +56.3    +670.4    +20.9    0    proved
