@@ -193,15 +193,15 @@ package gdc_pkg;
   localparam int RETRY_MARGIN_H     = 11;
 `elsif GDC_REDUCED
   localparam int ADMIT_SLOT_CLOCKS  = 15328;
-  localparam int ADMIT_CLAIM_CLOCKS = 1040;
-  localparam int ADMIT_READY_CLOCKS = 2120;
+  localparam int ADMIT_CLAIM_CLOCKS = 1046;
+  localparam int ADMIT_READY_CLOCKS = 2126;
   localparam int ADMIT_JOB_CLOCKS   = CHANNEL_JOB_CLOCKS + 1;
   localparam int ADMIT_WALK_CLOCKS  = 0;
   localparam int RETRY_MARGIN_H     = 21;
 `else
   localparam int ADMIT_SLOT_CLOCKS  = 1916;
-  localparam int ADMIT_CLAIM_CLOCKS = 1040;
-  localparam int ADMIT_READY_CLOCKS = 2120;
+  localparam int ADMIT_CLAIM_CLOCKS = 1046;
+  localparam int ADMIT_READY_CLOCKS = 2126;
   localparam int ADMIT_JOB_CLOCKS   = CHANNEL_JOB_CLOCKS + 1;
   localparam int ADMIT_WALK_CLOCKS  = 0;
   localparam int RETRY_MARGIN_H     = 48;
@@ -356,6 +356,15 @@ package gdc_pkg;
 
   localparam int RAM_FLOP_MAX_BITS = 4096;
   localparam int RAM_READ_LATENCY  = 3;
+
+  // Distribution registers the requests into copies of at most
+  // RAM_GROUP_MACROS macros each and adds a group stage to the read
+  localparam int RAM_GROUP_MACROS        = 8;
+  localparam int RAM_DISTRIBUTION_STAGES = 2;
+
+  function automatic int ram_read_latency(input bit distributed);
+    return RAM_READ_LATENCY + (distributed ? RAM_DISTRIBUTION_STAGES : 0);
+  endfunction
 
   // ===========================================================================
   // Global configuration from the register file
