@@ -371,14 +371,16 @@ The longest run is scheduler-admitted, 851 s with its cover task, so ``make
 every merge and are not part of ``make formal``. Its timeout is
 ``FORMAL_DEEP_TIMEOUT`` (3,600 s by default), and it writes
 ``build/results/formal-deep.txt``. Its runs are listed below, with the wall
-time of each on the same machine.
+time of each on the same machine. scheduler-scenario took 94% of the
+timeout there, so a more heavily loaded machine can time it out.
 
 =======================  ========  ===========  ================================================
 Run                      Engine    Depth        Result
 =======================  ========  ===========  ================================================
 scheduler-admitted_deep  smtbmc    226 (2.6)    No failure of ``a_no_overrun``, in 1,258 s,
                          yices                  covers met by clock 180 in 58 s
-scheduler-scenario       abc bmc3  280 (3.2)    Not finished: clock 192 reached in 32 minutes
+scheduler-scenario       abc bmc3  280 (3.2)    No failure along the scripted trace, in
+                                                3,367 s, covers met by clock 257 in 82 s
 =======================  ========  ===========  ================================================
 
 4.3 Tries Without a Result
