@@ -1,5 +1,5 @@
 .. ============================================================================
-.. loops.rst : measured lock time and bit error rate of the loops
+.. loops.rst : loop lock time and bit error rate
 .. ============================================================================
 
 ================
@@ -15,8 +15,7 @@ once the carrier lock flag is set. 8PSK starts in the same gear and, if it has
 not locked by symbol 320, follows a schedule of gears by symbol count: a
 cross-product FLL with a first-order loop, then second-order loops that narrow
 in four steps. The Symbol Engine section, Carrier Loop to Lock Detectors, gives
-the arithmetic. This section gives the reasons for the design, the conditions
-of the measurements and their results.
+the arithmetic.
 
 The requirements are lock within 300 symbols for QPSK and 8PSK at Es/N0 of 10
 and 16 dB with +/-200 ppm rate offset and +/-300 Hz carrier offset, and a QPSK

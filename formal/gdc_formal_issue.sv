@@ -382,7 +382,7 @@ module gdc_formal_issue
   end
 
 `ifdef GDC_FORMAL_SCENARIO
-  // Cover run: channel 1 moves from the last slot's sub-band to that of slot 0,
+  // In the cover run channel 1 moves from the last slot's sub-band to that of slot 0,
   // where channel 5 already is. The script drives the unit directly, since
   // assumptions on free inputs slow the engine down at this depth.
   localparam int SCRIPT_CREDIT = 24;

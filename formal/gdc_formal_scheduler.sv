@@ -470,7 +470,7 @@ module gdc_formal_scheduler
   end
 
 `ifdef GDC_FORMAL_SCENARIO
-  // Cover trace of the free run: channel 1 is written and committed with RUN
+  // In the cover trace of the free run channel 1 is written and committed with RUN
   // at 0, so the plan is applied as soon as it is built and checked. The
   // write is made while the shadow table is cleared after reset.
   localparam int SCRIPT_CREDIT = 24;
@@ -506,7 +506,7 @@ module gdc_formal_scheduler
     end
   end
 `elsif GDC_FORMAL_ADMITTED
-  // Admitted run: the first half of the channels is written in channel order
+  // In the admitted run the first half of the channels is written in channel order
   // with a free ENABLE and SUBBAND, and the first commit follows with RUN at 0.
   // RUN is set once that plan is applied and held at 1. Two more CHAN writes
   // of free channels and fields and a second commit follow, after which the

@@ -91,7 +91,7 @@ package gdc_pkg;
   localparam int OVERLOAD_SLOTS   = 4;
   localparam int OVERLOAD_SLOT_W  = $clog2(OVERLOAD_SLOTS);
 
-  // FFT engines: bit s of a shift mask halves the output of butterfly stage s
+  // Bit s of an FFT shift mask halves the output of butterfly stage s
   localparam int TWIDDLE_W = 15;
 
   localparam int FFT256_POINTS = 256;

@@ -194,7 +194,7 @@ module tb_fft_harness #(
       @(posedge clk);
       stream_in.valid <= 1'b0;
 
-      // No further input: the engine must flush by itself
+      // The engine must flush by itself with no further input
       while (received < want_re.size()) begin
         @(posedge clk);
       end

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# loops.py : lock time and bit error rate of the symbol loops
+# loops.py : loop lock time and bit error rate
 # =============================================================================
 
 import argparse

@@ -16,7 +16,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from gdc_model import filters, front, metrics, twin  # noqa: E402
 from gdc_model.params import FULL  # noqa: E402
 
-# Channels under test: odd and even sub-bands and bin shifts, centre and edge
+# Channels under test in odd and even sub-bands and bin shifts, centre and edge
 CHANNELS = [
     front.Channel(0, 3, -37, 1),
     front.Channel(1, 130, 256, 0),

@@ -245,7 +245,7 @@ def main():
     rounding = "ties to even" if args.even else "half up"
     package = {knob: 0 for knob in KNOBS}
 
-    # Scaling: the package mask, or one shift less for unity sub-band gain
+    # Scaling by the package mask, or one shift less for unity sub-band gain
     print(f"Rounding {rounding}, one tone at {LEVEL:.0f} dBFS per channel, {len(CHANNELS)} channels, "
           f"frames {list(FRAMES)}, target {BUDGET_DB:.0f} dB + {MARGIN_DB:.0f} dB margin")
     print(f"{'FFT256_SHIFTS':<14} {'error dB':>8}")

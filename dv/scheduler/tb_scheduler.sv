@@ -744,7 +744,7 @@ module tb_scheduler
         end
       end
 
-      // Job end: write back, then return the credit
+      // Write back at job end, then return the credit
       for (int index = 0; index < engine_jobs.size(); index++) begin
         if (engine_jobs[index].due <= cycle && engine_jobs[index].loads == 0) begin
           engine_job_t done_job;

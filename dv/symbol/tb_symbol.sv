@@ -155,8 +155,8 @@ module tb_symbol;
   bit issue_done;
   bit aborting;
 
-  // Reset in mid-traffic: everything in flight is abandoned, and the next
-  // job's first sample arrives in the first clock after the reset
+  // A reset in mid-traffic abandons everything in flight, and the next job's
+  // first sample arrives in the first clock after the reset
   task automatic reset_engine();
     busy_at_reset = ENGINE_SLOTS - credits;
     aborting      = 1'b1;
@@ -239,8 +239,9 @@ module tb_symbol;
   // AGC recovery after an overload burst
   // ===========================================================================
 
-  // Status gain in 2^-8 log2 amplitude: a burst must pull it down by 1.0 and a
-  // later job must bring it back within 0.25 of its level before the burst
+  // The status gain is in 2^-8 log2 amplitude. A burst must pull it down by
+  // 1.0, and a later job must bring it back within 0.25 of its level before
+  // the burst
   localparam int BURST_DEPTH   = 256;
   localparam int RECOVERED_GAP = 64;
 

@@ -671,7 +671,7 @@ def registers_case(p, coef, profiles):
     s.read("EVENT_DATA", 0)
     s.irq_enable(0)
 
-    # Event queue overflow: 65 rejected commits
+    # Event queue overflow by 65 rejected commits
     depth = REG["EVENT_QUEUE_DEPTH"]
     s.entry(bad(40, halfbands=3))
     for _ in range(depth + 1):

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# vectors.py : stimulus and expected results of the load and target tests
+# vectors.py : stimulus and expectations of the load tests
 # =============================================================================
 
 import argparse
@@ -62,7 +62,7 @@ def quantize(x):
 
 
 # -----------------------------------------------------------------------------
-# Throughput: eight 25 kbaud QPSK channels in every sub-band
+# Throughput with eight 25 kbaud QPSK channels in every sub-band
 # -----------------------------------------------------------------------------
 
 def load_plan(p):
@@ -144,7 +144,7 @@ def throughput_test(p):
 
 
 # -----------------------------------------------------------------------------
-# Selectivity: one unwanted tone seen by many channels at once
+# Selectivity with one unwanted tone seen by many channels at once
 # -----------------------------------------------------------------------------
 
 def wrap_frequency(freq):
@@ -231,7 +231,7 @@ def selectivity_test(p):
 
 
 # -----------------------------------------------------------------------------
-# Accuracy: fixed point against the double-precision twin
+# Accuracy of fixed point against the double-precision twin
 # -----------------------------------------------------------------------------
 
 ACCURACY_CHANNELS = [
@@ -258,7 +258,7 @@ def accuracy_test(p):
 
 
 # -----------------------------------------------------------------------------
-# Admission: a plan at the limit, and a commit rejected under traffic
+# Admission of a plan at the limit and a commit rejected under traffic
 # -----------------------------------------------------------------------------
 
 def admission_limit_test(p):

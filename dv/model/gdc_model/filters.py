@@ -22,7 +22,7 @@ PFB_BETA      = 12.0
 # Sub-band gain of 1/2 is the largest power of two at which the peak tap fits
 PFB_GAIN_LOG2 = -1
 
-# Profile table: symbol rate and roll-off, or None for the two plain profiles
+# Profile table of symbol rate and roll-off, or None for the two plain profiles
 PROFILE_RRC = [
     (25000.0, 0.25),
     (25000.0, 0.35),

@@ -1,5 +1,5 @@
 # =============================================================================
-# M07.eqy : record FIFO against mutant M07, extra loads of the lone half
+# M07.eqy : record FIFO against mutant M07
 # =============================================================================
 
 # The lone half, its valid flag and the flush decision stay out of the matched

@@ -1,5 +1,5 @@
 # =============================================================================
-# M20.eqy : front end against mutant M20, reset value of the access error
+# M20.eqy : front end against mutant M20
 # =============================================================================
 
 # The error and done registers of the coefficient port stay out of the matched
