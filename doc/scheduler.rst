@@ -650,7 +650,10 @@ section 4.4.5, so that in-flight retries are reached. The scheduler
 testbenches therefore bind the checker with ``CREDIT_HOLD_CLOCKS`` set to 16
 frames of the build's time base, and ``a_credit_hold`` checks the specified
 bound only where the symbol engine itself returns the credits. At that bound
-it held in ``top_load/throughput``, all 2,048 channels at full load.
+it held in seven tests of ``dv/top_load`` (``throughput``, ``selectivity``,
+``accuracy``, ``admission_limit``, ``reject_running``, ``switch_limit`` and
+``admission_fast``). ``admission_dense``, ``switch_tight``, ``raster`` and
+the tests of ``dv/top`` were not run with it.
 
 The tests are listed in the table. All passed in their last run with the
 checker bound, the random tests on eleven and four fixed seeds. The reduced
