@@ -290,7 +290,9 @@ Records neither lost nor duplicated, from   ``a_mark_*``,                   ``a_
 the record port to the output stream        ``a_drop_only_full``            ``a_record_count``,
                                                                             ``a_drop_only_full``
                                                                             (``gdc_output_checker``)
-No buffer overrun under an admitted plan    ``a_no_overrun``                None yet
+No buffer overrun under an admitted plan    ``a_no_overrun``                ``a_no_overrun``
+                                                                            (top-level testbenches, sources
+                                                                            within the checked rate)
 ==========================================  ==============================  =================================
 
 Note that the simulation checks of the first property show order and

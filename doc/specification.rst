@@ -247,10 +247,10 @@ macros, so they alone are distributed.
 =====================================  ==========================  ===========================  ==================
 Memory                                 Full build                  Reduced build                Macros, full build
 =====================================  ==========================  ===========================  ==================
-PFB delay line and coefficients        3,200 x 32, 3,072 x 18      same                         2 and 3 per bank
-Sub-band buffer                        256 x 1,024 x 38            32 sub-bands                 64 per bank
-Spectrum pool                          4 x 1,024 x 48              same                         8 per buffer
-Profiles                               8 x 128 x 16                same                         4
+PFB delay line and coefficients        3,200 x 32, 3,072 x 14      same                         2 and 3 per bank
+Sub-band buffer                        256 x 1,024 x 36            32 sub-bands                 64 per bank
+Spectrum pool                          4 x 1,024 x 46              same                         8 per buffer
+Profiles                               8 x 128 x 13                same                         4
 Plans, job lists, shadow table         2,048 entries each          256 entries                  2 at most
 Contexts and status                    2,048 channels              256 channels                 4 per bank
 Symbol-engine sample buffers           16 x 64 x 48                same                         8
