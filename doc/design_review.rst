@@ -57,9 +57,10 @@ finding with the test or run that covers it today.
      - High
      - A channel still in flight is passed over and retried after the rest of
        its list. Admission keeps a margin for one retry.
-     - Scheduler test ``move_in_flight``. The run ``issue-bmc`` of ``make
-       formal`` finds no pool overrun to depth 52, and ``issue-flight``
-       proves unbounded that no channel has a second job in flight.
+     - Scheduler test ``move_in_flight``. The run ``issue-scenario`` of
+       ``make formal`` reaches a retry of a channel in flight along its
+       scripted trace, and ``issue-flight`` proves unbounded that no channel
+       has a second job in flight.
    * - R4
      - Reset in mid-traffic left the old plan in RAM, so jobs ran from it after
        RUN while CHAN read all disabled, and a recommit restarted nothing.
@@ -73,9 +74,9 @@ finding with the test or run that covers it today.
      - High
      - A restart-pending bit per channel, set at activation and cleared when
        the channel's next job issues.
-     - Scheduler test ``fine_freq_change``. The run ``scheduler-scenario`` of
-       ``make formal`` checks the restart marks to depth 310 along its
-       scripted scenario only, through two activations and a rise of RUN.
+     - Scheduler test ``fine_freq_change``. The run ``scheduler-restart`` of
+       ``make formal`` checks the restart marks to depth 280 along its
+       scripted trace only, through a plan switch and the second frame.
    * - R6
      - The old plan buffer was released only when the last job of its epoch
        issued. Jobs suppressed by priming or RUN at 0 never issue, so every
@@ -84,16 +85,20 @@ finding with the test or run that covers it today.
      - Release on the slot timeline, with slots without a forward job
        counting as ended.
      - Scheduler test ``run_toggle_commits``. The formal progress bound of
-       three frames lies beyond the depth of ``scheduler-bmc`` (50 clocks),
-       so it cannot fail there.
+       three frames lies beyond the depth of ``scheduler-bmc`` (72 clocks),
+       so it is checked only along the trace of ``scheduler-scenario`` in
+       ``make formal-deep``.
    * - R7
      - The formal build kept full-size time, so no proof reached a job, a frame
        boundary or a commit.
      - Medium
      - The formal build scales its time base down through parameters and takes
        priming as done.
-     - ``make formal``. The runs ``issue-reach`` and ``scheduler-reach`` show
-       a commit, two frame boundaries and a retried channel.
+     - ``make formal``. The cover tasks of ``issue-scenario``,
+       ``scheduler-admitted`` and ``scheduler-restart`` must reach a job in
+       the second frame for every active channel, a retried channel, a
+       restart mark and a plan switch under load within their depths, or the
+       run fails.
 
 2 Second Review
 ===============
@@ -151,7 +156,8 @@ specification.
 ================
 
 The weaknesses below were found in the design after the second review, and
-each is fixed. The table gives them in the form of the findings above.
+each is fixed or, where a target is still missed, listed in the known
+issues. The table gives them in the form of the findings above.
 
 .. list-table::
    :header-rows: 1
@@ -177,10 +183,11 @@ each is fixed. The table gives them in the form of the findings above.
        ``admission_margin``, scheduler test ``admission_running``, and
        ``dv/top_load`` tests ``admission_limit``, ``admission_fast``,
        ``admission_dense``, ``switch_limit``, ``switch_tight`` and
-       ``reject_running``. The run ``scheduler-admitted`` of ``make formal`` checks
-       ``a_no_overrun`` for admitted plans to depth 232 only. The top-level
-       test ``overrun`` no longer reaches a skipped forward job and stands in
-       the known issues.
+       ``reject_running``. The run ``scheduler-admitted`` of ``make formal``
+       checks ``a_no_overrun`` over every admitted plan pair to depth 182,
+       through a plan switch under load. The top-level ``a_no_overrun``
+       checker runs in every top-level test whose source keeps to the checked
+       rate.
    * - L2
      - Each context memory sat behind one request register. In the full build
        the context address multiplexer drove 52 macros and showed -1,914 ps
@@ -242,3 +249,41 @@ each is fixed. The table gives them in the form of the findings above.
      - Sub-band tests ``forward_jobs``, ``stream_gaps`` and ``min_spacing``,
        with overloaded frames at both edges of a job's input, front-end test
        ``overload``, and top-level tests ``input`` and ``overload``.
+   * - L8
+     - Each sub-band buffer bank of the full build tiled 64 macros behind one
+       address net and one 64-way read multiplexer, which showed -575.8 ps on
+       the bare netlist and cannot be met by buffering over a floorplan.
+     - High
+     - The RAM wrapper registers the request into one copy per group of at
+       most 8 macros and reads through a registered tree, and the sub-band
+       buffer accounts for the read latency of 5 clocks.
+     - RAM wrapper tests ``random_access`` and ``back_to_back``, sub-band
+       tests, top-level ``throughput``, and ``make synth``, in which no
+       sub-band buffer endpoint is below +200 ps.
+   * - L9
+     - The carrier gear was chosen by the lock flag alone, so 8PSK at 10 dB
+       slipped in the wide gear, never set the flag and never narrowed.
+     - High
+     - 8PSK that has not locked by symbol 320 steps through a schedule of
+       gears by record count, with a cross-product FLL on the on-time and
+       mid-symbol interpolants before the narrowing second-order gears.
+     - Symbol tests ``acquisition_gears``, ``acquisition_settings`` and
+       ``acquisition_no_fll``, loop tests
+       ``lock_8psk_10_long`` and ``lock_8psk_16``. 8PSK at 10 dB still misses
+       300 symbols and locks 7 of 12 cases within 5,000 (known issue).
+   * - L10
+     - Once the load check rejected the overloaded plan of the top-level
+       overrun test, no top-level test reached a dropped forward job.
+     - Medium
+     - The overrun test runs an admitted plan at the load limit from a source
+       23% above the rate the check allows for, with the dropped jobs,
+       records, events and counters predicted by the pool model.
+     - Top-level test ``overrun``.
+   * - L11
+     - The formal free runs stopped at 50 and 52 clocks, before the first job
+       at clock 181, so no bounded run checked a job, a restart or a switch.
+     - Medium
+     - A shorter formal time base (slots of 22 clocks) and cover tasks that
+       must reach the job, restart, retry and switch of each run.
+     - ``make formal``. The free runs still reach only the first job (48 and
+       72 clocks), which stands in the known issues.
