@@ -107,20 +107,24 @@ negative. The table gives the results.
 =====================================  ==========================================  ===============
 Figure                                 Result                                      Make target
 =====================================  ==========================================  ===============
-Cells, registers                       466,446, 106,559                            ``make synth``
-Area                                   806,216 um\ :sup:`2`                        ``make synth``
-Worst slack, estimate                  +2 ps (Farrow product of the timing loop)   ``make synth``
-Worst slack, bare netlist              -359.7 ps (Farrow product of the timing     ``make synth``
+Cells, registers                       475,363, 107,837                            ``make synth``
+Area                                   807,579 um\ :sup:`2`                        ``make synth``
+Worst slack, estimate                  +0.02 ps (product of the first half-band    ``make synth``
+                                       stage of channel conditioning)
+Worst slack, bare netlist              -291.8 ps (Gardner term of the timing       ``make synth``
                                        loop), not met
 Sub-band buffer worst slack, bare      above +200 ps (no endpoint listed)          ``make synth``
 =====================================  ==========================================  ===============
 
-The estimate path runs from ``u_symbol.u_timing.u_farrow_re.mu_line[7][2]``
-to ``u_symbol.u_timing.u_farrow_re.product_9[41]``, and the bare path is the
-same. Synthesis spends the slack of every path on area at this clock, so the
-estimate of the latest path lands within a few picoseconds of the clock
-whatever its depth, and it moves by some tens of picoseconds from one run to
-the next.
+The estimate path runs from ``u_condition.u_stage1.phase`` to
+``u_condition.u_stage1.product_re``. The bare path runs from
+``u_symbol.u_timing.middle_20`` to ``u_symbol.u_timing.term_re_21``, the
+product of the Gardner detector, whose operand register drives the partial
+products of several multipliers. Synthesis spends the slack of every path on
+area at this clock, so the estimate of the latest path lands within a few
+picoseconds of the clock whatever its depth, and the latest path moves from
+one run to the next (an earlier run of the same design before the carrier
+loop change gave +2 ps on the Farrow product).
 
 Each sub-band buffer bank tiles 64 macros and is distributed (design
 description, section 6). Its requests are registered into eight group
@@ -133,24 +137,23 @@ registers of their own (Channel Scheduler and Context Manager, section 8.1),
 so no context net drives more than four macros.
 
 The bare netlist still misses the clock in seven instances. The table gives
-the worst bare endpoint of each instance below +200 ps. Each is a product or a
-sum in a datapath, where an operand or a valid register drives tens of
-unbuffered loads, and each meets the clock by the estimate. They lie outside
-the memories and were not changed, so the bare figure is not met.
+the worst bare slack of each instance below 0 ps. Each is a product or a sum
+in a datapath, where an operand or a valid register drives tens of
+unbuffered loads, and each meets the clock by the estimate and in the layout
+of its reduced unit (section 4). They were not changed, so the bare figure is
+not met.
 
-===============  ========  ======================================================================
-Instance         Slack ps  Endpoint, from
-===============  ========  ======================================================================
-``u_symbol``     -359.7    ``u_timing.u_farrow_re.product_9``, from ``mu_line``
-``u_fft128``     -218.4    ``g_stage[5]`` twiddle ``out_re``, from ``low_re``
-``u_spectrum``   -205.0    window product ``product_im``, from the profile RAM read register
-``u_condition``  -191.3    ``u_stage2.product_re``, from ``u_stage2.phase``
-``u_fft256``     -190.3    ``g_stage[3]`` twiddle ``upper_rr``, from ``data_re_1``
-``u_pfb``        -115.8    lane ``recent_re``, from ``product_first``
-``u_fft1024``    -100.5    ``g_stage[9]`` butterfly ``out_im``, from ``g_stage[8]`` ``out_valid``
-``u_scheduler``  +4.1      ``u_issue.deferred_count``, from ``u_plans.walk_list_channel``
-``u_regs``       +177.8    ``counter``, from ``paddr``
-===============  ========  ======================================================================
+===============  ========
+Instance         Slack ps
+===============  ========
+``u_symbol``     -291.8
+``u_fft128``     -251.5
+``u_fft1024``    -154.9
+``u_fft256``     -142.2
+``u_scheduler``  -79.3
+``u_condition``  -67.1
+``u_pfb``        -21.0
+===============  ========
 
 6 Gate-Level Test
 =================

@@ -1,6 +1,6 @@
 # Geelong-DDC
 
-Geelong-DDC is a 2,048-channel wideband channelizing PSK receiver block for
+Release 1.0. Geelong-DDC is a 2,048-channel wideband channelizing PSK receiver block for
 base-station ASICs. It takes 51.2 Msample/s of complex baseband on an
 AXI4-Stream input and delivers carrier- and timing-locked soft symbols for
 every configured channel of 6.25 to 25 kbaud as 64-bit records on an
@@ -40,8 +40,14 @@ Python transaction model bit for bit.
   a Gardner detector, and a carrier loop for BPSK, QPSK, 8PSK, pi/4-QPSK and
   DQPSK. The carrier loop folds the symbol angle by the number of
   constellation points, pulls in with an FLL and a wide loop, and shifts to a
-  narrow loop on lock. The timing and carrier lock detectors use a dwell count
-  and hysteresis.
+  narrow loop on lock. 8PSK that has not locked by symbol 320 steps through a
+  schedule of gears by symbol count, first with a cross-product FLL on the
+  on-time and mid-symbol interpolants, then with second-order loops that
+  narrow in four steps. The timing and carrier lock detectors use a dwell
+  count and hysteresis.
+- Every memory behind the RAM wrapper. A tiling of more than 8 macros gets
+  registered request copies, one per group of 8 macros, and a registered read
+  tree, so no request register drives more than 8 macros.
 - Shadow channel table with atomic commit at a frame boundary, epochs, one
   restart per change, retry of channels still in flight, and contexts of all
   2,048 channels in SRAM.
@@ -66,15 +72,17 @@ target that measured it.
 | Accuracy, -50 to -6 dBFS                 | 55 dB                    | 64.5 dB at -50 dBFS and 65.2 dB at -6 dBFS on the RTL, 58.4 dB worst on the model | `make test` (`top_load/accuracy`), `make model-measure` |
 | QPSK lock, 10 and 16 dB, 200 ppm, 300 Hz | 300 symbols              | 284 symbols worst                                    | `make test` (`loops/lock_qpsk_10`, `loops/lock_qpsk_16`), `make model-loops` |
 | 8PSK lock, 16 dB, 200 ppm, 300 Hz        | 300 symbols              | 292 symbols worst                                    | `make test` (`loops/lock_8psk_16`), `make model-loops` |
-| 8PSK lock, 10 dB, 200 ppm, 300 Hz        | 300 symbols              | not met, none of the 12 cases locks                  | `make test` (`loops/lock_8psk_10`), `make model-loops` |
+| 8PSK lock, 10 dB, 200 ppm, 300 Hz        | 300 symbols              | not met, none of the 12 cases locks within 300 symbols; 7 of 12 lock within 5,000 (symbols 2,073 to 3,296) | `make test` (`loops/lock_8psk_10`, `loops/lock_8psk_10_long`), `make model-loops` |
 | QPSK BER at 1e-3                         | within 0.5 dB of theory  | 0.26 dB                                              | `make test` (`loops/ber_curve`), `make model-loops` |
 | Line and branch coverage of the RTL      | 90%                      | 99.2% of lines and 99.2% of branches overall, every cover point hit, one file below 90% of its branches alone | `make coverage` |
-| Full-size synthesis at 384 MHz, slow corner | no negative slack     | 452,140 cells, 804,438 um2, +26 ps estimated         | `make synth` |
+| Full-size synthesis at 384 MHz, slow corner | no negative slack     | 475,363 cells, 807,579 um2, +0.02 ps estimated, -291.8 ps on the bare netlist (Gardner term of the timing loop) | `make synth` |
 
 BPSK locks within 174 symbols at 10 dB in all 12 cases. pi/4-QPSK and DQPSK,
 for which the requirements set no lock time, lock within 300 symbols in 11
 and 10 of their 12 cases at 10 dB. Lock times and BER are measured on the
-symbol engine's own testbench.
+symbol engine's own testbench. Noise-only channels and channels read with the
+wrong modulation set no lock in 2,000 symbols (`loops/no_lock_noise`,
+`loops/no_lock_8psk_as_qpsk`).
 
 ## Sign-off
 
@@ -82,51 +90,81 @@ symbol engine's own testbench.
 one SDC, because the reduced receiver is about 340,000 cells. All eleven
 units reach GDS with every net routed, no router DRC violation and no negative
 setup or hold slack at the WC and BC corners, and the equivalence checker
-proves every routed netlist equal to its RTL. The least margins are +7.9 ps of
-setup in the scheduler at WC and +0.8 ps of hold in the output formatter at
-BC.
-The figures of each unit are in the synthesis and layout section of the
-specification. `make gate` runs the top-level reset test on the synthesized
-netlist of the reduced top from an unknown state, and every control output is
-known after reset.
+proves every routed netlist equal to its RTL. The least margins are +17.8 ps
+of setup in the scheduler at WC and +0.8 ps of hold in the output formatter
+at BC. The scheduler is placed at a lower density than the other units so
+that its hold repair finds room. The figures of each unit are in the
+synthesis and layout section of the specification.
+
+`make synth` synthesizes the full-size receiver. The estimate of the layout
+meets the clock with 0.02 ps to spare, on a half-band product of channel
+conditioning. Each bank
+of the sub-band buffer (64 macros) is distributed, so the sub-band buffer has
+no endpoint below +200 ps on the bare netlist, where it showed -575.8 ps
+before. The bare netlist still misses the clock on datapath operands with
+large fan-out (see the known issues).
+
+`make gate` synthesizes the reduced top and runs the top-level tests
+`reset_x` and `registers` on the netlist in the four-state simulator from an
+unknown state. Every control output is known after reset, and the register
+test passes (87,819 clocks, about 5 minutes).
 
 `make formal` proves without a depth limit that records are neither lost nor
 duplicated from the symbol engine's record port to the output stream, and
 that no channel has two jobs in flight. The other scheduler properties are
-bounded (see the known issues).
+checked by bounded runs whose cover tasks must reach a job, a restart, a
+retry and a plan switch within their depth (see the known issues). `make
+formal-deep` runs two deeper bounded runs. `make mutants` kills 20 of the 30
+planted faults by their tests, proves 8 equivalent and waives 2.
 
 ## Known Issues
 
-Each line gives an issue and its reason or its measurement.
+Each line gives an issue, its best figure and the make target that measured
+it. The failing tests among them are listed in `dv/known_issues.txt` and do
+not fail CI.
 
-- 8PSK at Es/N0 10 dB never sets carrier lock in 800 symbols in any of its 12
-  cases (`loops/lock_8psk_10`). Two designs beyond the one built were tried on
-  the model and acquired no case, because the folded 8PSK angle is mostly
-  noise at this level.
-- pi/4-QPSK at 10 dB locks at symbol 455 in one case (25 kbaud, -200 ppm,
-  -300 Hz), and DQPSK at 10 dB at symbols 307 and 365 in two 6.25 kbaud cases,
-  because the timing loop locks late there (`loops/lock_pi4qpsk`,
-  `loops/lock_dqpsk`).
+- 8PSK at Es/N0 10 dB locks in none of its 12 cases within 300 symbols
+  (`loops/lock_8psk_10`, `make test`), and the model locks none within 300
+  symbols at any carrier offset from 0 to 300 Hz (`make model-loops`). Over
+  5,000 symbols 7 of the 12 cases lock (symbols 2,073 to 3,296), 3 of them
+  without a drop or slip, and 5 never lock (`loops/lock_8psk_10_long`). At
+  this level the cross-product frequency estimate needs about 7,900 symbols
+  for 1 degree per symbol RMS.
+- The 8PSK gear schedule runs once from each restart, so a carrier lost after
+  symbol 3,392 is acquired again only in the narrowest gear (found by
+  reasoning, no test).
+- pi/4-QPSK at 10 dB locks at symbol 455 in one case, and DQPSK at 10 dB at
+  symbols 307 and 365 in two 6.25 kbaud cases, because the timing loop locks
+  late there (`loops/lock_pi4qpsk`, `loops/lock_dqpsk`, `make test`).
 - A QPSK signal with 8PSK configured sets carrier lock at 16 dB, because QPSK
   points are 8PSK points and the decisions are correct
-  (`loops/no_lock_qpsk_as_8psk`).
-- Three scheduler properties (exactly one job per active channel in every
-  frame, a commit switching all changed channels at one boundary, one restart
-  per change) are checked only by bounded runs of 50 and 52 clocks, short of
-  three formal frames and the commit bound. No pool overrun under an admitted
-  plan is checked to 232 clocks (260 in `make formal-deep`), which reaches the
-  first claims that can find the pool full but no plan change.
+  (`loops/no_lock_qpsk_as_8psk`, `make test`).
+- The scheduler's order, frame, restart and commit-boundary assertions hold
+  over every trace only to 48 clocks in the issue set and 72 clocks in the
+  scheduler set (0.5 and 0.8 formal frames, `make formal`). Past that they
+  are checked along one scripted trace each, to 150 and 280 clocks (1.7 and
+  3.2 frames). Unbounded proofs would need invariants that tie each owed job
+  to the walk queue, the walk in progress and the plan buffer.
+- No pool overrun under an admitted plan is checked over every admitted plan
+  pair to 182 clocks (2.1 frames, `make formal`), which reaches a plan switch
+  under load, and to 226 clocks in `make formal-deep`.
+- The credit-hold bound that the load check assumes is asserted at its
+  specified value only in the top-level tests. The scheduler testbenches use
+  a bound of 16 frames because their engine model holds credits longer, and
+  no formal run checks it.
+- Mutants M10 (an elaboration-time width check) and M15 (no port changes,
+  argued and simulated, not proved) are waived with their reasons
+  (`make mutants`).
+COVERAGE_LINE
+- At full size the bare netlist misses the clock by up to 291.8 ps, on the
+  Gardner term of the timing loop, and in six other instances on datapath
+  operands with large fan-out, while the estimate of the layout meets it with
+  0.02 ps to spare (`make synth`). The same paths meet the clock in the
+  layouts of the reduced units.
 - The reduced build has no admission test, because by the model its load
   check can never reject a plan of 256 channels.
-- Mutants M10 and M15 survive their tests and are waived with reasons.
-- Branch coverage of the carrier loop stays below 90%, because its saturation
-  arms are reached by no test, and the two package files get no coverage
-  points.
-- At full size the sub-band buffer address shows -740 ps before buffering, and
-  the estimate after buffering meets the clock by only 26 ps, on the twiddle
-  multiply of the 1,024-point transform (`make synth`).
-- Only the reset test has run on the synthesized netlist. The other top-level
-  tests run millions of clocks and were not run on it.
+- Only `reset_x` and `registers` run on the synthesized netlist. The other
+  top-level tests run millions of clocks (`make gate`).
 
 ## Layout
 
@@ -156,7 +194,7 @@ make ci
 | `make test`          | Model self-tests, then every unit and top-level testbench      |
 | `make elab`          | Synthesis elaboration: no latch, loop, undriven or multiply driven net |
 | `make coverage`      | Line, branch and cover-point coverage against the 90% goal      |
-| `make formal`        | SymbiYosys proofs at the formal size (`make formal-deep` runs the deeper bounded run) |
+| `make formal`        | SymbiYosys proofs and bounded runs with their cover tasks at the formal size (`make formal-deep` runs the deeper bounded runs) |
 | `make mutants`       | The 30 planted faults, each on a copy, against its test         |
 | `make model-measure` | Selectivity and accuracy on the transaction model              |
 | `make model-study`   | Word-length study on the transaction model                     |
@@ -164,7 +202,7 @@ make ci
 | `make synth`         | Full-size synthesis and timing estimate                        |
 | `make pnr`           | Layout, layout checks and equivalence of each reduced unit     |
 | `make equiv`         | Equivalence of each routed netlist with its RTL                |
-| `make gate`          | Reset test of the synthesized reduced top from an unknown state |
+| `make gate`          | Reset and register tests of the synthesized reduced top from an unknown state |
 
 `make ci` runs lint and the tests, which collect coverage as they run, and
 then the four-state tests, elaboration, the coverage report, the mutants and
