@@ -68,13 +68,13 @@ Unit           Cells    Macros  Area um2  Setup WC  Hold WC  Setup BC  Hold BC  
 ``fft256``     55,677   6       9,403     +666.1    +76.0    +1202.2   +25.6    0    proved
 ``fft1024``    69,092   8       12,043    +635.6    +78.5    +1145.3   +24.8    0    proved
 ``fft128``     61,094   2       8,938     +252.1    +79.9    +1072.4   +23.2    0    proved
-``pfb``        22,244   28      12,336    +332.8    +57.0    +679.3    +24.2    0    proved
+``pfb``        23,043   28      12,390    +494.2    +61.7    +885.4    +23.6    0    proved
 ``subband``    15,334   16      55,332    +784.5    +78.6    +1186.4   +24.2    0    proved
-``spectrum``   14,411   36      14,072    +437.8    +56.3    +670.4    +20.9    0    proved
+``spectrum``   16,489   36      14,257    +293.7    +58.6    +613.5    +20.7    0    proved
 ``condition``  49,932   0       6,684     +295.4    +74.6    +1002.7   +24.3    0    proved
 ``scheduler``  94,500   19      74,010    +17.8     +35.7    +261.6    +6.1     0    proved
 ``symbol``     119,511  8       17,916    +132.7    +48.8    +874.4    +25.2    0    proved
-``output``     29,952   4       16,756    +112.5    +64.0    +297.8    +0.8     0    proved
+``output``     31,802   4       16,903    +48.7     +64.6    +271.2    +14.6    0    proved
 ``regs``       3,140    0       344       +456.4    +44.4    +786.2    +29.3    0    proved
 =============  =======  ======  ========  ========  =======  ========  =======  ===  ===========
 
@@ -85,14 +85,14 @@ units, at about 120,000 and 95,000 cells with their hold buffers. The
 scheduler is laid out with a hold margin of 20 ps, because the hold chains on
 its input ports are long with its clock insertion delay of about 490 ps, and a
 larger margin breaks setup on ``slot_start``. It has the least setup slack
-(+17.8 ps at WC, from ``slot_start``). The output formatter has the least
-hold slack (+0.8 ps at BC), on a register to macro data path.
+(+17.8 ps at WC, from ``slot_start``) and the least hold slack (+6.1 ps at
+BC).
 
 The scheduler is placed at a density of 0.50 against 0.60 for the other
 units. Its hold repair inserts about 22,000 buffers, and at 0.60 the repair
 ran short of room beside the input ports, so the path from ``sym_store_valid``
 to ``u_sym_context.store_base_valid`` missed hold at BC by 13.4 ps (a second
-routing seed gave the same). At 0.50 its least hold slack is +6.1 ps at BC.
+routing seed gave the same).
 
 5 Full-Size Synthesis
 =====================

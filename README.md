@@ -91,8 +91,7 @@ one SDC, because the reduced receiver is about 340,000 cells. All eleven
 units reach GDS with every net routed, no router DRC violation and no negative
 setup or hold slack at the WC and BC corners, and the equivalence checker
 proves every routed netlist equal to its RTL. The least margins are +17.8 ps
-of setup in the scheduler at WC and +0.8 ps of hold in the output formatter
-at BC. The scheduler is placed at a lower density than the other units so
+of setup at WC and +6.1 ps of hold at BC, both in the scheduler. The scheduler is placed at a lower density than the other units so
 that its hold repair finds room. The figures of each unit are in the
 synthesis and layout section of the specification.
 
