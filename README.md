@@ -74,7 +74,7 @@ target that measured it.
 | 8PSK lock, 16 dB, 200 ppm, 300 Hz        | 300 symbols              | 292 symbols worst                                    | `make test` (`loops/lock_8psk_16`), `make model-loops` |
 | 8PSK lock, 10 dB, 200 ppm, 300 Hz        | 300 symbols              | not met, none of the 12 cases locks within 300 symbols; 7 of 12 lock within 5,000 (symbols 2,073 to 3,296) | `make test` (`loops/lock_8psk_10`, `loops/lock_8psk_10_long`), `make model-loops` |
 | QPSK BER at 1e-3                         | within 0.5 dB of theory  | 0.26 dB                                              | `make test` (`loops/ber_curve`), `make model-loops` |
-| Line and branch coverage of the RTL      | 90%                      | 99.2% of lines and 99.2% of branches overall, every cover point hit, one file below 90% of its branches alone | `make coverage` |
+| Line and branch coverage of the RTL      | 90%                      | 99.1% of lines and 99.1% of branches overall, every cover point hit, one file below 90% of its branches alone | `make coverage` |
 | Full-size synthesis at 384 MHz, slow corner | no negative slack     | 475,363 cells, 807,579 um2, +0.02 ps estimated, -291.8 ps on the bare netlist (Gardner term of the timing loop) | `make synth` |
 
 BPSK locks within 174 symbols at 10 dB in all 12 cases. pi/4-QPSK and DQPSK,
@@ -154,7 +154,15 @@ not fail CI.
 - Mutants M10 (an elaboration-time width check) and M15 (no port changes,
   argued and simulated, not proved) are waived with their reasons
   (`make mutants`).
-COVERAGE_LINE
+- Branch coverage of the carrier loop is 81.0% (34 of 42 arms), because its
+  saturation arms are reached by no test, and the three package files get no
+  coverage points (`make coverage`). The whole design is at 99.1% of lines
+  and 99.1% of branches.
+- The random scheduler tests `random_3`, `random_6` and `random_11` fail in
+  the four-state simulator, whose random stream differs, and about one seed
+  in six fails in two-state: the load check rejects a random plan for load
+  under the shortened formal time base, which the random test does not
+  expect (`make test4`). The fixed two-state seeds pass.
 - At full size the bare netlist misses the clock by up to 291.8 ps, on the
   Gardner term of the timing loop, and in six other instances on datapath
   operands with large fan-out, while the estimate of the layout meets it with
@@ -205,6 +213,10 @@ make ci
 
 `make ci` runs lint and the tests, which collect coverage as they run, and
 then the four-state tests, elaboration, the coverage report, the mutants and
-the proofs side by side. Two full runs of `.ci/run` took 28 and 31 minutes on an
-8-core machine. The team's tool commands live in `tools/`, whose
+the proofs side by side. The last run of `.ci/run` from a clean clone with an
+empty HOME took 39 minutes on an 8-core machine that also ran layout jobs, and
+counted 474 checks passed and 5 failed. One was mutant M18, whose row had
+kept the line number of a moved line and hit the reset copy of the same text
+(the row now follows its line and the mutant is killed), and the others are
+now listed in the known issues. The team's tool commands live in `tools/`, whose
 README gives the versions and the step each tool runs.
