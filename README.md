@@ -1,7 +1,7 @@
 # Geelong-DDC
 
-Release 1.0. Geelong-DDC is a 2,048-channel wideband channelizing PSK receiver block for
-base-station ASICs. It takes 51.2 Msample/s of complex baseband on an
+Release 1.0. Geelong-DDC is a 2,048-channel wideband channelizing PSK
+receiver block for base-station ASICs. It takes 51.2 Msample/s of complex baseband on an
 AXI4-Stream input and delivers carrier- and timing-locked soft symbols for
 every configured channel of 6.25 to 25 kbaud as 64-bit records on an
 AXI4-Stream output. It runs on one 384 MHz clock and is configured over APB4.
@@ -91,16 +91,16 @@ one SDC, because the reduced receiver is about 340,000 cells. All eleven
 units reach GDS with every net routed, no router DRC violation and no negative
 setup or hold slack at the WC and BC corners, and the equivalence checker
 proves every routed netlist equal to its RTL. The least margins are +17.8 ps
-of setup at WC and +6.1 ps of hold at BC, both in the scheduler. The scheduler is placed at a lower density than the other units so
-that its hold repair finds room. The figures of each unit are in the
-synthesis and layout section of the specification.
+of setup at WC and +6.1 ps of hold at BC, both in the scheduler, which is
+placed at a lower density than the other units so that its hold repair
+finds room. The figures of each unit are in the synthesis and layout
+section of the specification.
 
 `make synth` synthesizes the full-size receiver. The estimate of the layout
 meets the clock with 0.02 ps to spare, on a half-band product of channel
-conditioning. Each bank
-of the sub-band buffer (64 macros) is distributed, so the sub-band buffer has
-no endpoint below +200 ps on the bare netlist, where it showed -575.8 ps
-before. The bare netlist still misses the clock on datapath operands with
+conditioning. Each bank of the sub-band buffer (64 macros) is distributed,
+so the sub-band buffer has no endpoint below +200 ps on the bare netlist,
+where it showed -575.8 ps before. The bare netlist still misses the clock on datapath operands with
 large fan-out (see the known issues).
 
 `make gate` synthesizes the reduced top and runs the top-level tests
