@@ -147,6 +147,10 @@ not fail CI.
 - No pool overrun under an admitted plan is checked over every admitted plan
   pair to 182 clocks (2.1 frames, `make formal`), which reaches a plan switch
   under load, and to 226 clocks in `make formal-deep`.
+- The scripted scheduler scenario of `make formal-deep` (280 clocks) passed
+  in 3,367 s of its 3,600 s limit in one run, and in the last run, beside a
+  CI run on the same machine, it had reached about 210 clocks after 43
+  minutes and was set to time out, so it does not finish reliably.
 - The credit-hold bound that the load check assumes is asserted at its
   specified value only in the top-level tests. The scheduler testbenches use
   a bound of 16 frames because their engine model holds credits longer, and
