@@ -1,0 +1,159 @@
+.. ============================================================================
+.. tx_design.rst : design description of the transmitter
+.. ============================================================================
+
+=============================
+Transmitter Design
+=============================
+
+The transmitter ``gdc_tx_top`` is the receiver's chain run backwards for the
+same channel plan. Symbol records enter per channel, each channel job turns
+64 of its samples at 50 ksample/s into a 128-bin spectrum, the spectra of a
+sub-band are added into one 1,024-bin block, and the inverse transforms of the
+sub-band blocks are overlap-added and synthesized by a 256-branch polyphase
+bank into 51.2 Msample/s of complex baseband. The bits of every step are
+defined in the Transmitter Datapath Arithmetic section, and the ports and
+registers in the Transmitter Ports and Registers section.
+
+1 Structure
+===========
+
+The units and the order in which a job passes them are shown below.
+
+.. code-block:: text
+
+   s_axis -> gdc_tx_input (queues, requests) -> gdc_tx_modulator -> FFT 128 forward
+          -> gdc_tx_place (pool of 4 spectra) -> FFT 1024 inverse
+          -> gdc_tx_subband (overlap-add) -> gdc_tx_pfb (FFT 256 inverse, bank, FIFO) -> m_axis
+   m_req <- gdc_tx_input
+   APB <-> gdc_tx_regs <-> gdc_tx_scheduler (plans, issue, admission, status)
+
+The table lists the units with their budgets at full load.
+
+=====================  ===================================  ==============================================
+Module                 Function                             Budget
+=====================  ===================================  ==============================================
+``gdc_tx_input``       Records, queues, requests, window    One record per clock, one job fetch per 128 clocks
+``gdc_tx_modulator``   Mapping, pulse shaper, gain, NCO     One job per 128 clocks on 4 MAC lanes
+``gdc_fft``            128-point forward, 1,024-point        One point per clock, 53% and 53% busy
+                       inverse (top level), 256-point
+                       inverse (in the bank)
+``gdc_tx_place``       Profile multiply, placement, pool    One bin per clock read-modify-write, 1,024
+                                                            bins per inverse job
+``gdc_tx_subband``     Overlap-add, tails, bank reads       One inverse output per clock, 256 reads per
+                                                            PFB frame
+``gdc_tx_pfb``         Synthesis bank, output FIFO          768 of 960 clocks per PFB frame
+``gdc_tx_scheduler``   Plans, commit, issue, admission,     One channel job per 128 clocks, one inverse
+                       status                               job per slot
+``gdc_tx_regs``        APB4 registers, events, interrupt
+=====================  ===================================  ==============================================
+
+2 Time Structure
+================
+
+All slots and frames are counted in PFB frames made by the bank (section 1 of
+the datapath arithmetic). The bank starts a PFB frame whenever its output FIFO
+has room for 128 more samples and its MAC lanes are free, and it announces each
+one on the timeline (``gdc_tx_timeline_if``) with its number within the frame
+and the frame number. The consumer therefore paces the whole transmitter
+through the FIFO, and the bank runs ahead of the consumer by the FIFO level,
+which changes with the consumer's timing. Deadlines are checked against the
+bank's read position, never against clocks or consumed samples.
+
+The jobs of block ``n`` of sub-band ``s`` issue ``TX_LEAD`` = 4 slots (8 PFB
+frames) ahead of the bank's first read of the block. From the first channel
+job to the last completed sample, a block takes about 3,400 clocks at full
+load (8 channel jobs, the 128-point transform and placement, then the inverse
+job's 1,024 inputs and its bit-reversed output). The bank makes a PFB frame in
+no less than 768 clocks, and it makes frames at that rate only while its FIFO
+of 4 PFB frames fills, so 8 PFB frames take at least
+``4 * 768 + 4 * 960 = 6,912`` clocks at the nominal consumer rate. A lead of 2
+slots would leave at worst ``4 * 768 = 3,072`` clocks, short of the block
+latency, and 3 slots would leave no room for a retried channel, so the lead is
+4. The scheduler document section on admission shows that the densest
+admitted plan meets it.
+
+3 Job Flow
+==========
+
+3.1 Channel Jobs
+----------------
+
+At each issue slot the scheduler walks the job list of the sub-band whose
+block starts ``TX_LEAD`` slots later, claims a spectrum of the pool for the
+block, and issues one channel job per channel (``gdc_tx_job_if``). A channel
+has at most one job in flight, from its issue to its done report, and a
+channel whose previous job is still in flight is passed over and retried after
+the rest of the list. After the last channel job the scheduler issues the
+block's inverse job (``gdc_tx_inverse_if``) with the number of channel jobs
+issued into the spectrum.
+
+``gdc_tx_input`` takes the job, applies a restart (section 4.3 of the ports and
+registers), reads the channel's window state and the four blocks from the
+window base, and hands the job with the blocks to the modulator
+(``gdc_tx_fetch_if``).
+
+``gdc_tx_modulator`` runs the job on its channel context, puts out the job's
+128-point block into the 128-point forward transform with the placement tag
+(``tx_chan_tag_t``), writes the context back, and then reports the job's end to
+the input unit (``gdc_tx_retire_if``) with the window advance and its part of
+the status. The report comes only after the context is written, so a later job
+of the channel loads the new state.
+
+``gdc_tx_input`` then moves the window, posts the requests for the blocks that
+enter it, and reports the job done to the scheduler (``gdc_tx_done_if``) with
+the whole status word, which the scheduler stores as the channel's STATUS. The
+done report clears the channel's in-flight mark.
+
+3.2 Spectra and Inverse Jobs
+----------------------------
+
+``gdc_tx_place`` takes every 128-bin block from the forward transform and adds
+it into the spectrum named by its tag. It counts the jobs accumulated into each
+spectrum, and starts an inverse job once the count reaches the number that the
+inverse job carries and the last bin has been written. The inverse job reads
+the spectrum's 1,024 bins in natural order into the 1,024-point inverse
+transform, with zeros for untouched bins, and then releases the spectrum to
+the scheduler. An empty inverse job claims no spectrum and feeds zeros.
+Inverse jobs start in issue order.
+
+``gdc_tx_subband`` takes the bit-reversed output of the inverse transform and
+overlap-adds it (section 8 of the datapath arithmetic), writing the completed
+half-block into the half of the sub-band's double buffer that the bank is not
+reading. It decides whether a block is in time against the timeline and posts
+the overrun event of a late one.
+
+3.3 Bank
+--------
+
+On each timeline tick the sub-band buffer streams the 256 sub-band samples of
+that PFB frame in sub-band order into the bank's 256-point inverse transform.
+The bank writes the transform output into its history and runs 128 outputs of
+24 products each on four MAC lanes, into the output FIFO.
+
+4 Memories
+==========
+
+Every memory is behind ``gdc_ram_sp`` or ``gdc_ram_1r1w``. The table gives the
+memories of the full build, and the reduced build keeps them except where
+noted.
+
+==========================  ==============================  =======================================
+Memory                      Organization                    Reduced build
+==========================  ==============================  =======================================
+Symbol queues               16,384 x 49 (channel, slot)     2,048 x 49
+Window state                2,048 entries                   256 entries
+Modulator contexts          2,048 entries                   256 entries
+Status                      2,048 x 64                      256 x 64
+Shadow table and plans      as in the receiver              as in the receiver
+Accumulation pool           4 spectra, even and odd banks   same
+                            of 512 x 48
+Sub-band tails              256 x 512 x 40                  32 sub-bands
+Completed half-blocks       256 x 2 x 512 x 40              32 sub-bands
+Synthesis history           24 x 256 x 40, banked           same
+Prototype                   3,072 x 18                      same
+Pulse table                 512 x 18                        same
+Profiles                    8 x 128 x 16                    same
+Output FIFO                 512 x 33                        same
+Request FIFO                512 x 32                        same
+==========================  ==============================  =======================================
