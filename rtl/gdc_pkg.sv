@@ -42,6 +42,7 @@ package gdc_pkg;
   localparam int SLOT_PFB_FRAMES  = FRAME_PFB_FRAMES / SUBBANDS;
   localparam int SLOTS            = SUBBANDS;
   localparam int PFB_FRAME_W      = $clog2(FRAME_PFB_FRAMES);
+  localparam int BRANCH_INDEX_W   = $clog2(PFB_BRANCHES);
 
   // Frame numbers carried by jobs wrap at this width
   localparam int FRAME_NUMBER_W = 8;
@@ -107,9 +108,10 @@ package gdc_pkg;
   localparam logic [6:0] FFT128_SHIFTS = 7'b111_0000;
 
   // Sub-band buffer samples
-  localparam int SUB_W     = 18;
-  localparam int SUB_SHIFT = 3;
-  localparam int SUB_DEPTH = 1024;
+  localparam int SUB_W       = 18;
+  localparam int SUB_SHIFT   = 3;
+  localparam int SUB_DEPTH   = 1024;
+  localparam int SUB_INDEX_W = $clog2(SUB_DEPTH);
 
   // Sub-band buffer structure, F0 is the first primed PFB frame
   localparam int SUB_BANKS       = 2;
@@ -128,18 +130,20 @@ package gdc_pkg;
   localparam int BIN_W       = $clog2(SPEC_BINS);
 
   // Matched-filter profiles and windowed bins
-  localparam int PROFILES      = 8;
-  localparam int PROFILE_W     = $clog2(PROFILES);
-  localparam int PROFILE_BINS  = 128;
+  localparam int PROFILES       = 8;
+  localparam int PROFILE_W      = $clog2(PROFILES);
+  localparam int PROFILE_BINS   = 128;
   localparam int PROFILE_COEF_W = 13;
-  localparam int WINDOW_W      = 26;
-  localparam int WINDOW_SHIFT  = 9;
+  localparam int WINDOW_W       = 26;
+  localparam int WINDOW_SHIFT   = 9;
+  localparam int WINDOW_INDEX_W = $clog2(PROFILE_BINS);
 
   // Matched-filter output (observation point)
-  localparam int MF_W        = 26;
-  localparam int MF_SHIFT    = 0;
-  localparam int MF_FIRST    = 32;
-  localparam int MF_SAMPLES  = 64;
+  localparam int MF_W           = 26;
+  localparam int MF_SHIFT       = 0;
+  localparam int MF_FIRST       = 32;
+  localparam int MF_SAMPLES     = 64;
+  localparam int SAMPLE_INDEX_W = $clog2(MF_SAMPLES);
 
   // Conditioning
   localparam int NCO_PHASE_W      = 24;
@@ -174,8 +178,6 @@ package gdc_pkg;
   // Carrier loop angle, gear shift and lock dwell
   localparam int ANGLE_W           = 16;
   localparam int CORDIC_STEPS      = 12;
-  localparam int CARRIER_GEAR_KP   = 1;
-  localparam int CARRIER_GEAR_KI   = 2;
   localparam int LOCK_METRIC_SHIFT = 5;
   localparam int LOCK_DWELL        = 64;
 

@@ -38,13 +38,13 @@ module gdc_top
   // Unit links
   // ===========================================================================
 
-  gdc_stream_if #(.W(FOLD_W),   .INDEX_W(8),     .TAG_W(FOLD_TAG_W)) fold_link (.clk(clk));
-  gdc_stream_if #(.W(SUB_W),    .INDEX_W(8),     .TAG_W(FOLD_TAG_W)) subband_link (.clk(clk));
-  gdc_stream_if #(.W(SUB_W),    .INDEX_W(10),    .TAG_W(FWD_TAG_W))  forward_link (.clk(clk));
-  gdc_stream_if #(.W(SPEC_W),   .INDEX_W(BIN_W), .TAG_W(FWD_TAG_W))  spectrum_link (.clk(clk));
-  gdc_stream_if #(.W(WINDOW_W), .INDEX_W(7),     .TAG_W(JOB_DESC_W)) window_link (.clk(clk));
-  gdc_stream_if #(.W(MF_W),     .INDEX_W(7),     .TAG_W(JOB_DESC_W)) mf_link (.clk(clk));
-  gdc_stream_if #(.W(COND_W),   .INDEX_W(6),     .TAG_W(JOB_DESC_W)) sample_link (.clk(clk));
+  gdc_stream_if #(.W(FOLD_W),   .INDEX_W(BRANCH_INDEX_W), .TAG_W(FOLD_TAG_W)) fold_link (.clk(clk));
+  gdc_stream_if #(.W(SUB_W),    .INDEX_W(BRANCH_INDEX_W), .TAG_W(FOLD_TAG_W)) subband_link (.clk(clk));
+  gdc_stream_if #(.W(SUB_W),    .INDEX_W(SUB_INDEX_W),    .TAG_W(FWD_TAG_W))  forward_link (.clk(clk));
+  gdc_stream_if #(.W(SPEC_W),   .INDEX_W(BIN_W),          .TAG_W(FWD_TAG_W))  spectrum_link (.clk(clk));
+  gdc_stream_if #(.W(WINDOW_W), .INDEX_W(WINDOW_INDEX_W), .TAG_W(JOB_DESC_W)) window_link (.clk(clk));
+  gdc_stream_if #(.W(MF_W),     .INDEX_W(WINDOW_INDEX_W), .TAG_W(JOB_DESC_W)) mf_link (.clk(clk));
+  gdc_stream_if #(.W(COND_W),   .INDEX_W(SAMPLE_INDEX_W), .TAG_W(JOB_DESC_W)) sample_link (.clk(clk));
 
   gdc_slot_if     slot_link (.clk(clk));
   gdc_spectrum_if pool_link (.clk(clk));

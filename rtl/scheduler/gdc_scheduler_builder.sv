@@ -4,7 +4,13 @@
 
 module gdc_scheduler_builder
   import gdc_pkg::*;
-(
+#(
+  parameter type                    ENTRY_T       = chan_entry_t,
+  parameter bit                     RATE_CHECK    = 1'b0,
+  parameter logic [RATE_STEP_W-1:0] RATE_STEP_MIN = '0,
+  parameter logic [RATE_STEP_W-1:0] RATE_STEP_MAX = '1,
+  parameter logic [3:0]             RATE_REASON   = 4'd6
+) (
   input  logic                  clk,
   input  logic                  rst_n,
   input  logic                  start,
@@ -26,16 +32,16 @@ module gdc_scheduler_builder
   output logic                  shadow_read,
   output logic [CHANNEL_W-1:0]  shadow_channel,
   input  logic                  shadow_grant,
-  input  chan_entry_t           shadow_entry,
+  input  ENTRY_T                shadow_entry,
 
   output logic                  compare_read,
   output logic [CHANNEL_W-1:0]  compare_channel,
   input  logic                  compare_grant,
-  input  chan_entry_t           compare_entry,
+  input  ENTRY_T                compare_entry,
 
   output logic                  entry_write,
   output logic [CHANNEL_W-1:0]  entry_channel,
-  output chan_entry_t           entry_data,
+  output ENTRY_T                entry_data,
   output logic                  list_write,
   output logic [CHANNEL_W-1:0]  list_position,
   output logic [CHANNEL_W-1:0]  list_channel,
@@ -61,7 +67,7 @@ module gdc_scheduler_builder
     BUILD_FILL_DRAIN
   } build_state_e;
 
-  function automatic chan_entry_t normalize(chan_entry_t entry);
+  function automatic ENTRY_T normalize(ENTRY_T entry);
     return entry.enable ? entry : '0;
   endfunction
 
@@ -81,12 +87,12 @@ module gdc_scheduler_builder
   // Read returns, both walks at the plan read latency
   logic [PLAN_READ_LATENCY-1:0] read_valid;
   logic [CHANNEL_W-1:0]         read_tag [PLAN_READ_LATENCY];
-  chan_entry_t                  shadow_hold;
+  ENTRY_T                       shadow_hold;
   logic                         counting;
   logic                         count_return;
   logic                         fill_return;
-  chan_entry_t                  returned;
-  chan_entry_t                  compared;
+  ENTRY_T                       returned;
+  ENTRY_T                       compared;
   logic [SUBBAND_W-1:0]         returned_subband;
   reject_reason_e               returned_reason;
   logic                         returned_moved;
@@ -140,20 +146,39 @@ module gdc_scheduler_builder
   assign returned_moved   = returned.enable && compared.enable
                          && (returned.subband != compared.subband);
 
-  // Range check, first failing field
-  always_comb begin
-    if (!returned.enable) begin
-      returned_reason = REJECT_NONE;
-    end else if (32'(returned.subband) >= SUBBANDS) begin
-      returned_reason = REJECT_SUBBAND;
-    end else if (32'(returned.profile) >= PROFILES) begin
-      returned_reason = REJECT_PROFILE;
-    end else if (32'(returned.halfbands) > HALFBAND_STAGES) begin
-      returned_reason = REJECT_HALFBANDS;
-    end else if (returned.mod > MOD_DQPSK) begin
-      returned_reason = REJECT_MOD;
-    end else begin
-      returned_reason = REJECT_NONE;
+  // Range check, first failing field. The transmit entry has a rate-step
+  // range in place of the half-band stages.
+  if (RATE_CHECK) begin : g_rate_check
+    always_comb begin
+      if (!returned.enable) begin
+        returned_reason = REJECT_NONE;
+      end else if (32'(returned.subband) >= SUBBANDS) begin
+        returned_reason = REJECT_SUBBAND;
+      end else if (32'(returned.profile) >= PROFILES) begin
+        returned_reason = REJECT_PROFILE;
+      end else if (returned.mod > MOD_DQPSK) begin
+        returned_reason = REJECT_MOD;
+      end else if ((returned.rate_step < RATE_STEP_MIN) || (returned.rate_step > RATE_STEP_MAX)) begin
+        returned_reason = reject_reason_e'(RATE_REASON);
+      end else begin
+        returned_reason = REJECT_NONE;
+      end
+    end
+  end else begin : g_halfband_check
+    always_comb begin
+      if (!returned.enable) begin
+        returned_reason = REJECT_NONE;
+      end else if (32'(returned.subband) >= SUBBANDS) begin
+        returned_reason = REJECT_SUBBAND;
+      end else if (32'(returned.profile) >= PROFILES) begin
+        returned_reason = REJECT_PROFILE;
+      end else if (32'(returned.halfbands) > HALFBAND_STAGES) begin
+        returned_reason = REJECT_HALFBANDS;
+      end else if (returned.mod > MOD_DQPSK) begin
+        returned_reason = REJECT_MOD;
+      end else begin
+        returned_reason = REJECT_NONE;
+      end
     end
   end
 

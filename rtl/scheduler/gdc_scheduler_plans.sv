@@ -4,7 +4,9 @@
 
 module gdc_scheduler_plans
   import gdc_pkg::*;
-(
+#(
+  parameter type ENTRY_T = chan_entry_t
+) (
   input  logic                  clk,
   input  logic                  rst_n,
 
@@ -12,7 +14,7 @@ module gdc_scheduler_plans
   input  logic                  build_buffer,
   input  logic                  entry_write,
   input  logic [CHANNEL_W-1:0]  entry_channel,
-  input  chan_entry_t           entry_data,
+  input  ENTRY_T                entry_data,
   input  logic                  list_write,
   input  logic [CHANNEL_W-1:0]  list_position,
   input  logic [CHANNEL_W-1:0]  list_channel,
@@ -26,7 +28,7 @@ module gdc_scheduler_plans
   input  logic                  compare_read,
   input  logic [CHANNEL_W-1:0]  compare_channel,
   output logic                  compare_grant,
-  output chan_entry_t           compare_entry,
+  output ENTRY_T                compare_entry,
 
   // Job walk reads
   input  logic                  walk_index_read,
@@ -41,10 +43,11 @@ module gdc_scheduler_plans
   input  logic                  walk_entry_read,
   input  logic                  walk_entry_buffer,
   input  logic [CHANNEL_W-1:0]  walk_entry_channel,
-  output chan_entry_t           walk_entry
+  output ENTRY_T                walk_entry
 );
 
   localparam int INDEX_W = CHANNEL_W + JOB_LIST_W;
+  localparam int ENTRY_W = $bits(ENTRY_T);
 
   assign compare_grant = compare_read && !(walk_entry_read && (walk_entry_buffer == active_buffer));
 
@@ -77,7 +80,7 @@ module gdc_scheduler_plans
 
   logic [INDEX_W-1:0]   index_out [2];
   logic [CHANNEL_W-1:0] list_out  [2];
-  chan_entry_t          entry_out [2];
+  ENTRY_T               entry_out [2];
 
   for (genvar buffer = 0; buffer < 2; buffer++) begin : g_buffer
     logic                 index_read_here;
@@ -129,7 +132,7 @@ module gdc_scheduler_plans
 
     gdc_ram_sp #(
       .DEPTH (CHANNELS),
-      .WIDTH (CHAN_ENTRY_W),
+      .WIDTH (ENTRY_W),
       .MACRO ("2048x39")
     ) u_entry (
       .clk        (clk),

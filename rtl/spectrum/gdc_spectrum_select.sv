@@ -14,7 +14,6 @@ module gdc_spectrum_select
   gdc_stream_if.source      window
 );
 
-  localparam int WINDOW_INDEX_W = $clog2(PROFILE_BINS);
   localparam int PROFILE_ADDR_W = $clog2(PROFILES * PROFILE_BINS);
   localparam int PRODUCT_W      = SPEC_W + PROFILE_COEF_W;
 
