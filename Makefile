@@ -21,7 +21,10 @@ endif
 # Shipped builds: name, file list, top, defines
 LINT_SETS ?= full:rtl/gdc_full.f:gdc_top: \
              reduced:rtl/gdc_reduced.f:gdc_top:GDC_REDUCED \
-             formal:rtl/gdc_formal.f:gdc_top:GDC_FORMAL
+             formal:rtl/gdc_formal.f:gdc_top:GDC_FORMAL \
+             tx_full:rtl/gdc_tx_full.f:gdc_tx_top: \
+             tx_reduced:rtl/gdc_tx_reduced.f:gdc_tx_top:GDC_REDUCED \
+             tx_formal:rtl/gdc_tx_formal.f:gdc_tx_top:GDC_FORMAL
 
 VERILATOR_LINT := verilator --lint-only -Wall rtl/lint.vlt
 SLANG          := slang --quiet

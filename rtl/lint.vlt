@@ -16,3 +16,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ram/gdc_ram_1r1w.sv" -match "*tile_stage
 
 // Slot phase decode read only by the bound checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/symbol/gdc_symbol_engine.sv" -match "*is_wait*"
+
+// The transmit package holds every build's constants, so each build leaves some unused
+lint_off -rule UNUSEDPARAM -file "*rtl/tx/gdc_tx_pkg.sv"
+
+// Transmit interfaces carry every field of a boundary and the clock of their monitor modport
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/if/*.sv"

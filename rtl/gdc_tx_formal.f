@@ -1,0 +1,2 @@
++define+GDC_FORMAL
+-f rtl/gdc_tx_full.f
