@@ -5,7 +5,8 @@
 TOOLS_INCLUDED := 1
 
 # Elaboration sets: name, file list, top
-ELAB_SETS ?= full:rtl/gdc_full.f:gdc_top
+ELAB_SETS ?= full:rtl/gdc_full.f:gdc_top \
+             tx_full:rtl/gdc_tx_full.f:gdc_tx_top
 
 # Macro models are trusted and not judged
 ELAB_MACROS := $(foreach model,$(wildcard dv/ram/*.sv),--ours $(model))
