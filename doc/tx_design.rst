@@ -64,14 +64,15 @@ The jobs of block ``n`` of sub-band ``s`` issue ``TX_LEAD`` = 4 slots (8 PFB
 frames) ahead of the bank's first read of the block. From the first channel
 job to the last completed sample, a block takes about 3,400 clocks at full
 load (8 channel jobs, the 128-point transform and placement, then the inverse
-job's 1,024 inputs and its bit-reversed output). The bank makes a PFB frame in
-no less than 768 clocks, and it makes frames at that rate only while its FIFO
-of 4 PFB frames fills, so 8 PFB frames take at least
-``4 * 768 + 4 * 960 = 6,912`` clocks at the nominal consumer rate. A lead of 2
-slots would leave at worst ``4 * 768 = 3,072`` clocks, short of the block
-latency, and 3 slots would leave no room for a retried channel, so the lead is
-4. The scheduler document section on admission shows that the densest
-admitted plan meets it.
+job's 1,024 inputs and its bit-reversed output). The bank starts PFB frames at
+least ``TX_PFB_FRAME_CLOCKS`` = 768 clocks apart, and it keeps that pace for
+about 20 PFB frames after a start at the nominal consumer rate, because its
+FIFO fills by only 25.6 samples per PFB frame. Eight PFB frames can therefore
+take as little as ``8 * 768 = 6,144`` clocks. A lead of 2 slots would leave
+3,072 clocks, short of the block latency, and 3 slots would leave 4,608 clocks
+with little room for a retried channel or a backlog, so the lead is 4. The
+admission section of the scheduler chapter shows that the densest admitted
+plan meets it.
 
 3 Job Flow
 ==========
@@ -150,7 +151,7 @@ Accumulation pool           4 spectra, even and odd banks   same
                             of 512 x 48
 Sub-band tails              256 x 512 x 40                  32 sub-bands
 Completed half-blocks       256 x 2 x 512 x 40              32 sub-bands
-Synthesis history           24 x 256 x 40, banked           same
+Synthesis history           26 x 256 x 40 in 8 banks        same
 Prototype                   3,072 x 18                      same
 Pulse table                 512 x 18                        same
 Profiles                    8 x 128 x 16                    same
