@@ -77,9 +77,11 @@ others     reserved      Ignored
 --------------
 
 A record is transferred in a clock in which ``s_axis_tvalid`` and
-``s_axis_tready`` are both high. Outside reset ``s_axis_tready`` is low only
-while the queue memory serves a job, for at most 8 clocks in a row and at most
-16 clocks in any 128, and never because of a channel's state.
+``s_axis_tready`` are both high. It is high from the first clock after reset.
+Outside reset ``s_axis_tready`` is low only while the queue memory serves a job
+(4 clocks per job) or, when records arrive in every clock, a job end that has
+waited 256 clocks for a free one. It is never low for more than 8 clocks in a
+row or more than 16 clocks in any 128, and never because of a channel's state.
 
 A transferred record is checked in the order below, and the first check that
 fails drops it with that reason. A record that passes every check is written
@@ -144,7 +146,10 @@ channel job. The job posts, in sequence order, one request for every block from
 the next-request number up to ``base + 7``, as long as the FIFO has room, and
 the next-request number moves past each posted one. A request that finds the
 FIFO full waits for the channel's next job, so no request is lost and none is
-posted twice. The FIFO presents its oldest request on ``m_req_tdata`` and
+posted twice. The next-request number never falls behind the base. Where a job
+moves the base past it (after a full FIFO, or after a record that arrived
+before its request), it moves with the base, because a block behind the base
+could only be dropped. The FIFO presents its oldest request on ``m_req_tdata`` and
 honours ``m_req_tready``.
 
 3.3 Host Delay

@@ -1,0 +1,169 @@
+// =============================================================================
+// gdc_tx_input_checker.sv : symbol input handshake and window assertions
+// =============================================================================
+
+module gdc_tx_input_checker
+  import gdc_pkg::*;
+  import gdc_tx_pkg::*;
+#(
+  parameter int RUN_LIMIT      = 8,
+  parameter int WINDOW         = 128,
+  parameter int WINDOW_LIMIT   = 16,
+  parameter int RETIRE_ENTRIES = 4,
+  parameter int POST_TASKS     = 4
+) (
+  input logic                               clk,
+  input logic                               rst_n,
+
+  input logic                               s_axis_tready,
+  input logic                               m_req_tvalid,
+  input logic                               m_req_tready,
+  input logic [TX_REQUEST_W-1:0]            m_req_tdata,
+
+  input logic                               job_valid,
+  input logic                               job_ready,
+  input logic                               fetch_valid,
+  input logic                               fetch_ready,
+  input tx_job_desc_t                       fetch_desc,
+  input logic [TX_SEQUENCE_W-1:0]           fetch_base,
+  input logic [TX_FETCH_BLOCKS-1:0]         fetch_present,
+  input logic                               retire_valid,
+  input logic [TX_QUEUE_BLOCK_W:0]          retire_advance,
+  input logic                               done_valid,
+  input logic [3:0]                         done_level,
+
+  input logic [$clog2(RETIRE_ENTRIES+1)-1:0] retire_count,
+  input logic                               retire_take,
+  input logic [$clog2(POST_TASKS+1)-1:0]    tasks_held,
+  input logic [$clog2(TX_REQUEST_FIFO_DEPTH+1)-1:0] fifo_held,
+  input logic [$clog2(TX_REQUEST_FIFO_DEPTH+1)-1:0] fifo_committed,
+  input logic                               request_valid,
+  input logic [CHANNEL_FIELD_W-1:0]         request_channel,
+  input logic [TX_SEQUENCE_W-1:0]           request_sequence,
+
+  input logic                               update_valid,
+  input logic                               record_accept,
+  input logic                               record_enabled,
+  input logic [TX_GENERATION_W-1:0]         record_generation,
+  input logic [TX_SEQUENCE_W-1:0]           record_offset,
+  input logic [TX_GENERATION_W-1:0]         state_generation,
+  input logic [TX_QUEUE_BLOCK_W:0]          state_ahead
+);
+
+  localparam int RUN_W    = $clog2(RUN_LIMIT + 2);
+  localparam int LOW_COUNT_W = $clog2(WINDOW + 1);
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  a_tready_in_reset : assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
+
+  a_request_in_reset : assert property (@(posedge clk) !rst_n |-> !m_req_tvalid);
+
+  // ===========================================================================
+  // Record ready limits
+  // ===========================================================================
+
+  logic [WINDOW-1:0]   low_history;
+  logic [LOW_COUNT_W-1:0] low_count;
+  logic [RUN_W-1:0]    low_run;
+  logic                low_now;
+
+  assign low_now = rst_n && !s_axis_tready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      low_history <= '0;
+      low_count   <= '0;
+      low_run     <= '0;
+    end else begin
+      low_history <= {low_history[WINDOW-2:0], low_now};
+      low_count   <= low_count + LOW_COUNT_W'(low_now) - LOW_COUNT_W'(low_history[WINDOW-1]);
+      low_run     <= low_now ? low_run + RUN_W'(1) : '0;
+    end
+  end
+
+  a_ready_run : assert property (@(posedge clk) disable iff (!rst_n)
+    32'(low_run) <= RUN_LIMIT);
+
+  a_ready_window : assert property (@(posedge clk) disable iff (!rst_n)
+    32'(low_count) <= WINDOW_LIMIT);
+
+  // ===========================================================================
+  // Handshakes
+  // ===========================================================================
+
+  a_request_held : assert property (@(posedge clk) disable iff (!rst_n)
+    m_req_tvalid && !m_req_tready |=> m_req_tvalid && $stable(m_req_tdata));
+
+  a_fetch_held : assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_valid && !fetch_ready |=> fetch_valid && $stable(fetch_desc)
+                                 && $stable(fetch_base) && $stable(fetch_present));
+
+  a_job_held : assert property (@(posedge clk) disable iff (!rst_n)
+    job_valid && !job_ready |=> job_valid);
+
+  a_retire_advance : assert property (@(posedge clk) disable iff (!rst_n)
+    retire_valid |-> 32'(retire_advance) <= TX_FETCH_BLOCKS);
+
+  a_retire_room : assert property (@(posedge clk) disable iff (!rst_n)
+    retire_valid |-> (32'(retire_count) < RETIRE_ENTRIES) || retire_take);
+
+  a_level_bound : assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid |-> 32'(done_level) <= TX_QUEUE_BLOCKS);
+
+  // ===========================================================================
+  // Request FIFO
+  // ===========================================================================
+
+  a_fifo_bound : assert property (@(posedge clk) disable iff (!rst_n)
+    32'(fifo_held) <= TX_REQUEST_FIFO_DEPTH);
+
+  a_fifo_no_overflow : assert property (@(posedge clk) disable iff (!rst_n)
+    request_valid |-> 32'(fifo_held) < TX_REQUEST_FIFO_DEPTH);
+
+  a_committed_covers_held : assert property (@(posedge clk) disable iff (!rst_n)
+    (fifo_held <= fifo_committed)
+    && (32'(fifo_committed) <= TX_REQUEST_FIFO_DEPTH));
+
+  a_tasks_bound : assert property (@(posedge clk) disable iff (!rst_n)
+    32'(tasks_held) <= POST_TASKS);
+
+  // A channel's requests leave in rising sequence order, so none is posted
+  // twice. The expected number follows every request posted since reset.
+  logic [TX_SEQUENCE_W-1:0] posted_next [CHANNELS];
+  logic [TX_SEQUENCE_W-1:0] posted_gap;
+  logic [CHANNEL_W-1:0]     posted_channel;
+
+  assign posted_channel = CHANNEL_W'(request_channel);
+  assign posted_gap     = request_sequence - posted_next[posted_channel];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        posted_next[c] <= '0;
+      end
+    end else if (request_valid) begin
+      posted_next[posted_channel] <= request_sequence + 1'b1;
+    end
+  end
+
+  a_request_once : assert property (@(posedge clk) disable iff (!rst_n)
+    request_valid |-> !posted_gap[TX_SEQUENCE_W-1]);
+
+  a_request_channel : assert property (@(posedge clk) disable iff (!rst_n)
+    request_valid |-> 32'(request_channel) < CHANNELS);
+
+  // ===========================================================================
+  // Windows
+  // ===========================================================================
+
+  a_record_in_window : assert property (@(posedge clk) disable iff (!rst_n)
+    record_accept |-> record_enabled && (record_generation == state_generation)
+                   && (32'(record_offset) < TX_QUEUE_BLOCKS));
+
+  a_requests_in_window : assert property (@(posedge clk) disable iff (!rst_n)
+    update_valid |-> 32'(state_ahead) <= TX_QUEUE_BLOCKS);
+
+endmodule
