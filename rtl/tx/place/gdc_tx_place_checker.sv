@@ -1,0 +1,113 @@
+// =============================================================================
+// gdc_tx_place_checker.sv : placement pipeline and pool assertions
+// =============================================================================
+
+module gdc_tx_place_checker
+  import gdc_pkg::*;
+  import gdc_tx_pkg::*;
+(
+  input logic                     clk,
+  input logic                     rst_n,
+
+  input logic                     in_valid,
+  input logic                     in_first,
+  input logic                     in_last,
+  input logic [6:0]               in_bin,
+  input logic                     taking,
+
+  input logic                     phase,
+  input logic                     pick_odd,
+  input logic                     pick_normal,
+  input logic                     pick_even,
+  input logic                     slot_valid,
+  input logic                     slot_bank,
+  input logic [TX_POOL_BUF_W-1:0] slot_spectrum,
+  input logic                     write_slot,
+  input logic                     write_bank,
+  input logic [TX_POOL_BUF_W-1:0] write_spectrum,
+
+  input logic                     reader_uses,
+  input logic [TX_POOL_BUF_W-1:0] reader_spectrum,
+
+  input logic                     inverse_valid,
+  input logic                     inverse_ready,
+  input tx_inverse_desc_t         inverse_desc,
+  input logic                     release_valid,
+
+  input logic                     out_valid,
+  input logic                     out_first,
+  input logic                     out_last,
+  input logic [TX_BIN_W-1:0]      out_index,
+
+  input logic                     profile_req,
+  input logic                     profile_done
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!$sampled(rst_n));
+
+  // ===========================================================================
+  // Channel bins
+  // ===========================================================================
+
+  // The pair reorder and the bank phase rely on one bin per clock in a job
+  a_first_on_bin_0 : assert property (in_valid && in_first |-> in_bin == '0);
+
+  a_bins_contiguous : assert property (
+    in_valid && !in_last && (in_first || taking)
+    |=> in_valid && !in_first && (in_bin == $past(in_bin) + 7'd1));
+
+  a_last_on_bin_127 : assert property (in_valid && in_last && (in_first || taking) |-> in_bin == 7'd127);
+
+  // ===========================================================================
+  // Banks
+  // ===========================================================================
+
+  a_one_pick : assert property ($onehot0({pick_odd, pick_normal, pick_even}));
+
+  a_slot_on_phase : assert property (slot_valid |-> slot_bank == phase);
+
+  a_read_write_banks : assert property (
+    slot_valid && write_slot && (slot_spectrum == write_spectrum)
+    |-> slot_bank != write_bank);
+
+  a_inverse_owns_spectrum : assert property (
+    reader_uses |-> !(slot_valid && (slot_spectrum == reader_spectrum))
+                 && !(write_slot && (write_spectrum == reader_spectrum)));
+
+  // ===========================================================================
+  // Inverse jobs and spectrum stream
+  // ===========================================================================
+
+  a_inverse_held : assert property (inverse_valid && !inverse_ready |=> inverse_valid && $stable(inverse_desc));
+
+  a_release_pulse : assert property (release_valid |=> !release_valid);
+
+  a_out_first : assert property (out_valid && out_first |-> out_index == '0);
+
+  a_out_contiguous : assert property (
+    out_valid && !out_last |=> out_valid && (out_index == $past(out_index) + 1'b1));
+
+  // ===========================================================================
+  // Profile access
+  // ===========================================================================
+
+  a_profile_req_held : assert property (profile_req && !profile_done |=> profile_req);
+
+  a_profile_done_pulse : assert property (profile_done |=> !profile_done);
+
+  a_profile_done_on_req : assert property (profile_done |-> profile_req);
+
+  // ===========================================================================
+  // Corner cases
+  // ===========================================================================
+
+  c_swapped_job : cover property (pick_odd);
+
+  c_normal_job : cover property (pick_normal);
+
+  c_empty_job : cover property (inverse_valid && inverse_ready && inverse_desc.empty);
+
+endmodule
