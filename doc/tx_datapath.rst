@@ -25,19 +25,21 @@ goes to 1, and PFB frame ``P`` holds output samples ``128P`` to
 ``128P + 127``. Output samples are numbered from the first sample of PFB frame
 0, in the order in which they leave on ``m_axis``.
 
-Frame ``n`` holds PFB frames ``512n`` to ``512n + 511``, and bank slot ``b`` of
-frame ``n`` starts at PFB frame ``512n + 2b``. The frame number carried by jobs
+Frame ``n`` holds PFB frames ``512n`` to ``512n + 511`` and ``SUBBANDS`` bank
+slots of ``S = TX_SLOT_PFB_FRAMES = 512 / SUBBANDS`` PFB frames each (2 in the
+full build), and bank slot ``b`` of frame ``n`` starts at PFB frame
+``512n + S b``. The frame number carried by jobs
 and events is ``n`` modulo ``2^FRAME_NUMBER_W``.
 
 Block ``n`` of sub-band ``s`` is 512 sub-band samples, which the bank reads one
-per PFB frame, sample ``j`` at PFB frame ``512n + 2 rev(s) + j``. ``rev``
+per PFB frame, sample ``j`` at PFB frame ``512n + S rev(s) + j``. ``rev``
 reverses ``log2(SUBBANDS)`` bits, as in the receiver.
 
 The scheduler issues the jobs of block ``n`` of sub-band ``s`` at issue slot
 ``rev(s)`` of issue frame ``n``. The issue timeline runs ``TX_LEAD`` slots
 ahead of the bank, so issue slot ``u`` of issue frame ``n`` starts with bank
-slot ``u - TX_LEAD`` of frame ``n``, or with bank slot ``u + 256 - TX_LEAD`` of
-frame ``n - 1`` when ``u < TX_LEAD``. The issue timeline starts at the first
+slot ``u - TX_LEAD`` of frame ``n``, or with bank slot
+``u + SUBBANDS - TX_LEAD`` of frame ``n - 1`` when ``u < TX_LEAD``. The issue timeline starts at the first
 PFB frame after ``CTRL.RUN`` is set with issue slot ``TX_LEAD`` of issue frame
 0, so the blocks of frame 0 of the sub-bands with ``rev(s) < TX_LEAD`` are
 never made and read as zero.
@@ -269,7 +271,7 @@ one, so a sub-band whose last channel leaves sends its tail.
 =====================================
 
 Block ``n`` of sub-band ``s`` is ready when its inverse job has written all 512
-samples before the bank's first read of it, at PFB frame ``512n + 2 rev(s)``.
+samples before the bank's first read of it, at PFB frame ``512n + S rev(s)``.
 The bank reads sample ``j`` of a ready block as ``z[j]``, and every sample of a
 block that is not ready as 0.
 

@@ -397,7 +397,7 @@ The shadow table, commit, plan buffers, epochs and restart-pending bits work as
 in the receiver (Scheduler, sections on plans and commit), with the plan
 boundary on the issue timeline (section 1 of the transmitter datapath
 arithmetic). A commit whose build and check are complete before issue slot 0 of
-issue frame ``n``, which starts with bank slot ``256 - TX_LEAD`` of frame
+issue frame ``n``, which starts with bank slot ``SUBBANDS - TX_LEAD`` of frame
 ``n - 1``, applies from issue frame ``n`` on, and otherwise from ``n + 1``. The
 restart-pending bits of the changed channels are set at that point, every job
 of issue frame ``n`` reads the new plan, and the commit-applied event carries

@@ -28,6 +28,7 @@ rtl/scheduler/gdc_scheduler_builder.sv
 rtl/scheduler/gdc_scheduler_plans.sv
 rtl/output/gdc_event_queue.sv
 rtl/tx/input/gdc_tx_input_arbiter.sv
+rtl/tx/input/gdc_tx_input_retire_buffer.sv
 rtl/tx/input/gdc_tx_input_poster.sv
 rtl/tx/input/gdc_tx_input_request_fifo.sv
 rtl/tx/input/gdc_tx_input.sv

@@ -22,3 +22,8 @@ lint_off -rule UNUSEDPARAM -file "*rtl/tx/gdc_tx_pkg.sv"
 
 // Transmit interfaces carry every field of a boundary and the clock of their monitor modport
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/if/*.sv"
+
+// Transmit state read only by the bound checkers
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/input/gdc_tx_input.sv" -match "*update_in_state*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/input/gdc_tx_input.sv" -match "*fifo_held*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/subband/gdc_tx_subband.sv" -match "*pick_block*"
