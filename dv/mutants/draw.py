@@ -13,7 +13,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 BUILD_ROOT = pathlib.Path(os.environ.get("GDC_BUILD", ROOT / "build")).resolve()
 
 # Unit folders of the RTL and the testbench that owns each
-UNITS = {
+RECEIVE_UNITS = {
     "fft": "fft",
     "pfb": "pfb",
     "subband": "subband",
@@ -24,6 +24,20 @@ UNITS = {
     "output": "output",
     "regs": "regs",
 }
+
+# Transmit units, where a folder or a single file names its testbench
+TRANSMIT_UNITS = {
+    "tx/input": "tx_input",
+    "tx/modulator": "tx_modulator",
+    "tx/place": "tx_place",
+    "tx/subband": "tx_place",
+    "tx/pfb": "tx_pfb",
+    "tx/scheduler": "tx_scheduler",
+    "tx/regs": "tx_regs",
+    "tx/gdc_tx_top.sv": "tx_top",
+}
+
+UNIT_SETS = {"receive": RECEIVE_UNITS, "transmit": TRANSMIT_UNITS}
 
 # Fixed operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -88,12 +102,19 @@ def main():
     parser.add_argument("--table", default=str(ROOT / "dv" / "mutants" / "mutants.tsv"))
     parser.add_argument("--source", default=str(ROOT),
                         help="tree to draw from, for example a checkout of the last commit")
+    parser.add_argument("--units", choices=sorted(UNIT_SETS), default="receive",
+                        help="units to draw from")
+    parser.add_argument("--test", action="append", default=[], metavar="ID=TEST",
+                        help="test of a drawn row, chosen from its unit's list")
     args = parser.parse_args()
     source_root = pathlib.Path(args.source)
+    chosen = dict(item.split("=", 1) for item in args.test)
 
     control, datapath = [], []
-    for folder, unit in UNITS.items():
-        for path in sorted((source_root / "rtl" / folder).glob("*.sv")):
+    for folder, unit in UNIT_SETS[args.units].items():
+        where = source_root / "rtl" / folder
+        paths = [where] if where.suffix == ".sv" else sorted(where.glob("*.sv"))
+        for path in paths:
             if "checker" in path.name or "bind" in path.name or "rom" in path.name or "table" in path.name:
                 continue
             relative = path.relative_to(source_root)
@@ -136,11 +157,18 @@ def main():
             limit[kind] -= 1
         original = (source_root / file).read_text().splitlines()[int(number) - 1]
         mutated = pick(original)
-        test_name = (ROOT / "dv" / unit / "tests.txt").read_text().split()[0] \
-            if (ROOT / "dv" / unit / "tests.txt").exists() else "none"
+        test_list = ROOT / "dv" / unit / "tests.txt"
+        names = [line.split()[0] for line in test_list.read_text().splitlines()
+                 if line.split() and not line.startswith("#")] if test_list.exists() else []
+        test_name = chosen.pop(f"M{next_id:02d}", names[0] if names else "none")
+        if names and test_name not in names:
+            parser.error(f"M{next_id:02d}: {test_name} is not in dv/{unit}/tests.txt")
         lines.append("\t".join([f"M{next_id:02d}", file, number, kind, unit, test_name,
                                 original.strip(), mutated.strip()]))
         next_id += 1
+
+    if chosen:
+        parser.error(f"tests given for rows not drawn: {', '.join(sorted(chosen))}")
 
     header = "id\tfile\tline\tkind\tunit\ttest\told\tnew"
     table.write_text(header + "\n" + "\n".join(lines) + "\n")
