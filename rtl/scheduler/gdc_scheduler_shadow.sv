@@ -4,7 +4,10 @@
 
 module gdc_scheduler_shadow
   import gdc_pkg::*;
-(
+#(
+  parameter type ENTRY_T   = chan_entry_t,
+  parameter bit  TX_LAYOUT = 1'b0
+) (
   input  logic                 clk,
   input  logic                 rst_n,
   input  logic                 commit_pending,
@@ -13,17 +16,19 @@ module gdc_scheduler_shadow
   input  logic                 build_read,
   input  logic [CHANNEL_W-1:0] build_channel,
   output logic                 build_grant,
-  output chan_entry_t          build_entry
+  output ENTRY_T               build_entry
 );
 
   // ===========================================================================
   // Word layout
   // ===========================================================================
 
-  // Stored words are slices of chan_entry_t, most significant first
-  localparam int WORD0_W = 1 + $bits(mod_e) + SUBBAND_FIELD_W + BIN_OFFSET_W;
-  localparam int WORD1_W = FINE_FREQ_W + PROFILE_W + HALFBANDS_W;
+  // Stored words are slices of the entry, most significant first. The
+  // transmit layout moves the profile into word 0 and holds the gain in word 1.
+  localparam int WORD0_W = 1 + $bits(mod_e) + SUBBAND_FIELD_W + BIN_OFFSET_W
+                         + (TX_LAYOUT ? PROFILE_W : 0);
   localparam int WORD2_W = RATE_STEP_W;
+  localparam int WORD1_W = $bits(ENTRY_T) - WORD0_W - WORD2_W;
   localparam int WORD_SELECT_W = $clog2(CHAN_WORD_STRIDE);
 
   localparam int ENABLE_LSB     = 0;
@@ -34,6 +39,12 @@ module gdc_scheduler_shadow
   localparam int PROFILE_LSB    = 16;
   localparam int HALFBANDS_LSB  = 20;
   localparam int RATE_STEP_LSB  = 0;
+  localparam int TX_PROFILE_LSB = 28;
+  localparam int TX_GAIN_LSB    = 16;
+
+  logic [WORD0_W-1:0]   word0_packed;
+  logic [WORD1_W-1:0]   word1_packed;
+  logic [31:0]          loaded_word [CHAN_WORD_STRIDE];
 
   typedef enum logic [1:0] {
     ACCESS_IDLE,
@@ -41,27 +52,6 @@ module gdc_scheduler_shadow
     ACCESS_DONE
   } access_state_e;
 
-  function automatic logic [31:0] load_word(chan_entry_t entry, logic [WORD_SELECT_W-1:0] word);
-    logic [31:0] data;
-    data = '0;
-    case (word)
-      2'd0: begin
-        data[ENABLE_LSB]                      = entry.enable;
-        data[MOD_LSB +: $bits(mod_e)]         = entry.mod;
-        data[SUBBAND_LSB +: SUBBAND_FIELD_W]  = entry.subband;
-        data[BIN_OFFSET_LSB +: BIN_OFFSET_W]  = entry.bin_offset;
-      end
-      2'd1: begin
-        data[FINE_FREQ_LSB +: FINE_FREQ_W]    = entry.fine_freq;
-        data[PROFILE_LSB +: PROFILE_W]        = entry.profile;
-        data[HALFBANDS_LSB +: HALFBANDS_W]    = entry.halfbands;
-      end
-      default: begin
-        data[RATE_STEP_LSB +: RATE_STEP_W]    = entry.rate_step;
-      end
-    endcase
-    return data;
-  endfunction
 
   // ===========================================================================
   // Clearing walk
@@ -141,7 +131,7 @@ module gdc_scheduler_shadow
             access_state      <= ACCESS_DONE;
             chan_access.done  <= 1'b1;
             chan_access.error <= 1'b0;
-            chan_access.rdata <= load_word(build_entry, read_word);
+            chan_access.rdata <= loaded_word[read_word];
           end
         end
 
@@ -166,6 +156,55 @@ module gdc_scheduler_shadow
   logic [WORD1_W-1:0]   word1_read;
   logic [WORD2_W-1:0]   word2_read;
 
+  // Register words to and from the stored slices
+  if (TX_LAYOUT) begin : g_tx_layout
+    localparam int ENTRY_GAIN_W = WORD1_W - FINE_FREQ_W;
+
+    assign word0_packed = {chan_access.wdata[ENABLE_LSB],
+                           chan_access.wdata[MOD_LSB +: $bits(mod_e)],
+                           chan_access.wdata[SUBBAND_LSB +: SUBBAND_FIELD_W],
+                           chan_access.wdata[BIN_OFFSET_LSB +: BIN_OFFSET_W],
+                           chan_access.wdata[TX_PROFILE_LSB +: PROFILE_W]};
+    assign word1_packed = {chan_access.wdata[FINE_FREQ_LSB +: FINE_FREQ_W],
+                           chan_access.wdata[TX_GAIN_LSB +: ENTRY_GAIN_W]};
+
+    always_comb begin
+      for (int word = 0; word < CHAN_WORD_STRIDE; word++) begin
+        loaded_word[word] = '0;
+      end
+      {loaded_word[0][ENABLE_LSB],
+       loaded_word[0][MOD_LSB +: $bits(mod_e)],
+       loaded_word[0][SUBBAND_LSB +: SUBBAND_FIELD_W],
+       loaded_word[0][BIN_OFFSET_LSB +: BIN_OFFSET_W],
+       loaded_word[0][TX_PROFILE_LSB +: PROFILE_W]} = word0_read;
+      {loaded_word[1][FINE_FREQ_LSB +: FINE_FREQ_W],
+       loaded_word[1][TX_GAIN_LSB +: ENTRY_GAIN_W]} = word1_read;
+      loaded_word[2][RATE_STEP_LSB +: RATE_STEP_W] = word2_read;
+    end
+  end else begin : g_rx_layout
+    assign word0_packed = {chan_access.wdata[ENABLE_LSB],
+                           chan_access.wdata[MOD_LSB +: $bits(mod_e)],
+                           chan_access.wdata[SUBBAND_LSB +: SUBBAND_FIELD_W],
+                           chan_access.wdata[BIN_OFFSET_LSB +: BIN_OFFSET_W]};
+    assign word1_packed = {chan_access.wdata[FINE_FREQ_LSB +: FINE_FREQ_W],
+                           chan_access.wdata[PROFILE_LSB +: PROFILE_W],
+                           chan_access.wdata[HALFBANDS_LSB +: HALFBANDS_W]};
+
+    always_comb begin
+      for (int word = 0; word < CHAN_WORD_STRIDE; word++) begin
+        loaded_word[word] = '0;
+      end
+      {loaded_word[0][ENABLE_LSB],
+       loaded_word[0][MOD_LSB +: $bits(mod_e)],
+       loaded_word[0][SUBBAND_LSB +: SUBBAND_FIELD_W],
+       loaded_word[0][BIN_OFFSET_LSB +: BIN_OFFSET_W]} = word0_read;
+      {loaded_word[1][FINE_FREQ_LSB +: FINE_FREQ_W],
+       loaded_word[1][PROFILE_LSB +: PROFILE_W],
+       loaded_word[1][HALFBANDS_LSB +: HALFBANDS_W]} = word1_read;
+      loaded_word[2][RATE_STEP_LSB +: RATE_STEP_W] = word2_read;
+    end
+  end
+
   // A register access takes the memories ahead of the plan builder
   assign build_grant = build_read && !clear_active && !access_start;
 
@@ -184,13 +223,8 @@ module gdc_scheduler_shadow
       if (access_write) begin
         ram_write[access_word] = 1'b1;
       end
-      word0_write = {chan_access.wdata[ENABLE_LSB],
-                     chan_access.wdata[MOD_LSB +: $bits(mod_e)],
-                     chan_access.wdata[SUBBAND_LSB +: SUBBAND_FIELD_W],
-                     chan_access.wdata[BIN_OFFSET_LSB +: BIN_OFFSET_W]};
-      word1_write = {chan_access.wdata[FINE_FREQ_LSB +: FINE_FREQ_W],
-                     chan_access.wdata[PROFILE_LSB +: PROFILE_W],
-                     chan_access.wdata[HALFBANDS_LSB +: HALFBANDS_W]};
+      word0_write = word0_packed;
+      word1_write = word1_packed;
       word2_write = chan_access.wdata[RATE_STEP_LSB +: RATE_STEP_W];
     end else begin
       ram_enable  = build_grant;
@@ -237,6 +271,6 @@ module gdc_scheduler_shadow
     .read_data  (word2_read)
   );
 
-  assign build_entry = chan_entry_t'({word0_read, word1_read, word2_read});
+  assign build_entry = ENTRY_T'({word0_read, word1_read, word2_read});
 
 endmodule
