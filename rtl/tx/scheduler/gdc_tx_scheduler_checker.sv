@@ -1,0 +1,201 @@
+// =============================================================================
+// gdc_tx_scheduler_checker.sv : transmit scheduler invariants
+// =============================================================================
+
+module gdc_tx_scheduler_checker
+  import gdc_pkg::*;
+  import gdc_tx_pkg::*;
+#(
+  parameter int SLOT_QUEUE_DEPTH = 8
+) (
+  input logic                      clk,
+  input logic                      rst_n,
+  input logic                      run,
+  input logic                      run_rise,
+
+  input logic                      job_valid,
+  input logic                      job_ready,
+  input tx_job_desc_t              job_desc,
+  input logic                      inverse_valid,
+  input logic                      inverse_ready,
+  input tx_inverse_desc_t          inverse_desc,
+  input logic [JOB_LIST_W-1:0]     inverse_jobs,
+  input logic                      release_valid,
+  input logic [TX_POOL_BUF_W-1:0]  release_spectrum,
+  input logic                      done_valid,
+  input logic [CHANNEL_W-1:0]      done_channel,
+
+  // Scheduler state
+  input logic                      activate,
+  input logic                      issue_start,
+  input logic [SUBBAND_W-1:0]      issue_slot,
+  input logic                      issue_idle,
+  input logic [CHANNELS-1:0]       changed,
+  input logic [CHANNELS-1:0]       active_enabled,
+  input logic                      active_buffer,
+  input logic                      old_valid,
+  input logic [FRAME_NUMBER_W-1:0] activation_frame,
+  input logic                      build_busy,
+  input logic                      build_buffer,
+  input logic [1:0]                plan_busy,
+
+  // Issue state
+  input logic                      issue_load,
+  input logic [CHANNEL_W-1:0]      issue_channel,
+  input logic                      issue_plan,
+  input logic                      issue_restart,
+  input logic [FRAME_NUMBER_W-1:0] issue_frame,
+  input logic [CHANNELS-1:0]       in_flight,
+  input logic [TX_POOL-1:0]        pool_held,
+  input logic                      pool_claim,
+  input logic [TX_POOL_BUF_W-1:0]  pool_pick,
+  input logic                      slot_push,
+  input logic [$clog2(SLOT_QUEUE_DEPTH):0] slot_count,
+  input logic                      entry_read,
+  input logic                      retry_pass,
+  input logic                      channel_deferred,
+  input logic                      inverse_push,
+  input logic                      inverse_empty,
+  input logic [JOB_LIST_W-1:0]     inverse_count,
+  input logic [JOB_LIST_W-1:0]     walk_length,
+  input logic [JOB_LIST_W-1:0]     walk_issued
+);
+
+  // ===========================================================================
+  // Checker state
+  // ===========================================================================
+
+  logic [CHANNELS-1:0]       issued_in_run;
+  logic [FRAME_NUMBER_W-1:0] last_frame [CHANNELS];
+  logic [CHANNELS-1:0]       restart_taken;
+  logic [CHANNELS-1:0]       change_owed;
+  logic [JOB_LIST_W-1:0]     jobs_since_inverse;
+  logic                      issue_active;
+  logic signed [FRAME_NUMBER_W-1:0] frame_offset;
+
+  assign issue_active = (issue_plan == active_buffer);
+  assign frame_offset = $signed(issue_frame - activation_frame);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issued_in_run      <= '0;
+      restart_taken      <= '0;
+      change_owed        <= '0;
+      jobs_since_inverse <= '0;
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        last_frame[channel] <= '0;
+      end
+    end else begin
+      if (run_rise) begin
+        issued_in_run <= '0;
+        restart_taken <= '0;
+      end
+      if (issue_load) begin
+        issued_in_run[issue_channel] <= 1'b1;
+        last_frame[issue_channel]    <= issue_frame;
+        restart_taken[issue_channel] <= restart_taken[issue_channel] || issue_restart;
+        if (issue_active) begin
+          change_owed[issue_channel] <= 1'b0;
+        end
+      end
+      if (activate) begin
+        for (int channel = 0; channel < CHANNELS; channel++) begin
+          if (changed[channel]) begin
+            change_owed[channel]   <= 1'b1;
+            restart_taken[channel] <= 1'b0;
+          end
+        end
+      end
+      if (inverse_push) begin
+        jobs_since_inverse <= '0;
+      end else if (issue_load) begin
+        jobs_since_inverse <= jobs_since_inverse + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Jobs
+  // ===========================================================================
+
+  // One job per channel per issue frame
+  a_one_job_per_frame : assert property (@(posedge clk) disable iff (!rst_n)
+    issue_load && issued_in_run[issue_channel] |-> (last_frame[issue_channel] != issue_frame));
+
+  a_no_two_in_flight : assert property (@(posedge clk) disable iff (!rst_n)
+    issue_load |-> !in_flight[issue_channel]);
+
+  a_done_of_in_flight : assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid |-> in_flight[done_channel]);
+
+  // A retry pass takes only channels passed over by the first pass
+  a_retry_after_rest : assert property (@(posedge clk) disable iff (!rst_n)
+    entry_read && retry_pass |-> channel_deferred);
+
+  a_job_stable : assert property (@(posedge clk) disable iff (!rst_n)
+    job_valid && !job_ready |=> job_valid && $stable(job_desc));
+
+  a_job_under_run : assert property (@(posedge clk) disable iff (!rst_n)
+    issue_load |-> run);
+
+  // ===========================================================================
+  // Inverse jobs and pool
+  // ===========================================================================
+
+  a_inverse_after_jobs : assert property (@(posedge clk) disable iff (!rst_n)
+    inverse_push |-> !job_valid);
+
+  a_inverse_count : assert property (@(posedge clk) disable iff (!rst_n)
+    inverse_push && !inverse_empty |-> (inverse_count == jobs_since_inverse)
+                                       && (inverse_count == walk_issued)
+                                       && (inverse_count != '0));
+
+  a_inverse_full_block : assert property (@(posedge clk) disable iff (!rst_n)
+    inverse_push && !inverse_empty && run |-> (inverse_count == walk_length));
+
+  a_inverse_empty : assert property (@(posedge clk) disable iff (!rst_n)
+    inverse_push && inverse_empty |-> (jobs_since_inverse == '0) && (inverse_count == '0));
+
+  a_inverse_stable : assert property (@(posedge clk) disable iff (!rst_n)
+    inverse_valid && !inverse_ready |=> inverse_valid && $stable(inverse_desc)
+                                        && $stable(inverse_jobs));
+
+  a_claim_free : assert property (@(posedge clk) disable iff (!rst_n)
+    pool_claim |-> !pool_held[pool_pick]);
+
+  a_release_held : assert property (@(posedge clk) disable iff (!rst_n)
+    release_valid |-> pool_held[release_spectrum]);
+
+  a_job_spectrum_held : assert property (@(posedge clk) disable iff (!rst_n)
+    job_valid |-> pool_held[job_desc.spectrum]);
+
+  a_slot_queue_room : assert property (@(posedge clk) disable iff (!rst_n)
+    slot_push |-> (slot_count < ($clog2(SLOT_QUEUE_DEPTH) + 1)'(SLOT_QUEUE_DEPTH)));
+
+  // ===========================================================================
+  // Plans and restarts
+  // ===========================================================================
+
+  a_activation_boundary : assert property (@(posedge clk) disable iff (!rst_n)
+    activate |-> (issue_start && run && (issue_slot == '0)) || (!run && issue_idle));
+
+  // Jobs of the activation frame and later read the new plan, earlier ones the old
+  a_epoch_of_job : assert property (@(posedge clk) disable iff (!rst_n)
+    issue_load && old_valid |-> (issue_active == (frame_offset >= 0)));
+
+  a_active_plan_only : assert property (@(posedge clk) disable iff (!rst_n)
+    issue_load && !old_valid |-> issue_active);
+
+  a_restart_once : assert property (@(posedge clk) disable iff (!rst_n)
+    issue_load && issue_restart |-> !restart_taken[issue_channel]);
+
+  a_restart_of_change : assert property (@(posedge clk) disable iff (!rst_n)
+    issue_load && issue_active && change_owed[issue_channel] |-> issue_restart);
+
+  a_build_buffer_free : assert property (@(posedge clk) disable iff (!rst_n)
+    build_busy |-> !plan_busy[build_buffer]);
+
+  a_enabled_stable : assert property (@(posedge clk) disable iff (!rst_n)
+    !activate |=> $stable(active_enabled));
+
+endmodule
