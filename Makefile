@@ -32,7 +32,7 @@ SLANG          := slang --quiet
 -include tools/tools.mk
 include formal/formal.mk
 
-.PHONY: all ci lint test coverage mutants elab model-test model-measure model-study model-loops synth pnr clean
+.PHONY: all ci lint test coverage mutants elab model-test model-measure model-study model-loops model-tx-study synth pnr clean
 
 all: lint test elab
 
@@ -145,6 +145,9 @@ model-study:
 
 model-loops:
 	$(PYTHON) dv/model/loops.py
+
+model-tx-study:
+	$(PYTHON) dv/model/tx_wordlength_study.py
 
 # =============================================================================
 # Synthesis and layout

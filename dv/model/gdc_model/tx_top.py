@@ -1,0 +1,296 @@
+# =============================================================================
+# tx_top.py : transaction model of the whole transmitter
+# =============================================================================
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import fixed
+from .tx_bank import synthesize
+from .tx_modulator import ChannelState, Descriptor, modulator_job
+from .tx_params import TX, UNITY_SCALE
+from .tx_spectrum import (Spectrum, Tail, channel_spectrum, inverse_job, place,
+                          subband_slot)
+
+
+# -----------------------------------------------------------------------------
+# Inputs and results
+# -----------------------------------------------------------------------------
+
+@dataclass
+class Epoch:
+    """A plan and the issue frame from which it applies."""
+    frame: int
+    entries: list
+
+
+@dataclass
+class Request:
+    channel:    int
+    generation: int
+    sequence:   int
+    frame:      int      # issue frame of the job that posted it
+    pfb_frame:  int      # PFB frame at which that job's issue slot starts
+
+
+@dataclass
+class JobRecord:
+    channel:  int
+    frame:    int
+    subband:  int
+    restart:  bool
+    base:     int
+    present:  tuple
+    advance:  int
+    events:   list
+    underruns: int
+
+
+@dataclass
+class TxResult:
+    re: np.ndarray
+    im: np.ndarray
+    clip: np.ndarray
+    requests: list = field(default_factory=list)
+    jobs: list = field(default_factory=list)
+    events: list = field(default_factory=list)
+    blocks: dict = field(default_factory=dict)
+    saturations: int = 0
+
+
+class Host:
+    """Answers every request with the supplied block after a delay in channel jobs.
+
+    blocks maps a channel to {sequence: Block}. A block requested at the end
+    of a channel's job J is in the queue from job J + delay on. late maps
+    (channel, sequence) to extra jobs of delay, or None for a block that is
+    never sent.
+    """
+
+    def __init__(self, blocks, delay=1, late=None):
+        self.blocks = blocks
+        self.delay = delay
+        self.late = late or {}
+
+    def arrival(self, channel, sequence, job):
+        if sequence not in self.blocks.get(channel, {}):
+            return None
+        extra = self.late.get((channel, sequence), 0)
+        if extra is None:
+            return None
+        return job + self.delay + extra
+
+
+@dataclass
+class InputState:
+    base:         int = 0
+    generation:   int = 0
+    next_request: int = 0
+    jobs:         int = 0
+    arrivals:     dict = field(default_factory=dict)
+
+
+# -----------------------------------------------------------------------------
+# Time base
+# -----------------------------------------------------------------------------
+
+def issue_pfb_frame(frame, slot, p=TX):
+    """PFB frame at which issue slot u of issue frame n starts."""
+    return p.TX_FRAME_PFB_FRAMES * frame + p.TX_SLOT_PFB_FRAMES * (slot - p.TX_LEAD)
+
+
+def first_read(subband, frame, p=TX):
+    return p.TX_FRAME_PFB_FRAMES * frame + p.TX_SLOT_PFB_FRAMES * subband_slot(subband, p)
+
+
+def issue_order(p=TX):
+    """Sub-bands in issue slot order."""
+    return sorted(range(p.SUBBANDS), key=lambda s: subband_slot(s, p))
+
+
+# -----------------------------------------------------------------------------
+# Model
+# -----------------------------------------------------------------------------
+
+class Transmitter:
+    """Bit-exact transmitter from CTRL.RUN going to 1.
+
+    epochs lists the plans by the issue frame from which they apply. The plan
+    of frame 0 is the one committed before RUN, and every channel enabled in
+    it restarts at its first job. dropped holds (sub-band, frame) of blocks
+    whose inverse job is taken as late.
+    """
+
+    def __init__(self, epochs, profiles, pulse, prototype, host, scale=UNITY_SCALE,
+                 dropped=(), p=TX):
+        self.p = p
+        self.epochs = sorted(epochs, key=lambda epoch: epoch.frame)
+        self.profiles = np.asarray(profiles)
+        self.pulse = np.asarray(pulse)
+        self.prototype = np.asarray(prototype)
+        self.host = host
+        self.scale = scale
+        self.dropped = set(dropped)
+
+    def plan_of(self, frame):
+        active = None
+        for epoch in self.epochs:
+            if epoch.frame <= frame:
+                active = epoch
+        return {} if active is None else {e.channel: e for e in active.entries if e.enable}
+
+    def run(self, pfb_frames):
+        p = self.p
+        frames = (pfb_frames - 1) // p.TX_FRAME_PFB_FRAMES + 1
+        result = TxResult(None, None, None)
+        states, inputs = {}, {}
+        tails = {s: self.new_tail() for s in range(p.SUBBANDS)}
+        pending = set()
+        previous_plan = {}
+        busy = {s: False for s in range(p.SUBBANDS)}
+
+        for frame in range(frames):
+            plan = self.plan_of(frame)
+            if frame == 0:
+                pending |= set(plan)
+            else:
+                for channel in set(plan) | set(previous_plan):
+                    old, new = previous_plan.get(channel), plan.get(channel)
+                    if new is not None and (old is None or old.key() != new.key()):
+                        pending.add(channel)
+            previous_plan = plan
+            lists = {}
+            for channel in sorted(plan):
+                lists.setdefault(plan[channel].subband, []).append(plan[channel])
+
+            for subband in issue_order(p):
+                slot = subband_slot(subband, p)
+                if frame == 0 and slot < p.TX_LEAD:
+                    continue
+                entries = lists.get(subband, [])
+                pfb = issue_pfb_frame(frame, slot, p)
+                if not entries and not busy[subband]:
+                    continue
+
+                # Channel jobs
+                spectrum = self.new_spectrum() if entries else None
+                for entry in entries:
+                    restart = entry.channel in pending
+                    pending.discard(entry.channel)
+                    self._channel_job(entry, frame, restart, spectrum, states, inputs,
+                                      pfb, result)
+
+                # Inverse job
+                busy[subband] = bool(entries)
+                if spectrum is not None:
+                    result.saturations += spectrum.saturations
+                z_re, z_im, tail = self.inverse(spectrum, tails[subband])
+                if (subband, frame) in self.dropped:
+                    tail.valid = False
+                    tails[subband] = tail
+                    result.events.append((pfb, "subband_overrun", subband, frame))
+                    continue
+                tails[subband] = tail
+                result.blocks[(subband, frame)] = (z_re, z_im)
+
+        result.re, result.im, result.clip = self.output(result.blocks, pfb_frames)
+        return result
+
+    # Arithmetic of the stages, which the twin replaces
+
+    def new_tail(self):
+        return Tail.invalid(self.p)
+
+    def new_spectrum(self):
+        return Spectrum.empty(self.p)
+
+    def modulate(self, state, desc, base, blocks):
+        return modulator_job(state, desc, base, blocks, self.pulse, self.p)
+
+    def accumulate(self, spectrum, job, entry, frame):
+        x_re, x_im = channel_spectrum(job.re, job.im, self.p)
+        place(spectrum, x_re, x_im, entry.bin_offset, self.profiles[entry.profile], frame, self.p)
+
+    def inverse(self, spectrum, tail):
+        return inverse_job(spectrum, tail, self.p)
+
+    def output(self, blocks, pfb_frames):
+        sub_re, sub_im = self.subband_stream(blocks, pfb_frames)
+        out = synthesize(sub_re, sub_im, self.prototype, self.scale, self.p)
+        return out.re, out.im, out.clip
+
+    def _channel_job(self, entry, frame, restart, spectrum, states, inputs, pfb, result):
+        p = self.p
+        channel = entry.channel
+        modulus = 1 << p.TX_SEQUENCE_W
+        unit = inputs.setdefault(channel, InputState())
+        state = states.get(channel, ChannelState())
+
+        # Restart in the input unit
+        if restart:
+            unit.generation = (unit.generation + 1) % (1 << p.TX_GENERATION_W)
+            unit.base = unit.next_request
+            unit.arrivals = {}
+
+        # Fetch
+        blocks = []
+        for index in range(p.TX_FETCH_BLOCKS):
+            sequence = unit.base + index
+            arrival = unit.arrivals.get(sequence)
+            present = arrival is not None and arrival <= unit.jobs
+            blocks.append(self.host.blocks[channel][sequence % modulus] if present else None)
+
+        desc = Descriptor(entry.mod, entry.rate_step, entry.gain, entry.fine_freq, restart,
+                          frame % (1 << p.FRAME_NUMBER_W))
+        job = self.modulate(state, desc, unit.base % modulus, blocks)
+        states[channel] = job.state
+        result.jobs.append(JobRecord(channel, frame, entry.subband, restart, unit.base % modulus,
+                                     tuple(b is not None for b in blocks), job.advance,
+                                     list(job.events), job.underruns))
+        for event in job.events:
+            result.events.append((pfb, event, channel, frame))
+
+        # Window and requests
+        unit.base += job.advance
+        unit.next_request = max(unit.next_request, unit.base)
+        unit.arrivals = {q: t for q, t in unit.arrivals.items() if q >= unit.base}
+        while unit.next_request <= unit.base + p.TX_WINDOW_BLOCKS - 1:
+            sequence = unit.next_request
+            result.requests.append(Request(channel, unit.generation, sequence % modulus,
+                                           frame, pfb))
+            arrival = self.host.arrival(channel, sequence % modulus, unit.jobs)
+            if arrival is not None:
+                unit.arrivals[sequence] = arrival
+            unit.next_request += 1
+        unit.jobs += 1
+
+        self.accumulate(spectrum, job, entry, frame)
+
+    def subband_stream(self, blocks, pfb_frames):
+        """Sub-band samples of PFB frames 0 .. pfb_frames-1 with the odd rotation."""
+        p = self.p
+        re = np.zeros((pfb_frames, p.TX_BRANCHES), dtype=np.int64)
+        im = np.zeros((pfb_frames, p.TX_BRANCHES), dtype=np.int64)
+        for (subband, frame), (z_re, z_im) in blocks.items():
+            first = first_read(subband, frame, p)
+            rows = first + np.arange(p.TX_SUB_HALF)
+            keep = (rows >= 0) & (rows < pfb_frames)
+            re[rows[keep], subband] = z_re[keep]
+            im[rows[keep], subband] = z_im[keep]
+        odd = np.ix_(np.arange(pfb_frames) % 2 == 1, np.arange(p.TX_BRANCHES) % 2 == 1)
+        re[odd] = fixed.neg(re[odd], p.TX_SUB_W)
+        im[odd] = fixed.neg(im[odd], p.TX_SUB_W)
+        return re, im
+
+
+def simulate(plan, profiles, pulse, prototype, blocks, pfb_frames, scale=UNITY_SCALE,
+             delay=1, late=None, changes=(), dropped=(), p=TX):
+    """Output of the first pfb_frames PFB frames for a plan committed before RUN.
+
+    changes lists (issue frame, entries) of later plans.
+    """
+    epochs = [Epoch(0, list(plan))] + [Epoch(frame, list(entries)) for frame, entries in changes]
+    host = Host(blocks, delay, late)
+    model = Transmitter(epochs, profiles, pulse, prototype, host, scale, dropped, p)
+    return model.run(pfb_frames)
