@@ -157,8 +157,8 @@ mapped again by the job in which they are due.
 ----------
 
 ``point(o) = (round(A cos(45 o deg)), round(A sin(45 o deg)))`` with
-``A = 2^(TX_POINT_W-1) - 1 = 32767``, so each part is one of 0, 23170, -23170,
-32767 or -32767.
+``A = 2^(TX_POINT_W-1) - 1 = 4095``, so each part is one of 0, 2896, -2896,
+4095 or -4095.
 
 4 Modulator
 ===========
@@ -232,8 +232,9 @@ adds, for ``r = 0 .. 127``,
 ``c[r] = rq( X[r] * PR[d + 64], TX_PLACE_SHIFT, TX_POOL_W )``
 
 into bin ``q = (o + d) mod 1024`` of its spectrum. ``PR[b]`` is bin ``b`` of
-profile ``pr``, signed with ``TX_PROFILE_COEF_W`` bits, bin 64 the centre, so
-``2^TX_PLACE_SHIFT`` is unity. When ``o`` is odd and ``n`` is odd, ``c[r]`` is
+profile ``pr``, signed with ``TX_PROFILE_COEF_W`` bits, bin 64 the centre.
+``2^14`` is unity, because the pool keeps ``14 - TX_PLACE_SHIFT`` = 2 bits
+below the LSB of the channel bins. When ``o`` is odd and ``n`` is odd, ``c[r]`` is
 negated with ``neg``. A bin that no earlier job of the spectrum has touched
 takes ``c[r]``, and a touched bin becomes ``sat(S[q] + c[r], TX_POOL_W)``. The
 jobs of one spectrum are added in their issue order, which is the order of the
@@ -306,8 +307,9 @@ output sample ``128P + r``, ``r = 0 .. 127``, is
 
 ``out = rq(w * SCALE, TX_SCALE_SHIFT, TX_OUT_W)``
 
-where ``SCALE`` is the unsigned ``OUT_SCALE`` register, ``2^TX_SCALE_SHIFT``
-being unity. The sample is clipped when either requantization saturates
+where ``SCALE`` is the unsigned ``OUT_SCALE`` register. ``w`` keeps
+``TX_SCALE_SHIFT - 12`` = 3 bits below the output LSB, so ``2^12`` (0x1000) is
+unity. The sample is clipped when either requantization saturates
 (either part), and ``m_axis_tuser[0]`` is then 1.
 
 11 Word Lengths
@@ -319,9 +321,9 @@ transmitter's word-length study.
 =======================  =============  =========================================
 Name                     Value          Use
 =======================  =============  =========================================
-``TX_POINT_W``           16             Constellation point parts
-``TX_PULSE_W``           18             Pulse table values
-``TX_SHAPE_SHIFT``       16             Shaper sum to ``TX_MOD_W``
+``TX_POINT_W``           13             Constellation point parts
+``TX_PULSE_W``           16             Pulse table values
+``TX_SHAPE_SHIFT``       11             Shaper sum to ``TX_MOD_W``
 ``TX_MOD_W``             18             Modulator samples
 ``TX_GAIN_W``            16             Channel gain, unity ``2^14``
 ``TX_GAIN_SHIFT``        14             Gain product
@@ -331,20 +333,24 @@ Name                     Value          Use
 ``TX_CHAN_BIN_W``        24             Channel bins
 ``TX_CHAN_BIN_SHIFT``    0              Channel bin output shift
 ``TX_PROFILE_COEF_W``    16             Profile coefficients, unity ``2^14``
-``TX_PLACE_SHIFT``       14             Profile product
-``TX_POOL_W``            24             Accumulated bins
-``TX_FFT1024_W``         26             1,024-point inverse engine width
+``TX_PLACE_SHIFT``       12             Profile product
+``TX_POOL_W``            26             Accumulated bins
+``TX_FFT1024_W``         28             1,024-point inverse engine width
 ``TX_FFT1024_SHIFTS``    0001111111     Stages 0 to 6 halve
-``TX_SUB_W``             20             Sub-band samples and tails
+``TX_SUB_W``             22             Sub-band samples and tails
 ``TX_SUB_SHIFT``         0              Sub-band output shift
-``TX_FFT256_W``          24             256-point inverse engine width
+``TX_FFT256_W``          26             256-point inverse engine width
 ``TX_FFT256_SHIFTS``     00001111       Stages 0 to 3 halve
-``TX_HIST_W``            20             Synthesis history
+``TX_HIST_W``            22             Synthesis history
 ``TX_HIST_SHIFT``        0              History output shift
-``TX_PFB_COEF_W``        18             Prototype coefficients
-``TX_BANK_SHIFT``        17             Bank sum to ``TX_BANK_W``
-``TX_BANK_W``            24             Bank output before the scale
+``TX_PFB_COEF_W``        14             Prototype coefficients
+``TX_BANK_SHIFT``        12             Bank sum to ``TX_BANK_W``
+``TX_BANK_W``            27             Bank output before the scale
 ``TX_SCALE_W``           16             ``OUT_SCALE``, unity ``2^12``
-``TX_SCALE_SHIFT``       12             Scale product
+``TX_SCALE_SHIFT``       15             Scale product
 ``TX_OUT_W``             16             Output sample parts
 =======================  =============  =========================================
+
+The FFT instances keep the receiver's twiddle width ``TWIDDLE_W`` = 15, where
+the study would have taken 14, because the engine and its twiddle table are
+shared with the receiver. The extra bit only lowers the error.

@@ -353,9 +353,9 @@ DATA1      27:24    GENERATION      Current generation
 ``PROFILE_INDEX`` (bits 9:0) selects bin ``b`` of profile ``p`` as
 ``p * 128 + b``, and ``PROFILE_DATA`` (bits 15:0) is the signed coefficient,
 0x4000 being unity. ``PFB_COEF_INDEX`` (bits 11:0) selects tap 0 to 3,071 of
-the prototype, and ``PFB_COEF_DATA`` (bits 17:0) is its signed coefficient.
+the prototype, and ``PFB_COEF_DATA`` (bits 13:0) is its signed coefficient.
 ``PULSE_INDEX`` (bits 8:0) selects entry 0 to 511 of the pulse table, and
-``PULSE_DATA`` (bits 17:0) is its signed value. Reads return the value
+``PULSE_DATA`` (bits 15:0) is its signed value. Reads return the value
 sign-extended to 32 bits. Every read or write of a data register that completes
 without error advances its index by one, wrapping to 0 after the last entry.
 Prototype accesses are refused while ``CTRL.RUN`` is 1, and after RUN is

@@ -235,12 +235,12 @@
 #define GDC_TX_PFB_COEF_INDEX_SHIFT          0
 #define GDC_TX_PFB_COEF_INDEX_MASK           0x00000FFFu
 #define GDC_TX_PFB_COEF_DATA_SHIFT           0
-#define GDC_TX_PFB_COEF_DATA_MASK            0x0003FFFFu
+#define GDC_TX_PFB_COEF_DATA_MASK            0x00003FFFu
 
 #define GDC_TX_PULSE_INDEX_SHIFT             0
 #define GDC_TX_PULSE_INDEX_MASK              0x000001FFu
 #define GDC_TX_PULSE_DATA_SHIFT              0
-#define GDC_TX_PULSE_DATA_MASK               0x0003FFFFu
+#define GDC_TX_PULSE_DATA_MASK               0x0000FFFFu
 
 /* ============================================================================
  * Symbol record (128 bits, as two 64-bit words, word 0 holding bits 63:0)

@@ -658,9 +658,9 @@ module tb_tx_pfb;
     end
 
     // Negative value reads back sign-extended
-    access(1'b1, 3, 32'h0002_0001, rdata, error);
+    access(1'b1, 3, 32'(1 << (TX_PFB_COEF_W - 1)) | 32'h1, rdata, error);
     access(1'b0, 3, '0, rdata, error);
-    if (error || rdata !== 32'hfffe_0001) begin
+    if (error || rdata !== ((32'hffff_ffff << (TX_PFB_COEF_W - 1)) | 32'h1)) begin
       fail($sformatf("negative coefficient reads %08x", rdata));
     end
     access(1'b1, 3, coef_mem[3] & 32'h0003_ffff, rdata, error);

@@ -78,7 +78,7 @@ def write_case(out, name, coef, scale, sub_re, sub_im, change=None):
                | (int(re) & out_mask)
                for re, im, clip in zip(result.re, result.im, result.clip)]
     (out / f"coef_{name}.hex").write_text(hex_lines(coef, 8))
-    (out / f"input_{name}.hex").write_text(hex_lines(words, 10))
+    (out / f"input_{name}.hex").write_text(hex_lines(words, (2 * TX.TX_SUB_W + 3) // 4))
     (out / f"expect_{name}.hex").write_text(hex_lines(samples, 9))
     (out / f"info_{name}.hex").write_text(hex_lines(info, 8))
     return int(np.count_nonzero(result.clip))

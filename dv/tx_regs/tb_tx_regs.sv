@@ -1057,8 +1057,8 @@ module tb_tx_regs;
     reset_dut(3);
     set_latency(3);
     check_table(PROFILE_INDEX, PROFILE_DATA, 1024, 16, 0);
-    check_table(PFB_COEF_INDEX, PFB_COEF_DATA, 3072, 18, 1);
-    check_table(PULSE_INDEX, PULSE_DATA, 512, 18, 2);
+    check_table(PFB_COEF_INDEX, PFB_COEF_DATA, 3072, 14, 1);
+    check_table(PULSE_INDEX, PULSE_DATA, 512, 16, 2);
 
     // Channel entry words at channel * 4 + word, no index step
     for (int trial = 0; trial < 20; trial++) begin

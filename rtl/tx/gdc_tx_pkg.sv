@@ -116,8 +116,8 @@ package gdc_tx_pkg;
   // ===========================================================================
 
   // Constellation points and pulse table
-  localparam int TX_POINT_W        = 16;
-  localparam int TX_PULSE_W        = 18;
+  localparam int TX_POINT_W        = 13;
+  localparam int TX_PULSE_W        = 16;
   localparam int TX_PULSE_PHASES   = 64;
   localparam int TX_PULSE_SPAN     = 8;
   localparam int TX_PULSE_TAPS     = TX_PULSE_PHASES * TX_PULSE_SPAN;
@@ -128,7 +128,7 @@ package gdc_tx_pkg;
   localparam int TX_TIMING_W       = TX_SYMBOL_INDEX_W + TX_TIMING_FRAC_W;
 
   // Shaper, gain and mix
-  localparam int TX_SHAPE_SHIFT    = 16;
+  localparam int TX_SHAPE_SHIFT    = 11;
   localparam int TX_MOD_W          = 18;
   localparam int TX_GAIN_W         = 16;
   localparam int TX_GAIN_SHIFT     = 14;
@@ -148,33 +148,34 @@ package gdc_tx_pkg;
 
   // Placement and accumulation pool
   localparam int TX_PROFILE_COEF_W = 16;
-  localparam int TX_PLACE_SHIFT    = 14;
-  localparam int TX_POOL_W         = 24;
+  localparam int TX_PLACE_SHIFT    = 12;
+  localparam int TX_POOL_W         = 26;
   localparam int TX_POOL           = 4;
   localparam int TX_POOL_BUF_W     = $clog2(TX_POOL);
   localparam int TX_SPEC_BINS      = 1024;
   localparam int TX_BIN_W          = $clog2(TX_SPEC_BINS);
 
   // 1,024-point inverse transform
-  localparam int TX_FFT1024_W      = 26;
+  localparam int TX_FFT1024_W      = 28;
   localparam logic [9:0] TX_FFT1024_SHIFTS = 10'b00_0111_1111;
-  localparam int TX_SUB_W          = 20;
+  localparam int TX_SUB_W          = 22;
   localparam int TX_SUB_SHIFT      = 0;
   localparam int TX_SUB_HALF       = 512;
 
   // 256-point inverse transform and synthesis history
-  localparam int TX_FFT256_W       = 24;
+  localparam int TX_FFT256_W       = 26;
   localparam logic [7:0] TX_FFT256_SHIFTS = 8'b0000_1111;
-  localparam int TX_HIST_W         = 20;
+  localparam int TX_HIST_W         = 22;
   localparam int TX_HIST_SHIFT     = 0;
 
   // Prototype and bank output
-  localparam int TX_PFB_COEF_W     = 18;
+  localparam int TX_PFB_COEF_W     = 14;
   localparam int TX_BANK_ACC_W     = TX_HIST_W + TX_PFB_COEF_W + $clog2(TX_BANK_PRODUCTS) + 1;
-  localparam int TX_BANK_SHIFT     = 17;
-  localparam int TX_BANK_W         = 24;
+  localparam int TX_BANK_SHIFT     = 12;
+  localparam int TX_BANK_W         = 27;
   localparam int TX_SCALE_W        = 16;
-  localparam int TX_SCALE_SHIFT    = 12;
+  localparam int TX_SCALE_SHIFT    = 15;
+  localparam int TX_SCALE_UNITY_W  = 12;
   localparam int TX_OUT_W          = 16;
   localparam int TX_OUT_FIFO_DEPTH = 512;
 
@@ -300,6 +301,6 @@ package gdc_tx_pkg;
   localparam int          TX_PROFILE_INDEX_W = PROFILE_W + $clog2(gdc_pkg::PROFILE_BINS);
   localparam int          TX_PFB_COEF_INDEX_W = $clog2(TX_BANK_TAPS);
   localparam int          TX_PULSE_INDEX_W  = $clog2(TX_PULSE_TAPS);
-  localparam logic [TX_SCALE_W-1:0] TX_SCALE_RESET = TX_SCALE_W'(1 << TX_SCALE_SHIFT);
+  localparam logic [TX_SCALE_W-1:0] TX_SCALE_RESET = TX_SCALE_W'(1 << TX_SCALE_UNITY_W);
 
 endpackage
