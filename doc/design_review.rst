@@ -287,3 +287,84 @@ issues. The table gives them in the form of the findings above.
        must reach the job, restart, retry and switch of each run.
      - ``make formal``. The free runs still reach only the first job (48 and
        72 clocks), which stands in the known issues.
+
+4 Transmit Synthesis Path
+=========================
+
+The transmitter's plan was reviewed in the same way before its design work.
+The table gives each finding with the test or run that covers it today. Where
+a top-level test that the finding calls for is not written yet, the row says
+so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - Slots counted in samples taken by the consumer, while the bank runs
+       ahead by its FIFO level, let the bank read the first samples of a block
+       from the buffer of two frames before, with no overrun posted.
+     - High
+     - Slots and frames count PFB frames made by the bank, and deadlines are
+       checked against the bank's read position. The consumer paces the block
+       only through FIFO room.
+     - Top-level tests ``jitter`` and ``mixed`` of ``dv/tx_top``, bit-exact
+       with a jittered and a nominal consumer. The sub-band checker asserts
+       that no completed half-block is read before its inverse job has
+       written it (``a_read_after_write``), and ``dv/tx_place`` ``late_block``
+       drops late blocks with their events. The full-load top-level test is
+       in ``dv/tx_top_load``.
+   * - T2
+     - With the plan boundary at the bank's frame boundary, a commit that
+       ended in the last lead slots gave a moved channel two jobs in one
+       frame on two frequencies, and one moved the other way none.
+     - High
+     - The plan boundary sits on the issue timeline, and restart-pending bits
+       are set at that point.
+     - Scheduler test ``move_t2`` (moves both ways, with the commit ending in
+       and just before the last lead slots) and the checker's
+       ``a_activation_boundary``. No top-level test of these moves is written
+       yet, and no formal run covers the transmitter.
+   * - T3
+     - Reset clears no RAM, so the first inverse job added an unwritten tail
+       and the bank summed unwritten history. A sub-band's last channel
+       leaving cut its tail off, a re-enabled one sent a ghost of the old
+       burst, and a dropped block made the next add a shifted tail.
+     - High
+     - Tail-valid bits, a flush of the valid tail by an empty inverse job
+       after a sub-band's last block, and valid bits on the bank's history,
+       cleared at reset and when RUN is set. A dropped block invalidates the
+       tail.
+     - ``dv/tx_place`` ``overlap_add``, ``run_restart`` and ``late_block``,
+       ``dv/tx_pfb`` ``run_restart``, ``dv/tx_scheduler`` ``disable_enable``,
+       and the top-level ``reset_mid`` test, bit-exact after a reset in
+       mid-traffic. The top-level disable, re-enable and forced-drop tests are
+       not written yet.
+   * - T4
+     - 64-bit records left 4 bits of sequence, so a late host or a restart
+       aliased old records into the new window.
+     - Medium
+     - 128-bit records with a 16-bit sequence and the channel's restart
+       generation, both checked against the window.
+     - ``dv/tx_input`` ``misbehave`` (old generations, blocks past the
+       window, duplicates, disabled channels) and ``meet``, and the top-level
+       ``reset_mid`` test, whose first record after reset is dropped and
+       counted. No top-level test of late records across a restart is
+       written yet.
+   * - T5
+     - On single-port macros, placement needed 256 clocks per job, a clearing
+       pass cost as much as the inverse job, and the overlap-add buffer needed
+       more accesses than one port has.
+     - Medium
+     - Even and odd bin banks with an odd read-modify-write latency,
+       first-touch marks instead of clearing, and tails and completed
+       half-blocks in separate macros with a small FIFO for the bank.
+     - ``dv/tx_place`` ``forwarding`` and ``random_load`` at one bin per
+       clock, ``dv/tx_modulator`` (every job accepted 128 clocks after the
+       last), and the full-size synthesis of the transmitter
+       (``make synth-tx``).
