@@ -1,3 +1,4 @@
++incdir+dv/symbol
 rtl/gdc_pkg.sv
 rtl/if/gdc_stream_if.sv
 rtl/if/gdc_ctx_if.sv

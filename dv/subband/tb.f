@@ -1,3 +1,4 @@
++incdir+dv/subband
 rtl/gdc_pkg.sv
 rtl/if/gdc_stream_if.sv
 rtl/if/gdc_slot_if.sv

@@ -1,4 +1,5 @@
 +define+GDC_FORMAL
++incdir+dv/subband
 rtl/gdc_pkg.sv
 rtl/if/gdc_stream_if.sv
 rtl/if/gdc_slot_if.sv

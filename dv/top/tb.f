@@ -1,32 +1,11 @@
 --timescale 1ns/1ps
++incdir+dv/top
 -f rtl/gdc_full.f
-rtl/pfb/gdc_pfb_checker.sv
-rtl/pfb/gdc_pfb_bind.sv
-rtl/fft/gdc_fft_checker.sv
-rtl/fft/gdc_fft_stage_checker.sv
-rtl/fft/gdc_fft_fifo_checker.sv
-rtl/fft/gdc_fft_ram_fifo_checker.sv
-rtl/fft/gdc_fft_reorder_checker.sv
-rtl/fft/gdc_fft_bind.sv
-rtl/subband/gdc_subband_checker.sv
-rtl/subband/gdc_subband_bind.sv
-rtl/spectrum/gdc_spectrum_select_checker.sv
-rtl/spectrum/gdc_spectrum_select_bind.sv
-rtl/scheduler/gdc_scheduler_checker.sv
-rtl/scheduler/gdc_scheduler_admit_checker.sv
-rtl/scheduler/gdc_scheduler_bind.sv
-rtl/condition/gdc_condition_checker.sv
-rtl/condition/gdc_condition_bind.sv
-rtl/symbol/gdc_symbol_checker.sv
-rtl/symbol/gdc_symbol_bind.sv
-rtl/output/gdc_output_checker.sv
-rtl/output/gdc_event_queue_checker.sv
-rtl/output/gdc_output_bind.sv
-rtl/regs/gdc_regs_checker.sv
-rtl/regs/gdc_regs_bind.sv
+-f dv/top/tb_checkers.f
 dv/top/tb_top_pkg.sv
 dv/top/tb_stream_monitor.sv
 dv/top/tb_pool_checker.sv
 dv/top/tb_monitor_bind.sv
+dv/top/tb_pool_bind.sv
 dv/top/tb_regs_dpi.c
 dv/top/tb_top.sv

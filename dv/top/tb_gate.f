@@ -1,4 +1,5 @@
 --timescale 1ns/1ps
++incdir+dv/top
 +define+GDC_REDUCED
 rtl/gdc_pkg.sv
 dv/top/tb_top_pkg.sv

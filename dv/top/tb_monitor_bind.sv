@@ -39,12 +39,3 @@ bind gdc_condition tb_stream_monitor #(
   .last (out.last),
   .tag  (out.tag)
 );
-
-// Spectrum pool overruns, at the pool port of the spectrum selector
-bind gdc_spectrum_select tb_pool_checker u_pool_checker (
-  .clk     (clk),
-  .rst_n   (rst_n),
-  .enable  (tb_top_pkg::pool_check_on),
-  .overrun (pool.overrun),
-  .overruns(tb_top_pkg::pool_overruns)
-);

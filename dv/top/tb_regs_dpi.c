@@ -1,11 +1,15 @@
 /* ============================================================================
- * tb_regs_dpi.c : register header offsets and fields for the testbench
+ * tb_regs_dpi.c : register header access for the top-level testbenches
  * ============================================================================ */
 
 #include <stdint.h>
 #include <string.h>
 
 #include "../../include/gdc_regs.h"
+
+#ifdef VERILATOR
+#include "verilated.h"
+#endif
 
 /* The simulator may build this file as C++, and DPI needs C linkage */
 #ifdef __cplusplus
@@ -59,14 +63,28 @@ static const struct named_value registers[] = {
   ENTRY(COMMIT_PENDING_MASK),
   ENTRY(COMMIT_APPLIED_MASK),
   ENTRY(COMMIT_REJECTED_MASK),
+  ENTRY(COMMIT_STATUS_REASON_SHIFT),
+  ENTRY(COMMIT_STATUS_REASON_MASK),
+  ENTRY(COMMIT_STATUS_INDEX_SHIFT),
+  ENTRY(COMMIT_STATUS_INDEX_MASK),
   ENTRY(IRQ_COMMIT_APPLIED),
+  ENTRY(IRQ_COMMIT_REJECTED),
   ENTRY(IRQ_ALL),
+  ENTRY(IRQ_INPUT_OVERFLOW),
+  ENTRY(IRQ_ADC_OVERLOAD),
+  ENTRY(IRQ_RECORD_DROP),
+  ENTRY(IRQ_SUBBAND_OVERRUN),
+  ENTRY(IRQ_EVENT_LOST),
+  ENTRY(EVENT_STATUS_LOST_MASK),
   ENTRY(EVENT_KIND_SHIFT),
   ENTRY(EVENT_INFO_MASK),
+  ENTRY(EVENT_APPLIED_FRAME_SHIFT),
   ENTRY(EVENT_APPLIED_FRAME_MASK),
   ENTRY(EVENT_APPLIED_AT_ONCE_MASK),
   ENTRY(EVENT_STATUS_COUNT_MASK),
   ENTRY(EVENT_COMMIT_APPLIED),
+  ENTRY(EVENT_COMMIT_REJECTED),
+  ENTRY(EVENT_LOCK_CHANGE),
   ENTRY(CHAN_DATA0_ENABLE_MASK),
   ENTRY(PFB_COEF_DATA_MASK),
   ENTRY(PROFILE_DATA_MASK),
@@ -116,6 +134,19 @@ uint32_t tb_record_channel(uint64_t record) {
 
 uint32_t tb_record_sequence(uint64_t record) {
   return (uint32_t)GDC_FIELD_GET(record, GDC_RECORD_SEQUENCE);
+}
+
+/* ============================================================================
+ * Simulator error count
+ * ============================================================================ */
+
+/* Assertion failures are counted here when the error limit lets a run go on */
+uint32_t tb_error_count(void) {
+#ifdef VERILATOR
+  return (uint32_t)Verilated::threadContextp()->errorCount();
+#else
+  return 0;
+#endif
 }
 
 #ifdef __cplusplus

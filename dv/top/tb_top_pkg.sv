@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_top_pkg.sv : shared state of the top-level testbench
+// tb_top_pkg.sv : shared state of the top-level testbenches
 // =============================================================================
 
 package tb_top_pkg;
@@ -24,7 +24,7 @@ package tb_top_pkg;
   endfunction
 
   // ===========================================================================
-  // Stream monitor results, per observation point
+  // Run state
   // ===========================================================================
 
   // Phase of the run, advanced by the test at each reset
@@ -32,6 +32,11 @@ package tb_top_pkg;
 
   // Checks start with the first reset, because a random power-up state may break them before
   bit checks_on;
+
+  // ===========================================================================
+  // Stream monitor results, per observation point
+  // ===========================================================================
+
   localparam int POINT_MF   = 0;
   localparam int POINT_COND = 1;
 

@@ -99,9 +99,9 @@ module tb_mf_probe
   endfunction
 
   always @(posedge clk) begin
-    phase = tb_top_load_pkg::phase;
+    phase = tb_top_pkg::phase;
 
-    if (!rst_n || !tb_top_load_pkg::checks_on) begin
+    if (!rst_n || !tb_top_pkg::checks_on) begin
       current = -1;
     end else if (valid) begin
       if (first) begin

@@ -6,100 +6,11 @@ module tb_top_load;
 
   import gdc_pkg::*;
 
-  // ===========================================================================
-  // Register header through DPI-C
-  // ===========================================================================
-
-  import "DPI-C" function int unsigned tb_reg(input string name);
-  import "DPI-C" function int unsigned tb_chan_word(
-    input int word,
-    input int enable,
-    input int modulation,
-    input int subband,
-    input int bin_offset,
-    input int fine_freq,
-    input int profile,
-    input int halfbands,
-    input int rate_step
-  );
-  import "DPI-C" function int unsigned tb_record_channel(input longint unsigned record);
-  import "DPI-C" function int unsigned tb_record_sequence(input longint unsigned record);
-  import "DPI-C" function int unsigned tb_error_count();
-
-  function automatic int unsigned reg_of(string name);
-    int unsigned value = tb_reg(name);
-    if (value == 32'hFFFF_FFFF) $fatal(1, "register header lacks %s", name);
-    return value;
-  endfunction
-
-  // ===========================================================================
-  // Clock, reset and the design
-  // ===========================================================================
-
-  localparam realtime PERIOD = 2.604;
-
-  logic        clk = 1'b0;
-  logic        rst_n;
-
-  logic        s_axis_tvalid;
-  logic        s_axis_tready;
-  logic [31:0] s_axis_tdata;
-  logic [0:0]  s_axis_tuser;
-  logic        m_axis_tvalid;
-  logic        m_axis_tready;
-  logic [63:0] m_axis_tdata;
-  logic        psel;
-  logic        penable;
-  logic        pwrite;
-  logic [15:0] paddr;
-  logic [31:0] pwdata;
-  logic [3:0]  pstrb;
-  logic [2:0]  pprot;
-  logic [31:0] prdata;
-  logic        pready;
-  logic        pslverr;
-  logic        irq;
-
-  always #(PERIOD / 2) clk = ~clk;
-
-  gdc_top u_dut (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .s_axis_tvalid(s_axis_tvalid),
-    .s_axis_tready(s_axis_tready),
-    .s_axis_tdata (s_axis_tdata),
-    .s_axis_tuser (s_axis_tuser),
-    .m_axis_tvalid(m_axis_tvalid),
-    .m_axis_tready(m_axis_tready),
-    .m_axis_tdata (m_axis_tdata),
-    .psel         (psel),
-    .penable      (penable),
-    .pwrite       (pwrite),
-    .paddr        (paddr),
-    .pwdata       (pwdata),
-    .pstrb        (pstrb),
-    .pprot        (pprot),
-    .prdata       (prdata),
-    .pready       (pready),
-    .pslverr      (pslverr),
-    .irq          (irq)
-  );
+  `include "tb_top_harness.svh"
 
   // ===========================================================================
   // Test configuration
   // ===========================================================================
-
-  typedef struct {
-    int channel;
-    int enable;
-    int modulation;
-    int subband;
-    int bin_offset;
-    int fine_freq;
-    int profile;
-    int halfbands;
-    int rate_step;
-  } entry_t;
 
   typedef struct {
     int    channel;
@@ -111,7 +22,6 @@ module tb_top_load;
   string       test_name;
   int          seed;
   int          errors;
-  int          config_value[string];
   int unsigned input_words[$];
   int          coefficients[$];
   int          profile_bins[$];
@@ -126,11 +36,6 @@ module tb_top_load;
   int          late_index;
   int          late_frame;
   entry_t      late_entries[$];
-
-  function automatic int cfg(string key);
-    if (!config_value.exists(key)) $fatal(1, "config.txt lacks %s", key);
-    return config_value[key];
-  endfunction
 
   function automatic void fail(string message);
     $error("%s", message);
@@ -278,52 +183,13 @@ module tb_top_load;
     adc_excess   = 0;
     adc_phase    = 0;
     if (!$value$plusargs("adc_period_milli=%d", adc_period_milli)) adc_period_milli = 0;
-    tb_top_load_pkg::pool_check_on = source_within_check(adc_period_milli);
+    tb_top_pkg::pool_check_on = source_within_check(adc_period_milli);
     adc_on       = 1'b1;
   endtask
 
-  // The load check takes slots of ADMIT_SLOT_CLOCKS, so only a source at least
-  // that slow keeps the pool free of overruns
-  function automatic bit source_within_check(int period_milli);
-    return period_milli == 0 ||
-           longint'(period_milli) * SLOT_PFB_FRAMES * PFB_DECIMATION >= longint'(ADMIT_SLOT_CLOCKS) * 1000;
-  endfunction
-
   // ===========================================================================
-  // APB4 driver
+  // Register access
   // ===========================================================================
-
-  localparam int APB_TIMEOUT = 4096 + 16;
-
-  // Sequence steps run just after a falling edge, behind the drivers of that edge
-  task automatic tick();
-    @(negedge clk);
-    #(PERIOD / 8);
-  endtask
-
-  task automatic apb(input bit write, input int unsigned address, input int unsigned data,
-                     output int unsigned rdata, output bit error);
-    int waited = 0;
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = write;
-    paddr   = 16'(address);
-    pwdata  = data;
-    pstrb   = 4'hF;
-    pprot   = 3'b000;
-    tick();
-    penable = 1'b1;
-    while (!pready) begin
-      tick();
-      waited++;
-      if (waited > APB_TIMEOUT) $fatal(1, "APB transfer to 0x%04h not completed", address);
-    end
-    rdata = prdata;
-    error = pslverr;
-    tick();
-    psel    = 1'b0;
-    penable = 1'b0;
-  endtask
 
   task automatic write_reg(string name, int unsigned data);
     int unsigned rdata;
@@ -402,7 +268,7 @@ module tb_top_load;
   end
 
   always @(posedge clk) begin
-    if (rst_n && tb_top_load_pkg::checks_on && m_axis_tvalid && m_axis_tready)
+    if (rst_n && tb_top_pkg::checks_on && m_axis_tvalid && m_axis_tready)
       check_record(m_axis_tdata);
   end
 
@@ -555,7 +421,7 @@ module tb_top_load;
     int waited;
     int progress;
 
-    tb_top_load_pkg::phase = phase;
+    tb_top_pkg::phase = phase;
     read_phase(phase);
     load_records(phase);
     load_tables();
@@ -615,8 +481,8 @@ module tb_top_load;
     expect_reg("INPUT_OVERFLOW_COUNT", 0);
     expect_reg("RECORD_DROP_COUNT", 0);
     expect_reg("SUBBAND_OVERRUN_COUNT", 0);
-    if (tb_top_load_pkg::pool_overruns != 0)
-      fail($sformatf("spectrum pool overran %0d times", tb_top_load_pkg::pool_overruns));
+    if (tb_top_pkg::pool_overruns != 0)
+      fail($sformatf("spectrum pool overran %0d times", tb_top_pkg::pool_overruns));
     read_reg("IRQ_STATUS", data);
     if ((data & loss_mask) != 0) fail($sformatf("IRQ_STATUS 0x%08h shows a loss", data));
     read_reg("EVENT_STATUS", data);
@@ -734,44 +600,15 @@ module tb_top_load;
   end
 
   // ===========================================================================
-  // Protocol assertions
-  // ===========================================================================
-
-  property stable_record;
-    @(posedge clk) disable iff (!rst_n || !tb_top_load_pkg::checks_on)
-    m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(m_axis_tdata);
-  endproperty
-
-  property input_ready;
-    @(posedge clk) disable iff (!tb_top_load_pkg::checks_on)
-    rst_n |-> s_axis_tready;
-  endproperty
-
-  assert property (stable_record) else $error("record changed or withdrawn before its transfer");
-  assert property (input_ready) else $error("s_axis_tready low out of reset");
-
-  // ===========================================================================
   // Test sequence
   // ===========================================================================
-
-  localparam int RESET_CLOCKS = 16;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "selectivity";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
 
-    rst_n         = 1'b0;
-    psel          = 1'b0;
-    penable       = 1'b0;
-    pwrite        = 1'b0;
-    paddr         = '0;
-    pwdata        = '0;
-    pstrb         = '0;
-    pprot         = '0;
-    s_axis_tvalid = 1'b0;
-    s_axis_tdata  = '0;
-    s_axis_tuser  = '0;
+    idle_ports();
     adc_on        = 1'b0;
     consumer_on   = 1'b0;
     irq_watch     = 1'b0;
@@ -784,7 +621,7 @@ module tb_top_load;
     for (int phase = 0; phase < cfg("phases"); phase++) begin
       rst_n = 1'b0;
       repeat (RESET_CLOCKS) tick();
-      tb_top_load_pkg::checks_on = 1'b1;
+      tb_top_pkg::checks_on = 1'b1;
       rst_n = 1'b1;
       tick();
       consumer_on = 1'b1;
@@ -816,13 +653,4 @@ bind gdc_condition tb_mf_probe u_mf_probe (
   .first(mf.first),
   .last (mf.last),
   .tag  (mf.tag)
-);
-
-// Spectrum pool overruns, at the pool port of the spectrum selector
-bind gdc_spectrum_select tb_pool_checker u_pool_checker (
-  .clk     (clk),
-  .rst_n   (rst_n),
-  .enable  (tb_top_load_pkg::pool_check_on),
-  .overrun (pool.overrun),
-  .overruns(tb_top_load_pkg::pool_overruns)
 );

@@ -29,16 +29,8 @@ package tb_top_load_pkg;
 
   localparam int PHASES = 2;
 
-  int  phase;
-  bit  checks_on;
-
   int  jobs_checked[PHASES];
   int  sample_errors;
-
-  // Spectrum pool overruns, checked only from a source that keeps to the
-  // rate the load check allows for
-  bit  pool_check_on;
-  int  pool_overruns;
 
   // Per channel sums over the matched-filter output, in squared LSBs
   real signal_power[PHASES][int];
