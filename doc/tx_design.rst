@@ -158,3 +158,33 @@ Profiles                    8 x 128 x 16                    same
 Output FIFO                 512 x 33                        same
 Request FIFO                512 x 32                        same
 ==========================  ==============================  =======================================
+
+5 Targets
+=========
+
+The requirements give the channel plan but no transmit figures, so the
+transmitter adopts the figures below from the receiver's figures for the same
+plan. They are never rewritten from results.
+
+===============  =============================================================================
+Target           Figure
+===============  =============================================================================
+Throughput       All 2,048 channels at 25 kbaud, the host answering each request within the
+                 bound of the ports and registers section 3.3 and the consumer pulling at the
+                 nominal rate: no underrun, no dropped record, no overrun and no underflow over
+                 four frames after fill, and every channel sends elapsed time times rate
+                 symbols within one
+Spectral purity  A channel alone, at 64 positions including sub-band edges and alias points:
+                 the output power in any channel-wide window 12.5 kHz or more beyond its band
+                 edge is at least 75 dB below its own power
+Accuracy         For channel levels from -50 to -6 dBFS, the output error against the
+                 double-precision model, measured in the channel's band, is at least 55 dB
+                 below the signal
+Loopback         The receiver, fed with the transmitter's output, locks and returns every
+                 transmitted symbol of BPSK, QPSK, 8PSK, pi/4-QPSK and DQPSK channels
+===============  =============================================================================
+
+The purity figure depends on the channel level, because the rounding of the
+1,024-point and 256-point transforms leaves a fixed spur at each sub-band
+centre. The tests measure it at unity gain and scale, about -25 dBFS for one
+25 kbaud channel.
