@@ -94,12 +94,12 @@ registers), reads the channel's window state and the four blocks from the
 window base, and hands the job with the blocks to the modulator
 (``gdc_tx_fetch_if``).
 
-``gdc_tx_modulator`` runs the job on its channel context, puts out the job's
+``gdc_tx_modulator`` runs the job on its channel context, writes the context
+back and reports the job's end to the input unit (``gdc_tx_retire_if``) with
+the window advance and its part of the status, and puts out the job's
 128-point block into the 128-point forward transform with the placement tag
-(``tx_chan_tag_t``), writes the context back, and then reports the job's end to
-the input unit (``gdc_tx_retire_if``) with the window advance and its part of
-the status. The report comes only after the context is written, so a later job
-of the channel loads the new state.
+(``tx_chan_tag_t``). The report comes only after the context is written, so a
+later job of the channel loads the new state.
 
 ``gdc_tx_input`` then moves the window, posts the requests for the blocks that
 enter it, and reports the job done to the scheduler (``gdc_tx_done_if``) with
