@@ -148,8 +148,8 @@ Stage    Work
 4        Pulse entries of the lane's term, difference
 5        Interpolation product
 6        Pulse term ``p[j]``, constellation point ``a``
-7        Complex-by-real products
-8        Pair sums, carrier phase into ``gdc_sincos``
+7        Complex-by-real products, each as two partial products
+8        Partial-product pair sums, carrier phase into ``gdc_sincos``
 9        Four-lane sum
 10       First-clock sum kept, sample sum in the second clock
 11       Shaper requantization to ``TX_MOD_W``

@@ -250,8 +250,9 @@ Each output passes a six-stage pipeline that forms
 ``out = rq(w * SCALE, TX_SCALE_SHIFT, TX_OUT_W)``
 
 for both parts. The stages are the selection of the sum, the rounding add, the
-saturation to ``TX_BANK_W`` bits, the product with ``SCALE``, the second
-rounding add and the saturation to ``TX_OUT_W`` bits. A sample is clipped
+saturation to ``TX_BANK_W`` bits, the products with the upper and lower
+halves of ``SCALE``, the second rounding add, which also joins the two
+products, and the saturation to ``TX_OUT_W`` bits. A sample is clipped
 when any of its four saturations changes its value, and the clip bit is
 stored with it in the FIFO and put out on ``m_axis_tuser[0]``.
 

@@ -46,6 +46,9 @@ module gdc_tx_mod_shaper
   localparam int DIFF_W        = TX_PULSE_W + 1;
   localparam int INTERP_W      = DIFF_W + FRACTION_W + 1;
   localparam int TERM_W        = TX_POINT_W + TX_PULSE_W;
+  localparam int SPLIT_W       = TX_POINT_W / 2;
+  localparam int HIGH_W        = TERM_W - SPLIT_W;
+  localparam int LOW_W         = TX_PULSE_W + SPLIT_W + 1;
   localparam int PAIR_W        = TERM_W + 1;
   localparam int QUAD_W        = TERM_W + 2;
   localparam int SUM_W         = TERM_W + 3;
@@ -59,8 +62,10 @@ module gdc_tx_mod_shaper
   localparam int READ_START    = 52;
   localparam int LATENCY       = RAM_READ_LATENCY;
 
-  localparam logic signed [TX_POINT_W-1:0] FULL     = TX_POINT_W'((1 << (TX_POINT_W - 1)) - 1);
-  localparam logic signed [TX_POINT_W-1:0] DIAGONAL = TX_POINT_W'(23170);
+  // The diagonal part is round(FULL / sqrt(2)), with 46341 / 2^16 for 1 / sqrt(2)
+  localparam int                           FULL_INT = (1 << (TX_POINT_W - 1)) - 1;
+  localparam logic signed [TX_POINT_W-1:0] FULL     = TX_POINT_W'(FULL_INT);
+  localparam logic signed [TX_POINT_W-1:0] DIAGONAL = TX_POINT_W'((FULL_INT * 46341 + 32768) >> 16);
   localparam logic signed [TX_POINT_W-1:0] ZERO     = '0;
 
   // Round half up and saturate. Every sum fits in MIX_SUM_W bits before the
@@ -228,8 +233,10 @@ module gdc_tx_mod_shaper
   logic signed [TX_PULSE_W-1:0] lane_term   [LANES];
   logic signed [TX_POINT_W-1:0] lane_re     [LANES];
   logic signed [TX_POINT_W-1:0] lane_im     [LANES];
-  logic signed [TERM_W-1:0]     product_re  [LANES];
-  logic signed [TERM_W-1:0]     product_im  [LANES];
+  logic signed [HIGH_W-1:0]     high_re     [LANES];
+  logic signed [HIGH_W-1:0]     high_im     [LANES];
+  logic signed [LOW_W-1:0]      low_re      [LANES];
+  logic signed [LOW_W-1:0]      low_im      [LANES];
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic signed [TX_PULSE_W-1:0] low;
@@ -272,10 +279,14 @@ module gdc_tx_mod_shaper
       lane_im[lane]   <= group[6].live[lane] ? point_im : '0;
     end
 
-    // Complex-by-real product
+    // Complex-by-real product, split at bit SPLIT_W of the point. The full
+    // product missed the clock in synthesis, so the two partial products are
+    // registered here and joined in the pair sums.
     always_ff @(posedge clk) begin
-      product_re[lane] <= TERM_W'(lane_re[lane]) * TERM_W'(lane_term[lane]);
-      product_im[lane] <= TERM_W'(lane_im[lane]) * TERM_W'(lane_term[lane]);
+      high_re[lane] <= HIGH_W'($signed(lane_re[lane][TX_POINT_W-1:SPLIT_W])) * HIGH_W'(lane_term[lane]);
+      high_im[lane] <= HIGH_W'($signed(lane_im[lane][TX_POINT_W-1:SPLIT_W])) * HIGH_W'(lane_term[lane]);
+      low_re[lane]  <= LOW_W'($signed({1'b0, lane_re[lane][SPLIT_W-1:0]})) * LOW_W'(lane_term[lane]);
+      low_im[lane]  <= LOW_W'($signed({1'b0, lane_im[lane][SPLIT_W-1:0]})) * LOW_W'(lane_term[lane]);
     end
   end
 
@@ -294,8 +305,10 @@ module gdc_tx_mod_shaper
 
   always_ff @(posedge clk) begin
     for (int pair = 0; pair < 2; pair++) begin
-      pair_re[pair] <= PAIR_W'(product_re[2*pair]) + PAIR_W'(product_re[2*pair+1]);
-      pair_im[pair] <= PAIR_W'(product_im[2*pair]) + PAIR_W'(product_im[2*pair+1]);
+      pair_re[pair] <= ((PAIR_W'(high_re[2*pair]) + PAIR_W'(high_re[2*pair+1])) <<< SPLIT_W)
+                       + PAIR_W'(low_re[2*pair]) + PAIR_W'(low_re[2*pair+1]);
+      pair_im[pair] <= ((PAIR_W'(high_im[2*pair]) + PAIR_W'(high_im[2*pair+1])) <<< SPLIT_W)
+                       + PAIR_W'(low_im[2*pair]) + PAIR_W'(low_im[2*pair+1]);
     end
     quad_re <= QUAD_W'(pair_re[0]) + QUAD_W'(pair_re[1]);
     quad_im <= QUAD_W'(pair_im[0]) + QUAD_W'(pair_im[1]);

@@ -239,13 +239,8 @@ module gdc_tx_modulator
           context_new  <= loaded;
         end
       end
-      FRONT_SETUP_1: begin
-        relative_start <= start_timing - base_timing;
-        end_timing     <= start_timing + (job_rate << JOB_SAMPLES_W);
-      end
       FRONT_SETUP_2: begin
-        relative_end <= relative_start + (job_rate << JOB_SAMPLES_W);
-        first_due    <= ceiling(relative_start);
+        first_due <= ceiling(relative_start);
       end
       FRONT_SETUP_3: begin
         last_due  <= ceiling(relative_end) - 1'b1;
@@ -282,6 +277,15 @@ module gdc_tx_modulator
       default: begin
       end
     endcase
+  end
+
+  // Job end times load on every clock, since their inputs hold from the load
+  // state to the final state. The state decode as their enable made the
+  // latest path of the front end.
+  always_ff @(posedge clk) begin
+    relative_start <= start_timing - base_timing;
+    end_timing     <= start_timing + (job_rate << JOB_SAMPLES_W);
+    relative_end   <= relative_start + (job_rate << JOB_SAMPLES_W);
   end
 
   // ===========================================================================

@@ -51,6 +51,8 @@ module gdc_tx_pfb
   localparam int SHIFTED_W    = ROUND_W - TX_BANK_SHIFT;
   localparam int SCALED_W     = TX_BANK_W + TX_SCALE_W + 1;
   localparam int SCALE_RND_W  = SCALED_W + 1;
+  localparam int SCALE_HALF_W = TX_SCALE_W / 2;
+  localparam int SCALE_PART_W = TX_BANK_W + SCALE_HALF_W + 1;
   localparam int OUT_RAW_W    = SCALE_RND_W - TX_SCALE_SHIFT;
   localparam int FRAMES_AHEAD = 2;
   localparam int OPEN_W       = 2;
@@ -491,8 +493,10 @@ module gdc_tx_pfb
   logic                            scaled_valid;
   logic                            scaled_last;
   logic                            scaled_clip;
-  logic signed [SCALED_W-1:0]      scaled_re;
-  logic signed [SCALED_W-1:0]      scaled_im;
+  logic signed [SCALE_PART_W-1:0]  scaled_high_re;
+  logic signed [SCALE_PART_W-1:0]  scaled_high_im;
+  logic signed [SCALE_PART_W-1:0]  scaled_low_re;
+  logic signed [SCALE_PART_W-1:0]  scaled_low_im;
 
   logic                            scale_round_valid;
   logic                            scale_round_last;
@@ -504,7 +508,8 @@ module gdc_tx_pfb
   logic signed [SHIFTED_W-1:0]     shifted_im;
   logic signed [OUT_RAW_W-1:0]     out_raw_re;
   logic signed [OUT_RAW_W-1:0]     out_raw_im;
-  logic signed [TX_SCALE_W:0]      scale_factor;
+  logic signed [SCALE_HALF_W:0]    scale_high;
+  logic signed [SCALE_HALF_W:0]    scale_low;
 
   logic                            bank_high_re;
   logic                            bank_high_im;
@@ -554,7 +559,8 @@ module gdc_tx_pfb
   assign shifted_im   = SHIFTED_W'(round_im >>> TX_BANK_SHIFT);
   assign out_raw_re   = OUT_RAW_W'(scale_round_re >>> TX_SCALE_SHIFT);
   assign out_raw_im   = OUT_RAW_W'(scale_round_im >>> TX_SCALE_SHIFT);
-  assign scale_factor = signed'({1'b0, bank_scale});
+  assign scale_high   = signed'({1'b0, bank_scale[TX_SCALE_W-1:SCALE_HALF_W]});
+  assign scale_low    = signed'({1'b0, bank_scale[SCALE_HALF_W-1:0]});
 
   // Saturation compares
   assign bank_high_re = shifted_re > BANK_TOP;
@@ -605,14 +611,20 @@ module gdc_tx_pfb
     bank_last  <= round_last;
     bank_scale <= round_scale;
 
-    // Output scale
-    scaled_re   <= bank_re * scale_factor;
-    scaled_im   <= bank_im * scale_factor;
-    scaled_clip <= bank_clip;
-    scaled_last <= bank_last;
+    // Output scale. The full product missed the clock in synthesis, so the
+    // products with the two halves of the scale are registered apart and
+    // joined with the rounding constant.
+    scaled_high_re <= SCALE_PART_W'(bank_re) * SCALE_PART_W'(scale_high);
+    scaled_high_im <= SCALE_PART_W'(bank_im) * SCALE_PART_W'(scale_high);
+    scaled_low_re  <= SCALE_PART_W'(bank_re) * SCALE_PART_W'(scale_low);
+    scaled_low_im  <= SCALE_PART_W'(bank_im) * SCALE_PART_W'(scale_low);
+    scaled_clip    <= bank_clip;
+    scaled_last    <= bank_last;
 
-    scale_round_re   <= SCALE_RND_W'(scaled_re) + SCALE_HALF;
-    scale_round_im   <= SCALE_RND_W'(scaled_im) + SCALE_HALF;
+    scale_round_re   <= (SCALE_RND_W'(scaled_high_re) <<< SCALE_HALF_W) + SCALE_RND_W'(scaled_low_re)
+                        + SCALE_HALF;
+    scale_round_im   <= (SCALE_RND_W'(scaled_high_im) <<< SCALE_HALF_W) + SCALE_RND_W'(scaled_low_im)
+                        + SCALE_HALF;
     scale_round_clip <= scaled_clip;
     scale_round_last <= scaled_last;
 

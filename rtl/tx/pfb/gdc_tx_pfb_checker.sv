@@ -128,6 +128,11 @@ module gdc_tx_pfb_checker
     @(posedge clk) disable iff (!rst_n) stopped |-> open_frames == '0 && !issuing
   );
 
+  // The last sample of a drain is written before the bank stops
+  a_stopped_written : assert property (
+    @(posedge clk) disable iff (!rst_n) stopped |-> !fifo_write
+  );
+
   // ===========================================================================
   // Sub-band stream
   // ===========================================================================

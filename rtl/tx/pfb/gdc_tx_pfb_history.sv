@@ -45,18 +45,19 @@ module gdc_tx_pfb_history
     logic              valid;
   } read_ctrl_t;
 
-  logic [SLOTS-1:0]    slot_valid;
-  logic [ADDR_W-1:0]   read_address;
-  read_ctrl_t          read_pipe [RAM_READ_LATENCY];
-  logic [ENTRY_W-1:0]  bank_data [BANKS];
-  logic [BANKS-1:0]    hold_valid;
-  logic [BANKS-1:0]    hold_load;
-  logic [BANKS-1:0]    hold_write;
-  logic [BANKS-1:0]    lane_read;
-  logic [ADDR_W-1:0]   hold_address [BANKS];
-  logic [ENTRY_W-1:0]  hold_data [BANKS];
-  logic                last_pipe [2];
-  logic [SLOT_W-1:0]   last_slot [2];
+  logic [SLOTS-1:0]     slot_valid;
+  logic [2**SLOT_W-1:0] slot_valid_padded;
+  logic [ADDR_W-1:0]    read_address;
+  read_ctrl_t           read_pipe [RAM_READ_LATENCY];
+  logic [ENTRY_W-1:0]   bank_data [BANKS];
+  logic [BANKS-1:0]     hold_valid;
+  logic [BANKS-1:0]     hold_load;
+  logic [BANKS-1:0]     hold_write;
+  logic [BANKS-1:0]     lane_read;
+  logic [ADDR_W-1:0]    hold_address [BANKS];
+  logic [ENTRY_W-1:0]   hold_data [BANKS];
+  logic                 last_pipe [2];
+  logic [SLOT_W-1:0]    last_slot [2];
 
   assign read_address = {read_slot, read_row};
 
@@ -139,12 +140,15 @@ module gdc_tx_pfb_history
   // Read
   // ===========================================================================
 
+  // Slot numbers past the last slot read as not valid
+  assign slot_valid_padded = (2**SLOT_W)'(slot_valid);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_pipe <= '{default: '0};
     end else begin
       read_pipe[0].phase <= read_phase;
-      read_pipe[0].valid <= read_enable && slot_valid[read_slot];
+      read_pipe[0].valid <= read_enable && slot_valid_padded[read_slot];
       for (int stage = 1; stage < RAM_READ_LATENCY; stage++) begin
         read_pipe[stage] <= read_pipe[stage-1];
       end

@@ -1,0 +1,133 @@
+.. ============================================================================
+.. tx_layout.rst : synthesis and layout results of the transmitter
+.. ============================================================================
+
+==================================
+Transmitter Synthesis and Layout
+==================================
+
+The transmitter ``gdc_tx_top`` is synthesized at full size (2,048 channels,
+256 sub-bands) at the slow corner of ASAP7 (SS, RVT) with one clock of
+384 MHz (2,604 ps). Setup is timed with a clock uncertainty of 50 ps. Every
+port has a maximum delay of 1,040 ps, except ``rst_n`` with 600 ps, and the
+RAM wrappers map every array over 4,096 bits onto the platform's fakeram and
+fakeregfile macros, as in the receiver.
+
+1 Synthesis
+===========
+
+1.1 Results
+-----------
+
+``make synth-tx`` synthesizes the transmitter with the receiver's synthesis
+flow. Two slacks are reported, as for the receiver. The estimate includes the
+wires, the clock tree and the buffering and sizing that layout adds, and is
+the figure to compare with a layout. The bare figure times the netlist as
+synthesized, with ideal clocks and unbuffered nets.
+
+The table gives the figures of the RTL before and after the changes of
+section 1.3. Both runs read the same text of every other unit.
+
+==================================  ============  ============  ==================
+Figure                              Before        After         Make target
+==================================  ============  ============  ==================
+Cells                               470,578       477,594       ``make synth-tx``
+Registers                           111,593       111,787       ``make synth-tx``
+Area (um\ :sup:`2`)                 1,505,973     1,506,309     ``make synth-tx``
+Worst slack, estimate (ps)          +16.9         +48.4         ``make synth-tx``
+Worst slack, bare netlist (ps)      -278.4        -249.7        ``make synth-tx``
+Total negative slack, bare (ps)     -91,518       -87,241       ``make synth-tx``
+Endpoints below 0 ps, bare          1,102         1,085         ``make synth-tx``
+==================================  ============  ============  ==================
+
+The macros take 1,437,067 um\ :sup:`2` of the area after the changes. The
+sub-band buffer alone holds 384 macros of 2,048 x 39 bits
+(1,287,881 um\ :sup:`2`), because each of its 44-bit words spans two macro
+columns.
+
+1.2 Worst Paths
+---------------
+
+By the estimate of ``make synth-tx``, the latest path before the changes runs
+from the profile RAM's read register to ``u_place.product_im`` (+16.9 ps).
+After them it runs from ``u_pfb.g_lane[0].u_lane.product_first`` to
+``u_pfb.g_lane[1].u_lane.recent_re``, the accumulation of a bank MAC lane
+(+48.4 ps).
+
+The table gives the worst bare endpoint of each instance below +200 ps, as
+``make synth-tx`` reports it. Instances not listed have no endpoint below
++200 ps.
+
+===============  ===========  ==========  ================================================
+Instance         Before (ps)  After (ps)  Endpoint after
+===============  ===========  ==========  ================================================
+``u_pfb``        -268.8       -249.7      ``u_fft.g_stage[7].u_stage.out_re``, butterfly
+``u_fft1024``    -278.4       -249.0      ``g_stage[1].g_twiddle.u_twiddle.lower_rr``
+``u_modulator``  -193.1       -235.8      ``u_shaper.lane_interp``, interpolation product
+``u_fft128``     -136.2       -152.8      ``g_stage[3].u_stage.out_im``, butterfly
+``u_place``      -104.6       -112.9      ``product_re``, profile product
+``u_input``      above +200   +15.1       ``done_status``
+``u_regs``       +131.3       +171.1      ``counter``, from ``paddr``
+===============  ===========  ==========  ================================================
+
+1.3 Changes
+-----------
+
+The paths below were pipelined. No change moves a sample in time, so the
+latencies of both units stay as their chapters give them, and both unit
+testbenches pass bit-exact.
+
+=======================================  ===================================================
+Path                                     Change
+=======================================  ===================================================
+Modulator front end, state register to   The job end times (``relative_start``,
+``end_timing`` and ``relative_end``      ``end_timing``, ``relative_end``) load on every
+                                         clock. Their inputs hold from the load state to
+                                         the final state, so the state decode is no longer
+                                         their enable.
+Shaper lane products ``product_re`` and  Each complex-by-real product is registered as two
+``product_im``                           partial products, one for each half of the point,
+                                         and the pair sums of the next stage join them.
+Bank output scale ``scaled_re`` and      The products with the upper and lower halves of
+``scaled_im``                            ``SCALE`` are registered apart, and the second
+                                         rounding add joins them.
+=======================================  ===================================================
+
+The table gives the slack of each path before and after the changes.
+
+=============================  =========================  ==========  ==================
+Path                           Before (ps)                After (ps)  Make target
+=============================  =========================  ==========  ==================
+Modulator end times            -5.2 by the estimate, at   above +200  ``make synth-tx``
+                               the earlier word lengths   bare
+Shaper lane products, bare     -40.8                      above 0     ``make synth-tx``
+Bank output scale, bare        -247.9                     -177.1      ``make synth-tx``
+=============================  =========================  ==========  ==================
+
+The end times were the latest path by the estimate in a run of
+``make synth-tx`` before the word lengths of the transmitter package last
+changed. At the present word lengths, neither text of the modulator has an
+end-time endpoint below +200 ps on the bare netlist.
+
+1.4 Open Misses
+---------------
+
+The bare netlist misses the clock in five instances. Synthesis spends the
+slack of every path on area at this clock. It builds each path just fast
+enough for the estimate, with small cells and ripple adders, so the latest
+path by the estimate lands within a few picoseconds of the clock whatever its
+depth, and the bare slack of a path moves from one run to the next. In the
+run after the changes, for example, ``u_input`` fell from above +200 ps to
++15.1 ps with its own text unchanged, and the modulator's interpolation
+product fell from above 0 ps to -235.8 ps while its shaper products rose
+above 0 ps. The same run of
+``make synth-tx`` estimates that a build for speed would leave about 675 ps
+of the period spare, which points to the trade of time for area and not to
+the depth of the logic. Further pipeline registers were therefore not added
+for the bare figure.
+
+The misses in ``u_fft128``, ``u_fft1024`` and the transform of ``u_pfb`` lie
+in the receiver's FFT engine, which the transmitter instantiates unchanged.
+The receiver's own full-size synthesis shows the same kind of miss there
+(Synthesis and Layout, section 5). The bare figure is not met. The estimate
+is met with 48.4 ps to spare.
