@@ -23,8 +23,11 @@ CI_LATE  := test4
 
 .PHONY: test4 test4-top
 
+# The top-level benches of both blocks run millions of clocks and stay in the
+# two-state runs
 test4:
-	$(PYTHON) dv/run_tests.py --simulator "$(SIM4)" --tag test4 --exclude top top_load loops \
+	$(PYTHON) dv/run_tests.py --simulator "$(SIM4)" --tag test4 \
+	  --exclude top top_load loops tx_top tx_top_load tx_loopback \
 	  --results $(RESULTS)/test4.txt
 
 # Top-level reset from X, then from random states of the design. The DPI-C
@@ -96,6 +99,7 @@ define synth_check
 endef
 
 .PHONY: synth synth-units $(addprefix synth-,$(SYN_UNITS)) pnr $(addprefix pnr-,$(SYN_UNITS))
+.PHONY: synth-tx
 
 synth:
 	@mkdir -p $(SYNTH_DIR)
@@ -103,6 +107,14 @@ synth:
 	  $(SYNTH_DEFINES) -threads $(SYNTH_THREADS) > $(SYNTH_DIR)/synth.log 2>&1 || \
 	  { echo "fail synth gdc_top (see $(SYNTH_DIR)/synth.log)"; exit 1; }
 	$(call synth_check,$(SYNTH_DIR),gdc_top)
+
+# Transmitter at full size
+synth-tx:
+	@mkdir -p $(SYNTH_DIR)/tx
+	@$(GATESYN) $(SYNTH_SCRIPT) gdc_tx_top $(SYNTH_DIR)/tx syn/gdc_tx_top.sdc -f rtl/gdc_tx_full.f \
+	  $(SYNTH_DEFINES) -threads $(SYNTH_THREADS) > $(SYNTH_DIR)/tx/synth.log 2>&1 || \
+	  { echo "fail synth gdc_tx_top (see $(SYNTH_DIR)/tx/synth.log)"; exit 1; }
+	$(call synth_check,$(SYNTH_DIR)/tx,gdc_tx_top)
 
 # One unit at full size behind its wrapper
 synth-units: $(addprefix synth-,$(SYN_UNITS))
