@@ -355,7 +355,11 @@ A channel job carries the fields of ``tx_job_desc_t``: the channel, the issue
 frame, the sub-band, the spectrum, the entry fields of its plan and the
 restart bit (section 7). A job is loaded only when ``job.valid`` is 0 and at
 least ``TX_CHANNEL_JOB_CLOCKS`` clocks have passed since the previous load,
-and ``job.valid`` stays 1 with the descriptor held until ``job.ready``. Within
+and ``job.valid`` stays 1 with the descriptor held until ``job.ready``. The
+pacing counter runs from 1 at a load up to ``TX_CHANNEL_JOB_CLOCKS`` and holds
+there, so a job that the walk has ready and the sink has room for is loaded
+exactly ``TX_CHANNEL_JOB_CLOCKS`` clocks after the previous one. The checker
+asserts the counter's range and step (``a_pace_range``, ``a_pace_step``). Within
 an issue frame the order is issue-slot order, then job-list order (ascending
 channel), except for a retried channel.
 

@@ -48,5 +48,6 @@ bind gdc_tx_scheduler gdc_tx_scheduler_checker u_checker (
   .inverse_empty    (u_issue.inverse_entry.desc.empty),
   .inverse_count    (u_issue.inverse_entry.jobs),
   .walk_length      (u_issue.walk_length),
-  .walk_issued      (u_issue.issued)
+  .walk_issued      (u_issue.issued),
+  .pace             (u_issue.pace)
 );

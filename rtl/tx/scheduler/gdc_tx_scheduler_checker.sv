@@ -58,7 +58,8 @@ module gdc_tx_scheduler_checker
   input logic                      inverse_empty,
   input logic [JOB_LIST_W-1:0]     inverse_count,
   input logic [JOB_LIST_W-1:0]     walk_length,
-  input logic [JOB_LIST_W-1:0]     walk_issued
+  input logic [JOB_LIST_W-1:0]     walk_issued,
+  input logic [$clog2(TX_CHANNEL_JOB_CLOCKS+1)-1:0] pace
 );
 
   // ===========================================================================
@@ -171,6 +172,13 @@ module gdc_tx_scheduler_checker
 
   a_slot_queue_room : assert property (@(posedge clk) disable iff (!rst_n)
     slot_push |-> (slot_count < ($clog2(SLOT_QUEUE_DEPTH) + 1)'(SLOT_QUEUE_DEPTH)));
+
+  // Job pacing counts up from 1 to its limit and holds there
+  a_pace_range : assert property (@(posedge clk) disable iff (!rst_n)
+    (32'(pace) >= 1) && (32'(pace) <= TX_CHANNEL_JOB_CLOCKS));
+
+  a_pace_step : assert property (@(posedge clk) disable iff (!rst_n)
+    !issue_load && (32'(pace) < TX_CHANNEL_JOB_CLOCKS) |=> 32'(pace) == 32'($past(pace)) + 1);
 
   // ===========================================================================
   // Plans and restarts
