@@ -230,14 +230,15 @@ Case   Check                                                    Where
 7 Mutants
 =========
 
-Thirty one-line faults are planted on purpose in copies of the RTL, drawn
-across the units and listed with their tests in the mutant table of the
-testbench folder. They are deliberate test bugs and never enter the
-product. A row names its line, and a line that has moved is found by its
-text in the same file. A row whose text is gone fails as line gone. The
-table gives the outcome of ``make mutants`` run from a clean build folder
-after the two-state tests of the six units that carry mutants (fft, output,
-pfb, regs, scheduler and symbol).
+Forty-five one-line faults are planted on purpose in copies of the RTL and
+listed with their tests in the mutant table of the testbench folder. Thirty
+were drawn across the receive units and fifteen across the transmit units,
+in each draw about half in control logic. They are deliberate test bugs and
+never enter the product. A row names its line, and a line that has moved is
+found by its text in the same file. A row whose text is gone fails as line
+gone. For the receive rows the table gives the outcome of ``make mutants``
+run from a clean build folder after the two-state tests of the six units
+that carry mutants (fft, output, pfb, regs, scheduler and symbol).
 
 =====================================  =======================================
 Outcome                                Mutants
@@ -263,6 +264,31 @@ after the full run. The full run took 292 s of wall time with three mutants
 at a time (``make mutants MUTANT_JOBS=3 MUTANT_BUILD_JOBS=1``), with the
 compiler cache filled by the unit test builds, and did not yet include the
 proof.
+
+The transmit rows fall in five units (6 in ``tx_scheduler``, 5 in
+``tx_modulator``, 2 in ``tx_pfb`` and 1 each in ``tx_input`` and
+``tx_place``). None was drawn in the register file or the top level. They
+were run with ``python3 dv/mutants/run.py --only`` after the tests of their
+units had passed on the product in the same build folder, and their outcomes
+are given in the following table.
+
+=====================================  =======================================
+Outcome                                Mutants
+=====================================  =======================================
+Killed by their test                   M37, M38, M39, M40, M41, M42, M43, M44,
+                                       M45, M47, M48, M49
+Proved equivalent by eqy               M46, M50, M51
+=====================================  =======================================
+
+M41 is killed by the new assertion ``a_stopped_written`` of the
+synthesis-bank checker, which requires the last sample of a drain to reach
+the output FIFO before the bank reports ``stopped``. The kill of M44 depends
+on the simulator, which writes a part-select past the end of a packed field
+into the next field where the language drops the write. M49 spaces the
+channel-job loads two clocks further apart than the product, and the new
+assertion ``a_pace_range`` of the transmit scheduler checker, which holds the
+pacing counter between 1 and ``TX_CHANNEL_JOB_CLOCKS``, fails on it in
+``full_load``.
 
 8 Loop Tests
 ============

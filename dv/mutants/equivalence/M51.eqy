@@ -1,0 +1,20 @@
+# =============================================================================
+# M51.eqy : job issue against mutant M51, slot queue reset bound
+# =============================================================================
+
+[options]
+splitnets on
+
+[gold]
+read_slang --no-implicit-memories --top gdc_eqy_tx_scheduler_issue rtl/gdc_pkg.sv rtl/tx/gdc_tx_pkg.sv rtl/tx/if/gdc_tx_job_if.sv rtl/tx/if/gdc_tx_inverse_if.sv rtl/tx/if/gdc_tx_done_if.sv rtl/tx/scheduler/gdc_tx_scheduler_issue.sv dv/mutants/equivalence/gdc_eqy_tx_scheduler_issue.sv
+prep -top gdc_eqy_tx_scheduler_issue
+opt_clean
+
+[gate]
+read_slang --no-implicit-memories --top gdc_eqy_tx_scheduler_issue rtl/gdc_pkg.sv rtl/tx/gdc_tx_pkg.sv rtl/tx/if/gdc_tx_job_if.sv rtl/tx/if/gdc_tx_inverse_if.sv rtl/tx/if/gdc_tx_done_if.sv build/mutants/M51/rtl/tx/scheduler/gdc_tx_scheduler_issue.sv dv/mutants/equivalence/gdc_eqy_tx_scheduler_issue.sv
+prep -top gdc_eqy_tx_scheduler_issue
+opt_clean
+
+[strategy sat]
+use sat
+depth 1
