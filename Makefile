@@ -100,7 +100,7 @@ COVERAGE_RUN  := $(if $(filter 1,$(TEST_COVERAGE)),--coverage --build-timeout 24
 # over ten minutes with coverage on a loaded machine
 TEST_LIMIT    := --test-timeout 1800
 TEST_JOBS     ?= $(shell nproc)
-TEST_FIRST    ?= top top_load loops scheduler_full
+TEST_FIRST    ?= top top_load tx_top_load tx_loopback loops tx_top scheduler_full
 TEST_UNITS    ?=
 
 test: model-test

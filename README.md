@@ -5,6 +5,8 @@ receiver block for base-station ASICs. It takes 51.2 Msample/s of complex baseba
 AXI4-Stream input and delivers carrier- and timing-locked soft symbols for
 every configured channel of 6.25 to 25 kbaud as 64-bit records on an
 AXI4-Stream output. It runs on one 384 MHz clock and is configured over APB4.
+A companion transmitter for the same channel plan is described under
+Transmitter below.
 
 ```
  AXI4-S in ──> polyphase front end ──> FFT 256 ──> sub-band frame buffer ──> FFT 1024
@@ -113,8 +115,9 @@ duplicated from the symbol engine's record port to the output stream, and
 that no channel has two jobs in flight. The other scheduler properties are
 checked by bounded runs whose cover tasks must reach a job, a restart, a
 retry and a plan switch within their depth (see the known issues). `make
-formal-deep` runs two deeper bounded runs. `make mutants` kills 20 of the 30
-planted faults by their tests, proves 8 equivalent and waives 2.
+formal-deep` runs two deeper bounded runs. `make mutants` runs 45 planted
+faults, 30 in the receiver (20 killed by their tests, 8 proved equivalent, 2
+waived) and 15 in the transmitter (12 killed, 3 proved equivalent).
 
 ## Known Issues
 
@@ -178,12 +181,109 @@ not fail CI.
 - Only `reset_x` and `registers` run on the synthesized netlist. The other
   top-level tests run millions of clocks (`make gate`).
 
+## Transmitter
+
+The companion transmitter `gdc_tx_top` synthesizes the same channel plan. It
+takes one 128-bit record of 16 symbols per transfer for any of 2,048 channels
+in answer to its own block requests, and delivers 51.2 Msample/s of complex
+baseband on an AXI4-Stream output that the DAC transport pulls at its own
+rate. It runs on the same 384 MHz clock, has its own APB4 register file and
+interrupt, and reuses the receiver's FFT engine, RAM wrappers, sine and cosine
+module, event queue, shadow table, plan builder and plan buffers. The
+receiver is unchanged by it.
+
+```
+ AXI4-S records ──> symbol queues ──> modulator ──> FFT 128 forward ──> placement and pool
+  m_req requests <── (gdc_tx_input)   (gdc_tx_modulator)  (gdc_fft)      (gdc_tx_place)
+                                                                               │
+   ┌───────────────────────────────────────────────────────────────────────────┘
+   v
+ FFT 1024 inverse ──> overlap-add buffer ──> FFT 256 inverse and synthesis bank ──> AXI4-S out
+   (gdc_fft)            (gdc_tx_subband)        (gdc_tx_pfb)
+
+ APB4 <──> register file (gdc_tx_regs) <──> scheduler and status (gdc_tx_scheduler)
+```
+
+Built and run at the top level, with the output checked against the
+transaction model bit for bit:
+
+- Per-channel queues of 8 blocks in SRAM with 16-bit sequence numbers and
+  restart generations, block requests through a 512-entry request FIFO,
+  window, generation, duplicate and enable checks with dropped-record counts,
+  burst start and end, underrun with silence and counts, restart flush.
+- Gray mapping for BPSK, QPSK, 8PSK, pi/4-QPSK and DQPSK with differential
+  encoding, a pulse shaper with a symbol-timing NCO at `RATE_STEP` and a
+  64-phase pulse table with first-order interpolation, per-channel gain and a
+  24-bit carrier NCO, on four MAC lanes at one job per 128 clocks.
+- Profile multiply and placement at the bin offset with wrap past bin 0 and
+  the (-1)^n of odd bin offsets, a pool of four spectra in even and odd bin
+  banks with first-touch marks, overlap-add with tail-valid bits and flushes,
+  the (-1)^m of odd sub-bands, and a 256-branch synthesis bank with a
+  24-frame history, output scale, saturation with the clip flag in `tuser`, a
+  512-sample output FIFO and underflow detection.
+- Shadow table and atomic commit with the plan boundary on the issue
+  timeline, 4 slots ahead of the bank, one job in flight per channel with
+  retry, an admission load check against the 128-point engine, the pool and
+  the inverse deadlines, and STATUS as one snapshot.
+
+The table gives the transmitter's targets with the figure measured and the
+make target that measured it.
+
+| Target                                   | Required                 | Measured                                             | Make target |
+|------------------------------------------|--------------------------|------------------------------------------------------|-------------|
+| Output bit-exact against the model, all five modulations, 6.25 to 25 kbaud, odd sub-bands and bin offsets, wrap past bin 0, nominal and jittered consumer, reset in mid-traffic | every sample | every sample of 2.3 million clocks per test bit-exact | `make test` (`tx_top/mixed`, `tx_top/jitter`, `tx_top/reset_mid`) |
+| Throughput, 2,048 channels at 25 kbaud, host answering within one frame, nominal and jittered consumer, four frames after fill | no underrun, drop, overrun or underflow, symbols within one | 0 underruns, 0 dropped records, 0 overruns, 0 underflows, every channel 128 symbols of 128, every sample bit-exact | `make test` (`tx_top_load/throughput`, `tx_top_load/throughput_jitter`) |
+| Spectral purity, one channel at each of 64 positions, windows 12.5 kHz or more beyond the band edge | 75 dB | 76.6 dB worst (sub-band 0, bin offset -256, at unity gain and scale) | `make test` (`tx_top_load/purity`) |
+| Accuracy, -50 to -6 dBFS, in the channel's band against the double-precision model | 55 dB | 64.7 dB worst (-50 dBFS) | `make test` (`tx_top_load/accuracy`) |
+| Loopback into the receiver, all five modulations | every symbol returned after lock | 10 channels lock within 99 to 293 records, 0 symbol errors over 261 to 633 symbols each after lock | `make test` (`tx_loopback/loopback_all`, reduced builds) |
+| Accuracy of the model's chosen widths, -50 to -6 dBFS | 55 dB | 58.7 dB worst | `make model-tx-study` |
+| Full-size synthesis at 384 MHz, slow corner | no negative slack | 477,594 cells, +48 ps estimated, -249.7 ps on the bare netlist (bank MAC lane) | `make synth-tx` |
+
+The transmitter's own known issues are listed below, each with its best
+figure and the make target that measured it, or the reason it has none.
+
+- The bare full-size netlist misses the clock by up to 249.7 ps in the MAC
+  lanes of the bank, the modulator's interpolation product and the butterflies
+  of the 1,024-point and 128-point instances, while the estimate of the layout
+  meets it with 48 ps to spare (`make synth-tx`). The transmitter has no
+  layout run yet (`make pnr` lays out the receiver's units only).
+- No SymbiYosys proof covers the transmitter, and its formal build only
+  lints: the bank and the modulator keep their full-size timing there, and the
+  properties that the scheduler checker states in simulation are not yet in a
+  proof harness. Transmitter line and branch coverage is measured with the
+  rest of the RTL (`make coverage`).
+- The loopback test fails its own stricter check that no lock flag clears
+  after lock: QPSK channel 21 clears its timing lock once, with no symbol
+  error (`tx_loopback/loopback_all`, `make test`, in `dv/known_issues.txt`).
+- Only the scenarios above run at the top level. Commits that move channels
+  under traffic, disable and re-enable of a sub-band's last channel, forced
+  block drops, late and stale records across a restart, bursts ending and
+  underruns, a full request FIFO, admission rejection under traffic,
+  clipping, underflow and each reset with traffic are covered by the unit
+  testbenches only (`make test`, `dv/tx_*`).
+- No four-state run covers the transmitter's top level. The unit testbenches
+  run in the four-state simulator (`make test4`).
+- The load check rejects a 6.25 kHz raster (32 channels in a sub-band),
+  because such a block needs 6,880 clocks from its slot to its last sample and
+  the lead of 4 slots gives 6,112 (transmit scheduler section, `make test`,
+  `tx_scheduler/overload_reject`). The full-load plan and a 12.5 kHz raster are
+  admitted.
+- The purity figure falls with the channel level, because the rounding of the
+  1,024-point and 256-point instances leaves a spur at each sub-band centre
+  whose level does not follow the channel gain. At unity gain and scale the
+  worst position has 1.6 dB of margin (`tx_top_load/purity`).
+- A burst starts at the first job that finds its first block, so a host that
+  answers a restart's requests after the channel's next job starts the burst a
+  frame later than one that answers before it. The top-level tests answer
+  restart requests within a tenth of a frame, and later ones within the full
+  bound.
+
 ## Layout
 
 | Folder      | Contents                                                     |
 |-------------|--------------------------------------------------------------|
-| `rtl/`      | SystemVerilog sources and `.f` file lists of the three builds |
-| `include/`  | C register header                                            |
+| `rtl/`      | SystemVerilog sources and `.f` file lists of the receiver's and the transmitter's three builds |
+| `include/`  | C register headers of the receiver and the transmitter       |
 | `dv/`       | Testbenches, the Python transaction model, test inputs, mutants |
 | `doc/`      | Specification, interface, word-length study, test plan, review, layout |
 | `formal/`   | Formal harnesses and proof scripts                           |
@@ -207,11 +307,13 @@ make ci
 | `make elab`          | Synthesis elaboration: no latch, loop, undriven or multiply driven net |
 | `make coverage`      | Line, branch and cover-point coverage against the 90% goal      |
 | `make formal`        | SymbiYosys proofs and bounded runs with their cover tasks at the formal size (`make formal-deep` runs the deeper bounded runs) |
-| `make mutants`       | The 30 planted faults, each on a copy, against its test         |
+| `make mutants`       | The 45 planted faults, each on a copy, against its test         |
 | `make model-measure` | Selectivity and accuracy on the transaction model              |
 | `make model-study`   | Word-length study on the transaction model                     |
 | `make model-loops`   | Lock time and BER of the loops on the transaction model         |
+| `make model-tx-study`| Word-length study of the transmitter on the transaction model   |
 | `make synth`         | Full-size synthesis and timing estimate                        |
+| `make synth-tx`      | Full-size synthesis and timing estimate of the transmitter     |
 | `make pnr`           | Layout, layout checks and equivalence of each reduced unit     |
 | `make equiv`         | Equivalence of each routed netlist with its RTL                |
 | `make gate`          | Reset and register tests of the synthesized reduced top from an unknown state |
