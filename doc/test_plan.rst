@@ -429,3 +429,48 @@ so the unit testbenches cost their builds. The top-level vectors are now
 written while the testbench compiles. No top-level test with coverage
 finished within 12 minutes on the loaded cores, so the longest top-level
 tests decide the length of the test step.
+
+10 Transmitter
+==============
+
+The transmitter is tested by the benches below, each against the transaction
+model or a reference written from the transmitter's specification. Every
+bench with a top-level design binds the checkers of every unit.
+
+=======================  ==============================================================
+Testbench                Cases
+=======================  ==============================================================
+``dv/tx_input``          Records, checks and drop reasons, forwarding of back-to-back
+                         records, requests with a full FIFO, restarts meeting records,
+                         ready limits at one record per clock, reset in mid-traffic
+``dv/tx_modulator``      Every modulation, underruns and their saturation, restarts,
+                         gaps between jobs, full-scale pulses and gains, pulse table
+                         access while jobs run, one job per 128 clocks, reset in
+                         mid-job
+``dv/tx_place``          Placement with wrap past both ends, odd offsets in odd
+                         frames, forwarding between jobs, saturation, overlap-add and
+                         flushes, late blocks, RUN restart, one inverse job per slot
+``dv/tx_pfb``            Bank against the model, a tone, clipping, scale changes,
+                         jittered and fast consumers, RUN restarts, prototype access,
+                         a run across the frame wrap, reset in mid-frame
+``dv/tx_scheduler``      Full load, a 12.5 kHz raster, moves both ways at the plan
+                         boundary, retry in flight, disable and enable, RUN toggles,
+                         load and range rejections, STATUS snapshots, random plans
+``dv/tx_regs``           Register access, errors, interrupts, counters, events and
+                         indirect windows with stub units
+``dv/tx_header``,        Register header against the ports and registers tables, and
+``dv/tx_ports``          the top's port list against the ports table
+``dv/tx_top``            Bit-exact output for a plan of every modulation and several
+                         rates, odd sub-bands, odd bin offsets and wrapping windows,
+                         with nominal and jittered consumers, registers, and reset in
+                         mid-traffic
+``dv/tx_top_load``       Throughput of 2,048 channels, spectral purity at 64
+                         positions and accuracy from -50 to -6 dBFS (Transmitter
+                         Design, section 5)
+``dv/tx_loopback``       The transmitter's output into the receiver, every modulation
+                         locked and every symbol returned
+=======================  ==============================================================
+
+The scenarios of the transmitter's review that are not yet run at the top
+level are listed in the review table (Design Review, section 4) and in the
+README's known issues.
