@@ -76,7 +76,7 @@ target that measured it.
 | 8PSK lock, 16 dB, 200 ppm, 300 Hz        | 300 symbols              | 292 symbols worst                                    | `make test` (`loops/lock_8psk_16`), `make model-loops` |
 | 8PSK lock, 10 dB, 200 ppm, 300 Hz        | 300 symbols              | not met, none of the 12 cases locks within 300 symbols; 7 of 12 lock within 5,000 (symbols 2,073 to 3,296) | `make test` (`loops/lock_8psk_10`, `loops/lock_8psk_10_long`), `make model-loops` |
 | QPSK BER at 1e-3                         | within 0.5 dB of theory  | 0.26 dB                                              | `make test` (`loops/ber_curve`), `make model-loops` |
-| Line and branch coverage of the RTL      | 90%                      | 99.1% of lines and 99.1% of branches overall, every cover point hit, one file below 90% of its branches alone | `make coverage` |
+| Line and branch coverage of the RTL      | 90%                      | 99.0% of lines and 98.9% of branches overall with the transmitter, every cover point hit, one file below 90% of its branches alone | `make coverage` |
 | Full-size synthesis at 384 MHz, slow corner | no negative slack     | 475,363 cells, 807,579 um2, +0.02 ps estimated, -291.8 ps on the bare netlist (Gardner term of the timing loop) | `make synth` |
 
 BPSK locks within 174 symbols at 10 dB in all 12 cases. pi/4-QPSK and DQPSK,
@@ -163,8 +163,8 @@ not fail CI.
   (`make mutants`).
 - Branch coverage of the carrier loop is 81.0% (34 of 42 arms), because its
   saturation arms are reached by no test, and the three package files get no
-  coverage points (`make coverage`). The whole design is at 99.1% of lines
-  and 99.1% of branches.
+  coverage points (`make coverage`). The whole design, with the transmitter,
+  is at 99.0% of lines and 98.9% of branches.
 - The random scheduler tests `random_3`, `random_6` and `random_11` fail in
   the four-state simulator, whose random stream differs, and about one seed
   in six fails in two-state: the load check rejects a random plan for load
@@ -251,7 +251,8 @@ figure and the make target that measured it, or the reason it has none.
   lints: the bank and the modulator keep their full-size timing there, and the
   properties that the scheduler checker states in simulation are not yet in a
   proof harness. Transmitter line and branch coverage is measured with the
-  rest of the RTL (`make coverage`).
+  rest of the RTL, every transmitter file at 90.0% or more of its lines and
+  branches (`make coverage`).
 - The loopback test fails its own stricter check that no lock flag clears
   after lock: QPSK channel 21 clears its timing lock once, with no symbol
   error (`tx_loopback/loopback_all`, `make test`, in `dv/known_issues.txt`).
@@ -321,9 +322,9 @@ make ci
 `make ci` runs lint and the tests, which collect coverage as they run, and
 then the four-state tests, elaboration, the coverage report, the mutants and
 the proofs side by side. The last run of `.ci/run` from a clean clone with an
-empty HOME took 39 minutes on an 8-core machine that also ran layout jobs, and
-counted 474 checks passed and 5 failed. One was mutant M18, whose row had
-kept the line number of a moved line and hit the reset copy of the same text
-(the row now follows its line and the mutant is killed), and the others are
-now listed in the known issues. The team's tool commands live in `tools/`, whose
+empty HOME took 42 minutes on an 8-core machine and counted 690 checks passed
+and 1 failed. The failure was the coverage step's missing database of the
+loopback bench, whose only test fails as a known issue, and it is now listed
+in the known issues too. With that line the same results count 690 passed and
+0 failed. The team's tool commands live in `tools/`, whose
 README gives the versions and the step each tool runs.
