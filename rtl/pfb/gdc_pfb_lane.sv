@@ -1,36 +1,40 @@
 // =============================================================================
-// gdc_pfb_lane.sv : complex-by-real MAC lane of the fold
+// gdc_pfb_lane.sv : complex-by-real MAC lane of a polyphase bank
 // =============================================================================
 
 module gdc_pfb_lane
   import gdc_pkg::*;
-(
-  input  logic                         clk,
-  input  logic                         rst_n,
-  input  logic                         valid,
-  input  logic                         first,
-  input  logic signed [IN_W-1:0]       sample_re,
-  input  logic signed [IN_W-1:0]       sample_im,
-  input  logic signed [PFB_COEF_W-1:0] coef,
-  output logic signed [PFB_ACC_W-1:0]  recent_re,
-  output logic signed [PFB_ACC_W-1:0]  recent_im,
-  output logic signed [PFB_ACC_W-1:0]  previous_re,
-  output logic signed [PFB_ACC_W-1:0]  previous_im
+#(
+  parameter int SAMPLE_W = IN_W,
+  parameter int COEF_W   = PFB_COEF_W,
+  parameter int ACC_W    = PFB_ACC_W
+) (
+  input  logic                       clk,
+  input  logic                       rst_n,
+  input  logic                       valid,
+  input  logic                       first,
+  input  logic signed [SAMPLE_W-1:0] sample_re,
+  input  logic signed [SAMPLE_W-1:0] sample_im,
+  input  logic signed [COEF_W-1:0]   coef,
+  output logic signed [ACC_W-1:0]    recent_re,
+  output logic signed [ACC_W-1:0]    recent_im,
+  output logic signed [ACC_W-1:0]    previous_re,
+  output logic signed [ACC_W-1:0]    previous_im
 );
 
-  localparam int PRODUCT_W = IN_W + PFB_COEF_W;
+  localparam int PRODUCT_W = SAMPLE_W + COEF_W;
 
   logic                         operand_valid;
   logic                         operand_first;
-  logic signed [IN_W-1:0]       operand_re;
-  logic signed [IN_W-1:0]       operand_im;
-  logic signed [PFB_COEF_W-1:0] operand_coef;
+  logic signed [SAMPLE_W-1:0]   operand_re;
+  logic signed [SAMPLE_W-1:0]   operand_im;
+  logic signed [COEF_W-1:0]     operand_coef;
   logic                         product_valid;
   logic                         product_first;
   logic signed [PRODUCT_W-1:0]  product_re;
   logic signed [PRODUCT_W-1:0]  product_im;
-  logic signed [PFB_ACC_W-1:0]  sum_re;
-  logic signed [PFB_ACC_W-1:0]  sum_im;
+  logic signed [ACC_W-1:0]      sum_re;
+  logic signed [ACC_W-1:0]      sum_im;
 
   // Operands
   always_ff @(posedge clk) begin
@@ -68,11 +72,11 @@ module gdc_pfb_lane
   // Two interleaved branches share one adder. The newest sum lands in recent
   // and moves to previous, so each branch closes its loop every second clock.
   always_comb begin
-    sum_re = PFB_ACC_W'(product_re);
-    sum_im = PFB_ACC_W'(product_im);
+    sum_re = ACC_W'(product_re);
+    sum_im = ACC_W'(product_im);
     if (!product_first) begin
-      sum_re = previous_re + PFB_ACC_W'(product_re);
-      sum_im = previous_im + PFB_ACC_W'(product_im);
+      sum_re = previous_re + ACC_W'(product_re);
+      sum_im = previous_im + ACC_W'(product_im);
     end
   end
 

@@ -438,7 +438,11 @@ module gdc_tx_pfb
   logic signed [TX_BANK_ACC_W-1:0] previous_im [TX_BANK_LANES];
 
   for (genvar lane = 0; lane < TX_BANK_LANES; lane++) begin : g_lane
-    gdc_tx_pfb_lane u_lane (
+    gdc_pfb_lane #(
+      .SAMPLE_W (TX_HIST_W),
+      .COEF_W   (TX_PFB_COEF_W),
+      .ACC_W    (TX_BANK_ACC_W)
+    ) u_lane (
       .clk         (clk),
       .rst_n       (rst_n),
       .valid       (data_ctrl.valid),
