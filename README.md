@@ -204,8 +204,9 @@ receiver is unchanged by it.
  APB4 <──> register file (gdc_tx_regs) <──> scheduler and status (gdc_tx_scheduler)
 ```
 
-Built and run at the top level, with the output checked against the
-transaction model bit for bit:
+Built, wired into the top level and checked against the transaction model
+bit for bit, at the top level where the table below names a top-level test
+and otherwise in the unit testbenches:
 
 - Per-channel queues of 8 blocks in SRAM with 16-bit sequence numbers and
   restart generations, block requests through a 512-entry request FIFO,
@@ -273,6 +274,11 @@ figure and the make target that measured it, or the reason it has none.
   1,024-point and 256-point instances leaves a spur at each sub-band centre
   whose level does not follow the channel gain. At unity gain and scale the
   worst position has 1.6 dB of margin (`tx_top_load/purity`).
+- The purity test runs eight channels at a time, 6.4 MHz apart, and measures
+  each one on the RTL output less the model's output for the other seven, so
+  the RTL never runs a channel truly alone (`tx_top_load/purity`). The RTL is
+  bit-exact to the model in every phase, so the figure equals the model's
+  figure for the channel alone.
 - A burst starts at the first job that finds its first block, so a host that
   answers a restart's requests after the channel's next job starts the burst a
   frame later than one that answers before it. The top-level tests answer
