@@ -34,7 +34,7 @@ Module                    Function
 ========================  ==============================================================
 ``gdc_tx_pfb``            Run control, timeline, MAC sequencer, requantization, errors
 ``gdc_tx_pfb_history``    Transform history in eight banks, write holds, valid bits
-``gdc_tx_pfb_coef``       Prototype in four banks and the ``PFB_COEF`` access port
+``gdc_pfb_coef``          Prototype banks and access port of the receiver, read signed
 ``gdc_pfb_lane``          Complex-by-real MAC lane of the receiver, at the bank's widths
 ``gdc_tx_pfb_fifo``       Output FIFO with its read-ahead buffer and stream register
 ``gdc_fft``               256-point inverse instance (FFT Engine)

@@ -9,4 +9,6 @@ rtl/pfb/gdc_pfb_overload.sv
 rtl/pfb/gdc_pfb.sv
 rtl/pfb/gdc_pfb_checker.sv
 rtl/pfb/gdc_pfb_bind.sv
+rtl/pfb/gdc_pfb_coef_checker.sv
+rtl/pfb/gdc_pfb_coef_bind.sv
 dv/pfb/tb_pfb.sv

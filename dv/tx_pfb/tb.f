@@ -21,10 +21,12 @@ rtl/fft/gdc_fft_ram_fifo_checker.sv
 rtl/fft/gdc_fft_reorder_checker.sv
 rtl/fft/gdc_fft_bind.sv
 rtl/pfb/gdc_pfb_lane.sv
-rtl/tx/pfb/gdc_tx_pfb_coef.sv
+rtl/pfb/gdc_pfb_coef.sv
 rtl/tx/pfb/gdc_tx_pfb_history.sv
 rtl/tx/pfb/gdc_tx_pfb_fifo.sv
 rtl/tx/pfb/gdc_tx_pfb.sv
 rtl/tx/pfb/gdc_tx_pfb_checker.sv
 rtl/tx/pfb/gdc_tx_pfb_bind.sv
+rtl/pfb/gdc_pfb_coef_checker.sv
+rtl/pfb/gdc_pfb_coef_bind.sv
 dv/tx_pfb/tb_tx_pfb.sv

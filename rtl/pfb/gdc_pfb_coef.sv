@@ -5,20 +5,24 @@
 module gdc_pfb_coef
   import gdc_pkg::*;
 #(
-  localparam int ROWS  = PFB_TAPS / PFB_LANES,
-  localparam int ROW_W = $clog2(ROWS)
+  parameter  int TAPS        = PFB_TAPS,
+  parameter  int LANES       = PFB_LANES,
+  parameter  int COEF_W      = PFB_COEF_W,
+  parameter  bit SIGNED_READ = 1'b0,
+  localparam int ROWS        = TAPS / LANES,
+  localparam int ROW_W       = $clog2(ROWS)
 ) (
-  input  logic                         clk,
-  input  logic                         rst_n,
-  input  logic                         run,
-  input  logic                         stopped,
-  input  logic                         read_enable,
-  input  logic [ROW_W-1:0]             read_row,
-  output logic signed [PFB_COEF_W-1:0] coef [PFB_LANES],
-  gdc_access_if.completer              access
+  input  logic                     clk,
+  input  logic                     rst_n,
+  input  logic                     run,
+  input  logic                     stopped,
+  input  logic                     read_enable,
+  input  logic [ROW_W-1:0]         read_row,
+  output logic signed [COEF_W-1:0] coef [LANES],
+  gdc_access_if.completer          access
 );
 
-  localparam int LANE_W      = $clog2(PFB_LANES);
+  localparam int LANE_W      = $clog2(LANES);
   localparam int READ_WAIT_W = $clog2(RAM_READ_LATENCY + 1);
 
   typedef enum logic [1:0] {
@@ -34,9 +38,11 @@ module gdc_pfb_coef
   logic                    access_write;
   logic                    access_read;
   logic                    index_valid;
-  logic [PFB_COEF_W-1:0]   bank_data [PFB_LANES];
+  logic [COEF_W-1:0]       bank_data [LANES];
+  logic [access.DATA_W-1:0] read_word;
 
-  assign index_valid  = int'(access.index) < PFB_TAPS;
+  // A request waits while the bank drains after RUN falls
+  assign index_valid  = int'(access.index) < TAPS;
   assign access_lane  = access.index[LANE_W-1:0];
   assign access_write = (state == ACCESS_IDLE) && access.req && !run && stopped
                         && index_valid && access.write;
@@ -44,7 +50,8 @@ module gdc_pfb_coef
                         && index_valid && !access.write;
 
   // Coefficient banks
-  for (genvar lane = 0; lane < PFB_LANES; lane++) begin : g_bank
+  // Tap i sits in bank i mod LANES at row i / LANES, so lane l reads bank l only
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_bank
     logic             own_access;
     logic [ROW_W-1:0] address;
 
@@ -53,19 +60,22 @@ module gdc_pfb_coef
 
     gdc_ram_sp #(
       .DEPTH (ROWS),
-      .WIDTH (PFB_COEF_W),
+      .WIDTH (COEF_W),
       .MACRO ("256x32")
     ) u_ram (
       .clk        (clk),
       .enable     (read_enable || own_access),
       .write      (access_write),
       .address    (address),
-      .write_data (access.wdata[PFB_COEF_W-1:0]),
+      .write_data (access.wdata[COEF_W-1:0]),
       .read_data  (bank_data[lane])
     );
 
     assign coef[lane] = bank_data[lane];
   end
+
+  assign read_word = SIGNED_READ ? access.DATA_W'(signed'(bank_data[result_lane]))
+                                 : access.DATA_W'(bank_data[result_lane]);
 
   // Access sequence
   always_ff @(posedge clk) begin
@@ -102,8 +112,7 @@ module gdc_pfb_coef
             state        <= ACCESS_GAP;
             access.done  <= 1'b1;
             access.error <= 1'b0;
-            access.rdata <= '0;
-            access.rdata[PFB_COEF_W-1:0] <= bank_data[result_lane];
+            access.rdata <= read_word;
           end
         end
         default: begin

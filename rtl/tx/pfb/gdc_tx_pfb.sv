@@ -398,7 +398,12 @@ module gdc_tx_pfb
     .sample_im   (sample_im)
   );
 
-  gdc_tx_pfb_coef u_coef (
+  gdc_pfb_coef #(
+    .TAPS        (TX_BANK_TAPS),
+    .LANES       (TX_BANK_LANES),
+    .COEF_W      (TX_PFB_COEF_W),
+    .SIGNED_READ (1'b1)
+  ) u_coef (
     .clk         (clk),
     .rst_n       (rst_n),
     .run         (run),
