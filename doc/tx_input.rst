@@ -59,7 +59,7 @@ Module                            Function
 ``gdc_tx_input_arbiter``          Takes clocks from the records for jobs and for
                                   waiting job ends, within the ready limits
 ``gdc_tx_input_poster``           Queue of 4 posting tasks, one request per clock
-``gdc_tx_input_request_fifo``     Request FIFO of 512 entries
+``gdc_stream_fifo``               Request FIFO of 512 entries, shared with the bank
 ``gdc_tx_input_checker``          Assertions, bound by ``gdc_tx_input_bind``
 ================================  ===================================================
 

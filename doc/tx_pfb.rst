@@ -36,7 +36,7 @@ Module                    Function
 ``gdc_tx_pfb_history``    Transform history in eight banks, write holds, valid bits
 ``gdc_pfb_coef``          Prototype banks and access port of the receiver, read signed
 ``gdc_pfb_lane``          Complex-by-real MAC lane of the receiver, at the bank's widths
-``gdc_tx_pfb_fifo``       Output FIFO with its read-ahead buffer and stream register
+``gdc_stream_fifo``       Output FIFO with its read-ahead buffer and stream register
 ``gdc_fft``               256-point inverse instance (FFT Engine)
 ========================  ==============================================================
 

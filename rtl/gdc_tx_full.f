@@ -11,6 +11,7 @@ rtl/tx/if/gdc_tx_inverse_if.sv
 rtl/tx/if/gdc_tx_timeline_if.sv
 rtl/ram/gdc_ram_sp.sv
 rtl/ram/gdc_ram_1r1w.sv
+rtl/ram/gdc_stream_fifo.sv
 rtl/fft/gdc_fft_twiddle_rom.sv
 rtl/fft/gdc_fft_saturate.sv
 rtl/fft/gdc_fft_fifo.sv
@@ -29,7 +30,6 @@ rtl/output/gdc_event_queue.sv
 rtl/tx/input/gdc_tx_input_arbiter.sv
 rtl/tx/input/gdc_tx_input_retire_buffer.sv
 rtl/tx/input/gdc_tx_input_poster.sv
-rtl/tx/input/gdc_tx_input_request_fifo.sv
 rtl/tx/input/gdc_tx_input.sv
 rtl/tx/modulator/gdc_tx_mod_pulse.sv
 rtl/tx/modulator/gdc_tx_mod_shaper.sv
@@ -39,7 +39,6 @@ rtl/tx/subband/gdc_tx_subband.sv
 rtl/pfb/gdc_pfb_lane.sv
 rtl/pfb/gdc_pfb_coef.sv
 rtl/tx/pfb/gdc_tx_pfb_history.sv
-rtl/tx/pfb/gdc_tx_pfb_fifo.sv
 rtl/tx/pfb/gdc_tx_pfb.sv
 rtl/tx/scheduler/gdc_tx_scheduler_admit.sv
 rtl/tx/scheduler/gdc_tx_scheduler_issue.sv

@@ -11,8 +11,10 @@ rtl/ram/gdc_ram_1r1w.sv
 rtl/tx/input/gdc_tx_input_arbiter.sv
 rtl/tx/input/gdc_tx_input_retire_buffer.sv
 rtl/tx/input/gdc_tx_input_poster.sv
-rtl/tx/input/gdc_tx_input_request_fifo.sv
+rtl/ram/gdc_stream_fifo.sv
 rtl/tx/input/gdc_tx_input.sv
 rtl/tx/input/gdc_tx_input_checker.sv
 rtl/tx/input/gdc_tx_input_bind.sv
+rtl/ram/gdc_stream_fifo_checker.sv
+rtl/ram/gdc_stream_fifo_bind.sv
 dv/tx_input/tb_tx_input.sv

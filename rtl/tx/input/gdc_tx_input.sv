@@ -735,14 +735,15 @@ module gdc_tx_input
     .request         (request)
   );
 
-  gdc_tx_input_request_fifo #(
-    .DEPTH (TX_REQUEST_FIFO_DEPTH),
-    .WIDTH (TX_REQUEST_W)
+  gdc_stream_fifo #(
+    .DEPTH     (TX_REQUEST_FIFO_DEPTH),
+    .WIDTH     (TX_REQUEST_W),
+    .OUT_DEPTH (4)
   ) u_request_fifo (
     .clk       (clk),
     .rst_n     (rst_n),
-    .push      (request_valid),
-    .push_data (request),
+    .in_valid  (request_valid),
+    .in_data   (request),
     .held      (fifo_held),
     .out_valid (m_req_tvalid),
     .out_ready (m_req_tready),

@@ -649,9 +649,11 @@ module gdc_tx_pfb
   // Output FIFO
   // ===========================================================================
 
+  // Samples written and not yet taken, wherever they are in the FIFO
+  logic [LEVEL_W-1:0]  held;
   logic [SAMPLE_W-1:0] fifo_out;
 
-  gdc_tx_pfb_fifo #(
+  gdc_stream_fifo #(
     .DEPTH     (TX_OUT_FIFO_DEPTH),
     .WIDTH     (SAMPLE_W),
     .OUT_DEPTH (OUT_BUFFER)
@@ -660,6 +662,7 @@ module gdc_tx_pfb
     .rst_n     (rst_n),
     .in_valid  (sample_valid),
     .in_data   ({sample_clip, sample_out_im, sample_out_re}),
+    .held      (held),
     .out_valid (m_axis_tvalid),
     .out_ready (m_axis_tready),
     .out_data  (fifo_out)
@@ -673,7 +676,6 @@ module gdc_tx_pfb
   // ===========================================================================
 
   logic               first_written;
-  logic [LEVEL_W-1:0] held;
   logic               clip_hit;
   logic               underflow_hit;
   logic               clip_rise;
@@ -686,15 +688,6 @@ module gdc_tx_pfb
       first_written <= 1'b0;
     end else if (sample_valid && sample_last) begin
       first_written <= 1'b1;
-    end
-  end
-
-  // Samples written and not yet taken, wherever they are in the FIFO
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      held <= '0;
-    end else begin
-      held <= held + LEVEL_W'(sample_valid) - LEVEL_W'(out_fire);
     end
   end
 

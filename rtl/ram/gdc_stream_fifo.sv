@@ -1,21 +1,22 @@
 // =============================================================================
-// gdc_tx_pfb_fifo.sv : output sample FIFO of the synthesis bank
+// gdc_stream_fifo.sv : stream FIFO in two-port RAM with read-ahead
 // =============================================================================
 
-module gdc_tx_pfb_fifo #(
+module gdc_stream_fifo #(
   parameter int DEPTH     = 512,
-  parameter int WIDTH     = 33,
+  parameter int WIDTH     = 32,
   parameter int OUT_DEPTH = 8
 ) (
-  input  logic             clk,
-  input  logic             rst_n,
+  input  logic                       clk,
+  input  logic                       rst_n,
 
-  input  logic             in_valid,
-  input  logic [WIDTH-1:0] in_data,
+  input  logic                       in_valid,
+  input  logic [WIDTH-1:0]           in_data,
+  output logic [$clog2(DEPTH+1)-1:0] held,
 
-  output logic             out_valid,
-  input  logic             out_ready,
-  output logic [WIDTH-1:0] out_data
+  output logic                       out_valid,
+  input  logic                       out_ready,
+  output logic [WIDTH-1:0]           out_data
 );
 
   import gdc_pkg::RAM_READ_LATENCY;
@@ -26,6 +27,23 @@ module gdc_tx_pfb_fifo #(
   localparam int BUF_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int FLIGHT_W    = $clog2(RAM_READ_LATENCY + 1);
   localparam int SPACE_W     = BUF_COUNT_W + 1;
+
+  logic out_fire;
+  logic valid_q;
+
+  assign out_fire = out_valid && out_ready;
+
+  // ===========================================================================
+  // Occupancy
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      held <= held + COUNT_W'(in_valid) - COUNT_W'(out_fire);
+    end
+  end
 
   // ===========================================================================
   // RAM
@@ -90,7 +108,6 @@ module gdc_tx_pfb_fifo #(
   logic [BUF_PTR_W-1:0] buf_write;
   logic [BUF_PTR_W-1:0] buf_read;
   logic                 buf_pop;
-  logic                 valid_q;
 
   assign buf_pop = (buf_count != '0) && (!valid_q || out_ready);
 
