@@ -106,12 +106,17 @@ def main():
                         help="units to draw from")
     parser.add_argument("--test", action="append", default=[], metavar="ID=TEST",
                         help="test of a drawn row, chosen from its unit's list")
+    parser.add_argument("--unit", help="draw only from the lines of this testbench's units")
+    parser.add_argument("--kind", choices=["control", "datapath"],
+                        help="with --add, take every added row from this class")
     args = parser.parse_args()
     source_root = pathlib.Path(args.source)
     chosen = dict(item.split("=", 1) for item in args.test)
 
     control, datapath = [], []
     for folder, unit in UNIT_SETS[args.units].items():
+        if args.unit and unit != args.unit:
+            continue
         where = source_root / "rtl" / folder
         paths = [where] if where.suffix == ".sv" else sorted(where.glob("*.sv"))
         for path in paths:
@@ -148,6 +153,8 @@ def main():
 
     # A later draw adds at most --add rows, half from each class
     limit = {"control": args.add // 2, "datapath": args.add - args.add // 2} if args.add else None
+    if limit is not None and args.kind:
+        limit = {"control": 0, "datapath": 0, args.kind: args.add}
     lines = rows[:]
     for entry, kind in drawn:
         file, number, unit = entry.split(":")
