@@ -168,7 +168,7 @@ longer holds its text, or that matches no point, fails the run.
 ==================================  ===============================================
 Code                                Reason
 ==================================  ===============================================
-``gdc_regs.sv:491``                 The default arm of the APB state machine. The
+``gdc_reg_access.sv:179``           The default arm of the APB state machine. The
                                     state register is only loaded with its three
                                     named states, so the arm is reached only from
                                     the unused encoding.

@@ -23,7 +23,10 @@ A transfer is decoded in its setup clock from ``paddr``, ``pwrite``, ``pwdata``
 and ``pstrb``. A write to a direct register takes effect at the end of that
 clock, and the response is held in registers, from which ``prdata``,
 ``pready`` and ``pslverr`` are decoded. ``pready`` is also gated by ``rst_n``,
-which keeps it low in reset. The state machine has three states.
+which keeps it low in reset. The state machine, the unit requests and the
+status snapshot sit in ``gdc_reg_access``, which the receiver's register file
+also instantiates, and the decode, direct registers, counters and interrupts
+stay in ``gdc_tx_regs``. The state machine has three states.
 
 ===========  ==================================================================
 State        Function

@@ -49,5 +49,6 @@ rtl/symbol/gdc_symbol_engine.sv
 rtl/output/gdc_record_fifo.sv
 rtl/output/gdc_event_queue.sv
 rtl/output/gdc_output.sv
+rtl/regs/gdc_reg_access.sv
 rtl/regs/gdc_regs.sv
 rtl/gdc_top.sv

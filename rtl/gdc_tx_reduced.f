@@ -45,5 +45,6 @@ rtl/tx/scheduler/gdc_tx_scheduler_admit.sv
 rtl/tx/scheduler/gdc_tx_scheduler_issue.sv
 rtl/tx/scheduler/gdc_tx_scheduler_status.sv
 rtl/tx/scheduler/gdc_tx_scheduler.sv
+rtl/regs/gdc_reg_access.sv
 rtl/tx/regs/gdc_tx_regs.sv
 rtl/tx/gdc_tx_top.sv

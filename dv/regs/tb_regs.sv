@@ -176,7 +176,7 @@ module tb_regs;
     end
     if ($test$plusargs("trace")) begin
       $display("%0d rst %b psel %b en %b wr %b addr %h pready %b err %b state %s", cycle, rst_n,
-               psel, penable, pwrite, paddr, pready, pslverr, u_dut.state.name());
+               psel, penable, pwrite, paddr, pready, pslverr, u_dut.u_access.state.name());
     end
   end
 

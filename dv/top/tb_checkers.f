@@ -24,3 +24,5 @@ rtl/output/gdc_event_queue_checker.sv
 rtl/output/gdc_output_bind.sv
 rtl/regs/gdc_regs_checker.sv
 rtl/regs/gdc_regs_bind.sv
+rtl/regs/gdc_reg_access_checker.sv
+rtl/regs/gdc_reg_access_bind.sv

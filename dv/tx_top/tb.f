@@ -24,6 +24,8 @@ rtl/tx/scheduler/gdc_tx_scheduler_checker.sv
 rtl/tx/scheduler/gdc_tx_scheduler_bind.sv
 rtl/tx/regs/gdc_tx_regs_checker.sv
 rtl/tx/regs/gdc_tx_regs_bind.sv
+rtl/regs/gdc_reg_access_checker.sv
+rtl/regs/gdc_reg_access_bind.sv
 rtl/tx/gdc_tx_top_checker.sv
 rtl/tx/gdc_tx_top_bind.sv
 dv/tx_top/tb_tx_top_pkg.sv

@@ -126,12 +126,6 @@ module gdc_tx_regs
   // Registers
   // ===========================================================================
 
-  typedef enum logic [1:0] {
-    APB_IDLE,
-    APB_WAIT,
-    APB_RESPOND
-  } apb_state_e;
-
   typedef enum logic [2:0] {
     TARGET_NONE,
     TARGET_CHAN,
@@ -142,20 +136,21 @@ module gdc_tx_regs
     TARGET_EVENT
   } target_e;
 
-  apb_state_e                     state;
-  target_e                        target;
-  logic                           target_write;
-  logic [EVENT_INDEX_W-1:0]       target_event_index;
-  logic [REG_W-1:0]               write_word;
-  logic [REG_W-1:0]               read_word;
-  logic                           error_flag;
+  localparam int TARGETS = 6;
 
-  logic [CHAN_WORD_W-1:0]         chan_word;
+  logic [2:0]                     target;
+  logic                           target_write;
+  logic [1:0]                     target_word;
+  logic [REG_W-1:0]               write_word;
+  logic                           access_ok;
+  logic                           direct_write;
   logic [STATUS_WORD_W-1:0]       status_word;
-  logic [REG_W-1:0]               status_first;
   logic [REG_W-1:0]               status_snapshot;
-  logic                           status_dirty;
-  logic                           status_gap;
+
+  logic [TARGETS:1]               unit_req;
+  logic [TARGETS:1]               unit_done;
+  logic [TARGETS:1]               unit_error;
+  logic [TARGETS:1][REG_W-1:0]    unit_rdata;
 
   logic [IRQ_BITS-1:0]            irq_status;
   logic [IRQ_BITS-1:0]            irq_enable;
@@ -217,25 +212,16 @@ module gdc_tx_regs
   // Decode
   // ===========================================================================
 
-  logic             setup;
-  logic             write_ok;
   logic             decode_error;
   logic [REG_W-1:0] decode_rdata;
   target_e          decode_target;
-  logic             decode_event_index;
   logic [1:0]       decode_word;
 
-  // A transfer is taken from IDLE whether or not penable is already high, so
-  // a transfer that was set up during reset is served once reset ends
-  assign setup    = (state == APB_IDLE) && psel;
-  assign write_ok = pwrite && (&pstrb);
-
   always_comb begin
-    decode_error       = 1'b0;
-    decode_rdata       = '0;
-    decode_target      = TARGET_NONE;
-    decode_event_index = 1'b0;
-    decode_word        = '0;
+    decode_error  = 1'b0;
+    decode_rdata  = '0;
+    decode_target = TARGET_NONE;
+    decode_word   = '0;
 
     if (pwrite && !(&pstrb)) begin
       decode_error = 1'b1;
@@ -285,8 +271,8 @@ module gdc_tx_regs
           decode_target = pwrite ? TARGET_NONE : TARGET_EVENT;
         end
         ADDR_EVENT_STATUS: begin
-          decode_target      = TARGET_EVENT;
-          decode_event_index = 1'b1;
+          decode_target = TARGET_EVENT;
+          decode_word   = 2'd1;
         end
         ADDR_CHAN_INDEX: begin
           decode_rdata = REG_W'(chan_index);
@@ -339,92 +325,12 @@ module gdc_tx_regs
   end
 
   // ===========================================================================
-  // Unit access
-  // ===========================================================================
-
-  logic             access_done;
-  logic             access_error;
-  logic [REG_W-1:0] access_rdata;
-
-  assign chan_access.req     = (state == APB_WAIT) && (target == TARGET_CHAN);
-  assign chan_access.write   = target_write;
-  assign chan_access.index   = {chan_index, chan_word};
-  assign chan_access.wdata   = write_word;
-
-  assign status_access.req   = (state == APB_WAIT) && (target == TARGET_STATUS) && !status_gap;
-  assign status_access.write = 1'b0;
-  assign status_access.index = {status_index, status_word};
-  assign status_access.wdata = '0;
-
-  assign profile_access.req   = (state == APB_WAIT) && (target == TARGET_PROFILE);
-  assign profile_access.write = target_write;
-  assign profile_access.index = profile_index;
-  assign profile_access.wdata = REG_W'(write_word[TX_PROFILE_COEF_W-1:0]);
-
-  assign coef_access.req   = (state == APB_WAIT) && (target == TARGET_COEF);
-  assign coef_access.write = target_write;
-  assign coef_access.index = coef_index;
-  assign coef_access.wdata = REG_W'(write_word[TX_PFB_COEF_W-1:0]);
-
-  assign pulse_access.req   = (state == APB_WAIT) && (target == TARGET_PULSE);
-  assign pulse_access.write = target_write;
-  assign pulse_access.index = pulse_index;
-  assign pulse_access.wdata = REG_W'(write_word[TX_PULSE_W-1:0]);
-
-  assign event_access.req   = (state == APB_WAIT) && (target == TARGET_EVENT);
-  assign event_access.write = target_write;
-  assign event_access.index = target_event_index;
-  assign event_access.wdata = write_word;
-
-  // Table values read back sign-extended from their field width
-  always_comb begin
-    access_done  = 1'b0;
-    access_error = 1'b0;
-    access_rdata = '0;
-    unique case (target)
-      TARGET_CHAN: begin
-        access_done  = chan_access.done;
-        access_error = chan_access.error;
-        access_rdata = chan_access.rdata;
-      end
-      TARGET_STATUS: begin
-        access_done  = status_access.done;
-        access_error = status_access.error;
-        access_rdata = status_access.rdata;
-      end
-      TARGET_PROFILE: begin
-        access_done  = profile_access.done;
-        access_error = profile_access.error;
-        access_rdata = REG_W'(signed'(profile_access.rdata[TX_PROFILE_COEF_W-1:0]));
-      end
-      TARGET_COEF: begin
-        access_done  = coef_access.done;
-        access_error = coef_access.error;
-        access_rdata = REG_W'(signed'(coef_access.rdata[TX_PFB_COEF_W-1:0]));
-      end
-      TARGET_PULSE: begin
-        access_done  = pulse_access.done;
-        access_error = pulse_access.error;
-        access_rdata = REG_W'(signed'(pulse_access.rdata[TX_PULSE_W-1:0]));
-      end
-      TARGET_EVENT: begin
-        access_done  = event_access.done;
-        access_error = event_access.error;
-        access_rdata = event_access.rdata;
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  // ===========================================================================
-  // Status snapshot
+  // Status stores
   // ===========================================================================
 
   logic                 store_valid_seen [STORE_LAG];
   logic [CHANNEL_W-1:0] store_channel_seen [STORE_LAG];
   logic                 store_match;
-  logic                 pending_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -432,7 +338,6 @@ module gdc_tx_regs
         store_valid_seen[stage]   <= 1'b0;
         store_channel_seen[stage] <= '0;
       end
-      pending_seen <= 1'b0;
     end else begin
       store_valid_seen[0]   <= status_store.valid;
       store_channel_seen[0] <= status_store.channel;
@@ -440,7 +345,6 @@ module gdc_tx_regs
         store_valid_seen[stage]   <= store_valid_seen[stage - 1];
         store_channel_seen[stage] <= store_channel_seen[stage - 1];
       end
-      pending_seen <= commit_pending;
     end
   end
 
@@ -452,108 +356,91 @@ module gdc_tx_regs
     end
   end
 
-  // A STATUS_DATA0 read fetches word 0 and then word 1. A status store of the
-  // channel, or the end of a pending commit, near the two fetches may give
-  // words of two jobs, so both are fetched again.
-  logic status_fetch;
-  logic status_change;
-  logic status_again;
-
-  assign status_fetch  = (state == APB_WAIT) && (target == TARGET_STATUS);
-  assign status_change = store_match || (pending_seen && !commit_pending);
-  assign status_again  = !access_error && ((status_word == '0) || status_dirty || status_change);
-
-  // The request drops for one clock after each fetch, as every access ends
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      status_gap <= 1'b0;
-    end else begin
-      status_gap <= status_fetch && access_done && status_again;
-    end
-  end
-
   // ===========================================================================
-  // Transfer state
+  // Transfer and unit access
   // ===========================================================================
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state              <= APB_IDLE;
-      target             <= TARGET_NONE;
-      target_write       <= 1'b0;
-      target_event_index <= '0;
-      chan_word          <= '0;
-      status_word        <= '0;
-      status_dirty       <= 1'b0;
-      status_first       <= '0;
-      status_snapshot    <= '0;
-      write_word         <= '0;
-      read_word          <= '0;
-      error_flag         <= 1'b0;
-    end else begin
-      unique case (state)
-        APB_IDLE: begin
-          if (psel) begin
-            target             <= decode_error ? TARGET_NONE : decode_target;
-            target_write       <= pwrite;
-            target_event_index <= EVENT_INDEX_W'(decode_event_index);
-            chan_word          <= CHAN_WORD_W'(decode_word);
-            status_word        <= '0;
-            status_dirty       <= status_change;
-            write_word         <= pwdata;
-            read_word          <= (decode_error || pwrite) ? '0 : decode_rdata;
-            error_flag         <= decode_error;
-            state              <= (decode_error || decode_target == TARGET_NONE)
-                                  ? APB_RESPOND : APB_WAIT;
-          end
-        end
-        APB_WAIT: begin
-          if (status_fetch && access_done && status_again) begin
-            if (status_word == '0) begin
-              status_word  <= STATUS_WORD_W'(1);
-              status_first <= access_rdata;
-              status_dirty <= status_dirty || status_change;
-            end else begin
-              status_word  <= '0;
-              status_dirty <= status_change;
-            end
-          end else if (access_done) begin
-            read_word  <= (access_error || target_write) ? '0 : access_rdata;
-            error_flag <= access_error;
-            state      <= APB_RESPOND;
-            if (status_fetch && !access_error) begin
-              read_word       <= status_first;
-              status_snapshot <= access_rdata;
-            end
-          end else if (status_fetch && status_change) begin
-            status_dirty <= 1'b1;
-          end
-        end
-        APB_RESPOND: begin
-          if (psel && penable) begin
-            read_word  <= '0;
-            error_flag <= 1'b0;
-            state      <= APB_IDLE;
-          end
-        end
-        default: begin
-          state <= APB_IDLE;
-        end
-      endcase
-    end
-  end
+  gdc_reg_access #(
+    .TARGETS       (TARGETS),
+    .STATUS_TARGET (int'(TARGET_STATUS)),
+    .WORD_W        (2)
+  ) u_access (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .psel             (psel),
+    .penable          (penable),
+    .pwrite           (pwrite),
+    .pwdata           (pwdata),
+    .pstrb            (pstrb),
+    .prdata           (prdata),
+    .pready           (pready),
+    .pslverr          (pslverr),
+    .decode_error     (decode_error),
+    .decode_rdata     (decode_rdata),
+    .decode_target    (decode_target),
+    .decode_word      (decode_word),
+    .direct_write     (direct_write),
+    .commit_pending   (commit_pending),
+    .status_store_hit (store_match),
+    .status_word      (status_word),
+    .status_snapshot  (status_snapshot),
+    .target           (target),
+    .target_write     (target_write),
+    .target_word      (target_word),
+    .write_word       (write_word),
+    .access_ok        (access_ok),
+    .unit_req         (unit_req),
+    .unit_done        (unit_done),
+    .unit_error       (unit_error),
+    .unit_rdata       (unit_rdata)
+  );
 
-  assign pready  = (state == APB_RESPOND) && rst_n;
-  assign prdata  = read_word;
-  assign pslverr = error_flag && (state == APB_RESPOND);
+  assign chan_access.req     = unit_req[TARGET_CHAN];
+  assign chan_access.write   = target_write;
+  assign chan_access.index   = {chan_index, CHAN_WORD_W'(target_word)};
+  assign chan_access.wdata   = write_word;
+
+  assign status_access.req   = unit_req[TARGET_STATUS];
+  assign status_access.write = 1'b0;
+  assign status_access.index = {status_index, status_word};
+  assign status_access.wdata = '0;
+
+  assign profile_access.req   = unit_req[TARGET_PROFILE];
+  assign profile_access.write = target_write;
+  assign profile_access.index = profile_index;
+  assign profile_access.wdata = REG_W'(write_word[TX_PROFILE_COEF_W-1:0]);
+
+  assign coef_access.req   = unit_req[TARGET_COEF];
+  assign coef_access.write = target_write;
+  assign coef_access.index = coef_index;
+  assign coef_access.wdata = REG_W'(write_word[TX_PFB_COEF_W-1:0]);
+
+  assign pulse_access.req   = unit_req[TARGET_PULSE];
+  assign pulse_access.write = target_write;
+  assign pulse_access.index = pulse_index;
+  assign pulse_access.wdata = REG_W'(write_word[TX_PULSE_W-1:0]);
+
+  assign event_access.req   = unit_req[TARGET_EVENT];
+  assign event_access.write = target_write;
+  assign event_access.index = EVENT_INDEX_W'(target_word);
+  assign event_access.wdata = write_word;
+
+  assign unit_done  = {event_access.done, pulse_access.done, coef_access.done,
+                       profile_access.done, status_access.done, chan_access.done};
+  assign unit_error = {event_access.error, pulse_access.error, coef_access.error,
+                       profile_access.error, status_access.error, chan_access.error};
+
+  // Table values read back sign-extended from their field width
+  assign unit_rdata[TARGET_CHAN]    = chan_access.rdata;
+  assign unit_rdata[TARGET_STATUS]  = status_access.rdata;
+  assign unit_rdata[TARGET_PROFILE] = REG_W'(signed'(profile_access.rdata[TX_PROFILE_COEF_W-1:0]));
+  assign unit_rdata[TARGET_COEF]    = REG_W'(signed'(coef_access.rdata[TX_PFB_COEF_W-1:0]));
+  assign unit_rdata[TARGET_PULSE]   = REG_W'(signed'(pulse_access.rdata[TX_PULSE_W-1:0]));
+  assign unit_rdata[TARGET_EVENT]   = event_access.rdata;
 
   // ===========================================================================
   // Direct writes
   // ===========================================================================
-
-  logic direct_write;
-
-  assign direct_write = setup && write_ok && !decode_error && (decode_target == TARGET_NONE);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -580,10 +467,6 @@ module gdc_tx_regs
   // ===========================================================================
   // Index registers
   // ===========================================================================
-
-  logic access_ok;
-
-  assign access_ok = (state == APB_WAIT) && access_done && !access_error;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -4,54 +4,23 @@
 
 module gdc_tx_regs_checker #(
   parameter int IRQ_BITS = 10,
-  parameter int UNITS    = 6,
   parameter int COUNTERS = 5
 ) (
-  input logic                clk,
-  input logic                rst_n,
-  input logic                psel,
-  input logic                penable,
-  input logic                pready,
-  input logic                pslverr,
-  input logic [UNITS-1:0]    unit_req,
-  input logic [UNITS-1:0]    unit_done,
-  input logic                irq,
-  input logic [IRQ_BITS-1:0] irq_status,
-  input logic [IRQ_BITS-1:0] irq_enable,
-  input logic [COUNTERS-1:0] count_clear,
+  input logic                      clk,
+  input logic                      rst_n,
+  input logic                      irq,
+  input logic [IRQ_BITS-1:0]       irq_status,
+  input logic [IRQ_BITS-1:0]       irq_enable,
+  input logic [COUNTERS-1:0]       count_clear,
   input logic [COUNTERS-1:0][31:0] counter,
-  input logic                coef_target,
-  input logic                run,
-  input logic [11:0]         coef_index
+  input logic                      coef_target,
+  input logic                      run,
+  input logic [11:0]               coef_index
 );
 
   // ===========================================================================
-  // APB completer
+  // Prototype access
   // ===========================================================================
-
-  a_no_ready_in_reset : assert property (@(posedge clk) !rst_n |-> !pready);
-
-  a_error_with_ready : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
-    pslverr |-> pready);
-
-  a_ready_in_access : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
-    pready |-> psel);
-
-  a_ready_once : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
-    pready && penable |=> !pready);
-
-  // ===========================================================================
-  // Unit requests
-  // ===========================================================================
-
-  a_one_unit : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
-    $onehot0(unit_req));
-
-  a_request_held : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
-    (unit_req != '0) && ((unit_req & unit_done) == '0) |=> $stable(unit_req));
-
-  a_request_ends : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
-    (unit_req & unit_done) != '0 |=> unit_req == '0);
 
   // A prototype access is never made while the bank runs
   a_coef_stopped : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
