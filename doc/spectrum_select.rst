@@ -90,9 +90,11 @@ window ends delays the next job by exactly one clock (section 3).
 ================
 
 The profile memory holds ``PROFILES`` profiles of ``PROFILE_BINS``
-coefficients of ``PROFILE_COEF_W`` bits, in one single-port RAM. Register
-access ``PROFILE[p].BIN[b]`` reaches it at index ``p * 128 + b``. The outcome
-of each access is given in the table.
+coefficients of ``PROFILE_COEF_W`` bits, in one single-port RAM. The RAM
+and its access port are the module ``gdc_profile_port``, which the
+transmitter's placement unit also instantiates. Register access
+``PROFILE[p].BIN[b]`` reaches it at index ``p * 128 + b``. The outcome of each
+access is given in the table.
 
 ===================  ===========================================================================
 Access               Outcome

@@ -45,7 +45,8 @@ Profiles          1,024 x 16                           ``PR[b]`` of profile ``p`
 ================  ===================================  ==================================
 
 The first-touch marks (4 x 1,024), the job counts and the inverse job queue
-are flops.
+are flops. The profile RAM and its access port are the receiver's
+``gdc_profile_port``, which reads back sign-extended here.
 
 1.2 Ports
 ---------

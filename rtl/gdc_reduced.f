@@ -28,6 +28,7 @@ rtl/fft/gdc_fft_twiddle.sv
 rtl/fft/gdc_fft_reorder.sv
 rtl/fft/gdc_fft.sv
 rtl/condition/gdc_requantize.sv
+rtl/spectrum/gdc_profile_port.sv
 rtl/spectrum/gdc_spectrum_select.sv
 rtl/condition/gdc_sine_table.sv
 rtl/condition/gdc_sincos.sv

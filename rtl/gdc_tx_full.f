@@ -34,6 +34,7 @@ rtl/tx/input/gdc_tx_input.sv
 rtl/tx/modulator/gdc_tx_mod_pulse.sv
 rtl/tx/modulator/gdc_tx_mod_shaper.sv
 rtl/tx/modulator/gdc_tx_modulator.sv
+rtl/spectrum/gdc_profile_port.sv
 rtl/tx/place/gdc_tx_place.sv
 rtl/tx/subband/gdc_tx_subband.sv
 rtl/pfb/gdc_pfb_lane.sv

@@ -12,6 +12,8 @@ rtl/subband/gdc_subband_checker.sv
 rtl/subband/gdc_subband_bind.sv
 rtl/spectrum/gdc_spectrum_select_checker.sv
 rtl/spectrum/gdc_spectrum_select_bind.sv
+rtl/spectrum/gdc_profile_port_checker.sv
+rtl/spectrum/gdc_profile_port_bind.sv
 rtl/scheduler/gdc_scheduler_checker.sv
 rtl/scheduler/gdc_scheduler_admit_checker.sv
 rtl/scheduler/gdc_scheduler_bind.sv

@@ -16,10 +16,13 @@ rtl/fft/gdc_fft_stage.sv
 rtl/fft/gdc_fft_twiddle.sv
 rtl/fft/gdc_fft_reorder.sv
 rtl/fft/gdc_fft.sv
+rtl/spectrum/gdc_profile_port.sv
 rtl/tx/place/gdc_tx_place.sv
 rtl/tx/subband/gdc_tx_subband.sv
 rtl/tx/place/gdc_tx_place_checker.sv
 rtl/tx/place/gdc_tx_place_bind.sv
+rtl/spectrum/gdc_profile_port_checker.sv
+rtl/spectrum/gdc_profile_port_bind.sv
 rtl/tx/subband/gdc_tx_subband_checker.sv
 rtl/tx/subband/gdc_tx_subband_bind.sv
 dv/tx_place/tb_tx_place.sv

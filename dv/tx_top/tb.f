@@ -12,6 +12,8 @@ rtl/tx/modulator/gdc_tx_modulator_checker.sv
 rtl/tx/modulator/gdc_tx_modulator_bind.sv
 rtl/tx/place/gdc_tx_place_checker.sv
 rtl/tx/place/gdc_tx_place_bind.sv
+rtl/spectrum/gdc_profile_port_checker.sv
+rtl/spectrum/gdc_profile_port_bind.sv
 rtl/tx/subband/gdc_tx_subband_checker.sv
 rtl/tx/subband/gdc_tx_subband_bind.sv
 rtl/tx/pfb/gdc_tx_pfb_checker.sv

@@ -23,12 +23,6 @@ module gdc_spectrum_select
     BUFFER_HELD
   } buffer_state_e;
 
-  typedef enum logic [1:0] {
-    ACCESS_IDLE,
-    ACCESS_READ,
-    ACCESS_DONE
-  } access_state_e;
-
   // ===========================================================================
   // Spectrum input register
   // ===========================================================================
@@ -263,75 +257,18 @@ module gdc_spectrum_select
   // Profile memory
   // ===========================================================================
 
-  access_state_e              access_state;
-  logic                       access_start;
-  logic                       access_in_range;
-  logic [RAM_READ_LATENCY:0]  access_wait;
-  logic [PROFILE_COEF_W-1:0]  profile_data;
-
-  assign access_in_range = (32'(profile.index) < PROFILES * PROFILE_BINS);
-  assign access_waiting  = (access_state == ACCESS_IDLE) && profile.req;
-  assign access_start    = rst_n && access_waiting && !job_valid;
-
-  gdc_ram_sp #(
-    .DEPTH (PROFILES * PROFILE_BINS),
-    .WIDTH (PROFILE_COEF_W),
-    .MACRO ("256x32")
-  ) u_profile_ram (
-    .clk        (clk),
-    .enable     (job_valid || (access_start && access_in_range)),
-    .write      (!job_valid && profile.write),
-    .address    (job_valid ? profile_address : PROFILE_ADDR_W'(profile.index)),
-    .write_data (profile.wdata[PROFILE_COEF_W-1:0]),
-    .read_data  (profile_data)
-  );
+  logic [PROFILE_COEF_W-1:0] profile_data;
 
   // Window reads take priority, so an access waits for a free cycle
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      access_state <= ACCESS_IDLE;
-      access_wait  <= '0;
-    end else begin
-      case (access_state)
-        ACCESS_IDLE: begin
-          if (access_start) begin
-            access_state <= (profile.write || !access_in_range) ? ACCESS_DONE : ACCESS_READ;
-            access_wait  <= (RAM_READ_LATENCY + 1)'(1);
-          end
-        end
-        ACCESS_READ: begin
-          access_wait <= access_wait << 1;
-          if (access_wait[RAM_READ_LATENCY-1]) begin
-            access_state <= ACCESS_DONE;
-          end
-        end
-        default: begin
-          access_state <= ACCESS_IDLE;
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      profile.done <= 1'b0;
-    end else begin
-      profile.done <= (access_state == ACCESS_IDLE && access_start && (profile.write || !access_in_range))
-                   || (access_state == ACCESS_READ && access_wait[RAM_READ_LATENCY-1]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (access_start) begin
-      profile.error <= !access_in_range;
-    end
-    if (access_state == ACCESS_READ && access_wait[RAM_READ_LATENCY-1]) begin
-      profile.rdata <= '0;
-      profile.rdata[PROFILE_COEF_W-1:0] <= profile_data;
-    end else if (access_start) begin
-      profile.rdata <= '0;
-    end
-  end
+  gdc_profile_port u_profile (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .read_valid   (job_valid),
+    .read_address (profile_address),
+    .read_data    (profile_data),
+    .waiting      (access_waiting),
+    .access       (profile)
+  );
 
   // ===========================================================================
   // Read pipeline

@@ -36,12 +36,6 @@ module gdc_tx_place
   localparam logic signed [TX_POOL_W-1:0] POOL_MIN = {1'b1, {(TX_POOL_W - 1){1'b0}}};
 
   typedef enum logic [1:0] {
-    ACCESS_IDLE,
-    ACCESS_READ,
-    ACCESS_DONE
-  } access_state_e;
-
-  typedef enum logic [1:0] {
     FORWARD_NONE,
     FORWARD_2,
     FORWARD_4,
@@ -393,73 +387,24 @@ module gdc_tx_place
   // Profile memory and access port
   // ===========================================================================
 
-  access_state_e                access_state;
-  logic                         access_start;
-  logic                         access_in_range;
-  logic                         access_return;
-  logic [RAM_READ_LATENCY:0]    access_wait;
   logic [TX_PROFILE_COEF_W-1:0] profile_data;
+  logic                         unused_waiting;
 
-  // Slots take priority, so an access waits for a clock without one
-  assign access_in_range = (32'(profile.index) < PROFILES * CHAN_BINS);
-  assign access_start    = rst_n && (access_state == ACCESS_IDLE) && profile.req && !slot_valid;
-  assign access_return   = (access_state == ACCESS_READ) && access_wait[RAM_READ_LATENCY-1];
-
-  gdc_ram_sp #(
-    .DEPTH (PROFILES * CHAN_BINS),
-    .WIDTH (TX_PROFILE_COEF_W),
-    .MACRO ("256x32")
-  ) u_profile_ram (
-    .clk        (clk),
-    .enable     (slot_valid || (access_start && access_in_range)),
-    .write      (!slot_valid && profile.write),
-    .address    (slot_valid ? slot_profile_address : TX_PROFILE_INDEX_W'(profile.index)),
-    .write_data (profile.wdata[TX_PROFILE_COEF_W-1:0]),
-    .read_data  (profile_data)
+  // Slots take priority, so an access waits for a clock without one. The
+  // coefficient returns sign-extended to the data width.
+  gdc_profile_port #(
+    .DEPTH       (PROFILES * CHAN_BINS),
+    .WIDTH       (TX_PROFILE_COEF_W),
+    .SIGNED_READ (1'b1)
+  ) u_profile (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .read_valid   (slot_valid),
+    .read_address (slot_profile_address),
+    .read_data    (profile_data),
+    .waiting      (unused_waiting),
+    .access       (profile)
   );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      access_state <= ACCESS_IDLE;
-      access_wait  <= '0;
-    end else begin
-      case (access_state)
-        ACCESS_IDLE: begin
-          if (access_start) begin
-            access_state <= (profile.write || !access_in_range) ? ACCESS_DONE : ACCESS_READ;
-            access_wait  <= (RAM_READ_LATENCY + 1)'(1);
-          end
-        end
-        ACCESS_READ: begin
-          access_wait <= access_wait << 1;
-          if (access_wait[RAM_READ_LATENCY-1]) begin
-            access_state <= ACCESS_DONE;
-          end
-        end
-        default: begin
-          access_state <= ACCESS_IDLE;
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      profile.done <= 1'b0;
-    end else begin
-      profile.done <= (access_start && (profile.write || !access_in_range)) || access_return;
-    end
-  end
-
-  // The coefficient returns sign-extended to the data width
-  always_ff @(posedge clk) begin
-    if (access_start) begin
-      profile.error <= !access_in_range;
-      profile.rdata <= '0;
-    end else if (access_return) begin
-      profile.rdata <= profile.DATA_W'($signed(profile_data));
-    end
-  end
 
   // ===========================================================================
   // Profile multiply, requantize and odd shift
