@@ -165,7 +165,9 @@ samples of an incomplete PFB frame are dropped without a fold. A fold that is
 running or waiting is completed and put out, and the front end then stops.
 This takes at most one fold (about 800 clocks at the nominal rate) and never
 depends on further input. A ``run`` of 1 seen before the front end has stopped
-takes effect when it stops.
+takes effect when it stops. The sequence of stopped, running and draining
+states is the module ``gdc_run_control``, which the transmitter's synthesis
+bank also instantiates.
 
 1.7 Input Overflow
 ------------------
@@ -354,7 +356,9 @@ full build. The sample banks and write queues are left out.
 ============
 
 The checkers ``gdc_pfb_checker`` and ``gdc_subband_checker`` are bound into
-the two units and hold the properties listed below.
+the two units and hold the properties listed below. The shared modules
+``gdc_run_control`` and ``gdc_pfb_coef`` carry their own checkers, which also
+check the run sequence and the coefficient access port of the transmitter.
 
 =======================  ====================================================
 Unit                     Properties

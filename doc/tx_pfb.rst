@@ -32,7 +32,8 @@ The bank is split into the submodules listed below.
 ========================  ==============================================================
 Module                    Function
 ========================  ==============================================================
-``gdc_tx_pfb``            Run control, timeline, MAC sequencer, requantization, errors
+``gdc_tx_pfb``            Timeline, MAC sequencer, requantization, errors
+``gdc_run_control``       Run, drain and stop sequence, shared with the receiver
 ``gdc_tx_pfb_history``    Transform history in eight banks, write holds, valid bits
 ``gdc_pfb_coef``          Prototype banks and access port of the receiver, read signed
 ``gdc_pfb_lane``          Complex-by-real MAC lane of the receiver, at the bank's widths

@@ -16,6 +16,7 @@ rtl/ram/gdc_ram_1r1w.sv
 rtl/pfb/gdc_pfb_lane.sv
 rtl/pfb/gdc_pfb_coef.sv
 rtl/pfb/gdc_pfb_overload.sv
+rtl/pfb/gdc_run_control.sv
 rtl/pfb/gdc_pfb.sv
 rtl/subband/gdc_subband_timer.sv
 rtl/subband/gdc_subband_buffer.sv

@@ -41,6 +41,7 @@ rtl/tx/subband/gdc_tx_subband.sv
 rtl/pfb/gdc_pfb_lane.sv
 rtl/pfb/gdc_pfb_coef.sv
 rtl/tx/pfb/gdc_tx_pfb_history.sv
+rtl/pfb/gdc_run_control.sv
 rtl/tx/pfb/gdc_tx_pfb.sv
 rtl/tx/scheduler/gdc_tx_scheduler_admit.sv
 rtl/tx/scheduler/gdc_tx_scheduler_issue.sv

@@ -2,6 +2,8 @@ rtl/pfb/gdc_pfb_checker.sv
 rtl/pfb/gdc_pfb_bind.sv
 rtl/pfb/gdc_pfb_coef_checker.sv
 rtl/pfb/gdc_pfb_coef_bind.sv
+rtl/pfb/gdc_run_control_checker.sv
+rtl/pfb/gdc_run_control_bind.sv
 rtl/fft/gdc_fft_checker.sv
 rtl/fft/gdc_fft_stage_checker.sv
 rtl/fft/gdc_fft_fifo_checker.sv

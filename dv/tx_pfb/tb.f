@@ -24,11 +24,14 @@ rtl/pfb/gdc_pfb_lane.sv
 rtl/pfb/gdc_pfb_coef.sv
 rtl/tx/pfb/gdc_tx_pfb_history.sv
 rtl/ram/gdc_stream_fifo.sv
+rtl/pfb/gdc_run_control.sv
 rtl/tx/pfb/gdc_tx_pfb.sv
 rtl/tx/pfb/gdc_tx_pfb_checker.sv
 rtl/tx/pfb/gdc_tx_pfb_bind.sv
 rtl/pfb/gdc_pfb_coef_checker.sv
 rtl/pfb/gdc_pfb_coef_bind.sv
+rtl/pfb/gdc_run_control_checker.sv
+rtl/pfb/gdc_run_control_bind.sv
 rtl/ram/gdc_stream_fifo_checker.sv
 rtl/ram/gdc_stream_fifo_bind.sv
 dv/tx_pfb/tb_tx_pfb.sv

@@ -20,6 +20,8 @@ rtl/tx/pfb/gdc_tx_pfb_checker.sv
 rtl/tx/pfb/gdc_tx_pfb_bind.sv
 rtl/pfb/gdc_pfb_coef_checker.sv
 rtl/pfb/gdc_pfb_coef_bind.sv
+rtl/pfb/gdc_run_control_checker.sv
+rtl/pfb/gdc_run_control_bind.sv
 rtl/ram/gdc_stream_fifo_checker.sv
 rtl/ram/gdc_stream_fifo_bind.sv
 rtl/tx/scheduler/gdc_tx_scheduler_checker.sv

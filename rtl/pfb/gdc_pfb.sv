@@ -52,12 +52,6 @@ module gdc_pfb
   localparam logic signed [FOLD_W-1:0] FOLD_MIN = {1'b1, {(FOLD_W - 1) {1'b0}}};
   localparam logic signed [PFB_ACC_W:0] ROUND_HALF = 1 << (FOLD_SHIFT - 1);
 
-  typedef enum logic [1:0] {
-    RUN_IDLE,
-    RUN_ACTIVE,
-    RUN_DRAIN
-  } run_state_e;
-
   typedef struct packed {
     logic valid;
     logic phase;
@@ -76,7 +70,6 @@ module gdc_pfb
   // Input and run control
   // ===========================================================================
 
-  run_state_e                   state;
   logic                         in_valid;
   logic [SAMPLE_W-1:0]          in_data;
   logic                         in_user;
@@ -112,45 +105,28 @@ module gdc_pfb
   // clocks and a sample is taken in the first clock after reset
   assign s_axis_tready = rst_n;
 
-  assign accepting    = (state == RUN_ACTIVE);
-  assign take         = in_valid && accepting && !fifo_full;
-  assign drop         = in_valid && accepting && fifo_full;
-  assign restart      = (state == RUN_IDLE) && run;
-  assign stopped      = (state == RUN_IDLE);
+  gdc_run_control u_run (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .run     (run),
+    .drained (drained),
+    .restart (restart),
+    .active  (accepting),
+    .stopped (stopped)
+  );
+
+  assign take = in_valid && accepting && !fifo_full;
+  assign drop = in_valid && accepting && fifo_full;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state           <= RUN_IDLE;
+    if (!rst_n || restart) begin
       accept_position <= '0;
       accept_frame    <= '0;
-    end else begin
-      if (restart) begin
-        accept_position <= '0;
-        accept_frame    <= '0;
-      end else if (take) begin
-        accept_position <= accept_position + 1'b1;
-        if (accept_position == '1) begin
-          accept_frame <= accept_frame + 1'b1;
-        end
+    end else if (take) begin
+      accept_position <= accept_position + 1'b1;
+      if (accept_position == '1) begin
+        accept_frame <= accept_frame + 1'b1;
       end
-
-      case (state)
-        RUN_IDLE: begin
-          if (run) begin
-            state <= RUN_ACTIVE;
-          end
-        end
-        RUN_ACTIVE: begin
-          if (!run) begin
-            state <= RUN_DRAIN;
-          end
-        end
-        default: begin
-          if (drained) begin
-            state <= RUN_IDLE;
-          end
-        end
-      endcase
     end
   end
 

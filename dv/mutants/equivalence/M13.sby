@@ -17,7 +17,7 @@ fold: abc pdr
 [script]
 lane: read_slang --top gdc_fold_lane_bound gdc_pkg.sv gdc_pfb_lane.sv gdc_fold_terms.sv gdc_fold_lane_bound.sv
 lane: prep -flatten -top gdc_fold_lane_bound
-fold: read_slang --top gdc_eqy_pfb gdc_pkg.sv gdc_access_if.sv gdc_event_if.sv gdc_stream_if.sv gdc_ram_sp.sv gdc_pfb_lane.sv gdc_pfb_coef.sv gdc_pfb_overload.sv gdc_pfb.sv gdc_eqy_pfb.sv gdc_fold_terms.sv gdc_fold_check.sv gdc_fold_bind.sv
+fold: read_slang --top gdc_eqy_pfb gdc_pkg.sv gdc_access_if.sv gdc_event_if.sv gdc_stream_if.sv gdc_ram_sp.sv gdc_pfb_lane.sv gdc_pfb_coef.sv gdc_pfb_overload.sv gdc_run_control.sv gdc_pfb.sv gdc_eqy_pfb.sv gdc_fold_terms.sv gdc_fold_check.sv gdc_fold_bind.sv
 fold: prep -flatten -top gdc_eqy_pfb
 fold: delete -output
 fold: opt_clean
@@ -37,6 +37,7 @@ fold: rtl/ram/gdc_ram_sp.sv
 fold: rtl/pfb/gdc_pfb_lane.sv
 fold: rtl/pfb/gdc_pfb_coef.sv
 fold: rtl/pfb/gdc_pfb_overload.sv
+fold: rtl/pfb/gdc_run_control.sv
 fold: rtl/pfb/gdc_pfb.sv
 fold: dv/mutants/equivalence/gdc_eqy_pfb.sv
 fold: dv/mutants/equivalence/gdc_fold_terms.sv

@@ -6,11 +6,11 @@
 # cut points, so that the proof sees error only together with done.
 
 [gold]
-read_slang -D GDC_MACROS --top gdc_eqy_pfb rtl/gdc_pkg.sv rtl/if/gdc_access_if.sv rtl/if/gdc_event_if.sv rtl/if/gdc_stream_if.sv rtl/ram/gdc_ram_sp.sv rtl/pfb/gdc_pfb_lane.sv rtl/pfb/gdc_pfb_coef.sv rtl/pfb/gdc_pfb_overload.sv rtl/pfb/gdc_pfb.sv dv/mutants/equivalence/gdc_eqy_macros.sv dv/mutants/equivalence/gdc_eqy_pfb.sv
+read_slang -D GDC_MACROS --top gdc_eqy_pfb rtl/gdc_pkg.sv rtl/if/gdc_access_if.sv rtl/if/gdc_event_if.sv rtl/if/gdc_stream_if.sv rtl/ram/gdc_ram_sp.sv rtl/pfb/gdc_pfb_lane.sv rtl/pfb/gdc_pfb_coef.sv rtl/pfb/gdc_pfb_overload.sv rtl/pfb/gdc_run_control.sv rtl/pfb/gdc_pfb.sv dv/mutants/equivalence/gdc_eqy_macros.sv dv/mutants/equivalence/gdc_eqy_pfb.sv
 prep -top gdc_eqy_pfb
 
 [gate]
-read_slang -D GDC_MACROS --top gdc_eqy_pfb rtl/gdc_pkg.sv rtl/if/gdc_access_if.sv rtl/if/gdc_event_if.sv rtl/if/gdc_stream_if.sv rtl/ram/gdc_ram_sp.sv rtl/pfb/gdc_pfb_lane.sv build/mutants/M20/rtl/pfb/gdc_pfb_coef.sv rtl/pfb/gdc_pfb_overload.sv rtl/pfb/gdc_pfb.sv dv/mutants/equivalence/gdc_eqy_macros.sv dv/mutants/equivalence/gdc_eqy_pfb.sv
+read_slang -D GDC_MACROS --top gdc_eqy_pfb rtl/gdc_pkg.sv rtl/if/gdc_access_if.sv rtl/if/gdc_event_if.sv rtl/if/gdc_stream_if.sv rtl/ram/gdc_ram_sp.sv rtl/pfb/gdc_pfb_lane.sv build/mutants/M20/rtl/pfb/gdc_pfb_coef.sv rtl/pfb/gdc_pfb_overload.sv rtl/pfb/gdc_run_control.sv rtl/pfb/gdc_pfb.sv dv/mutants/equivalence/gdc_eqy_macros.sv dv/mutants/equivalence/gdc_eqy_pfb.sv
 prep -top gdc_eqy_pfb
 
 [match gdc_eqy_pfb]

@@ -75,12 +75,6 @@ module gdc_tx_pfb
     $error("gdc_tx_pfb: sub-band stream width %0d differs from TX_SUB_W", subband_in.W);
   end
 
-  typedef enum logic [1:0] {
-    RUN_IDLE,
-    RUN_ACTIVE,
-    RUN_DRAIN
-  } run_state_e;
-
   typedef struct packed {
     logic valid;
     logic first;
@@ -97,7 +91,7 @@ module gdc_tx_pfb
   // Run control and timeline
   // ===========================================================================
 
-  run_state_e                  state;
+  logic                        active;
   logic                        restart;
   logic                        drained;
   logic                        tick;
@@ -113,8 +107,6 @@ module gdc_tx_pfb
   logic                        frame_end;
   logic                        out_fire;
 
-  assign restart    = (state == RUN_IDLE) && run;
-  assign stopped    = (state == RUN_IDLE);
   assign room       = level <= LEVEL_W'(TX_OUT_FIFO_DEPTH - TX_BANK_OUTPUTS);
   assign lanes_free = open_frames <= OPEN_W'(FRAMES_AHEAD);
 
@@ -122,32 +114,18 @@ module gdc_tx_pfb
   // a tick before it has sent the previous frame's last sample. Ticks are
   // also held one MAC pass apart, so the read position of the sub-band
   // buffer never runs ahead of the MAC passes in a burst.
-  assign tick = (state == RUN_ACTIVE) && run && room && lanes_free && !stream_open
+  assign tick = active && run && room && lanes_free && !stream_open
                 && (spacing == '0);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state <= RUN_IDLE;
-    end else begin
-      case (state)
-        RUN_IDLE: begin
-          if (run) begin
-            state <= RUN_ACTIVE;
-          end
-        end
-        RUN_ACTIVE: begin
-          if (!run) begin
-            state <= RUN_DRAIN;
-          end
-        end
-        default: begin
-          if (drained) begin
-            state <= RUN_IDLE;
-          end
-        end
-      endcase
-    end
-  end
+  gdc_run_control u_run (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .run     (run),
+    .drained (drained),
+    .restart (restart),
+    .active  (active),
+    .stopped (stopped)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n || restart) begin
@@ -193,7 +171,7 @@ module gdc_tx_pfb
     end
   end
 
-  assign timeline.running = (state == RUN_ACTIVE);
+  assign timeline.running = active;
 
   // Frames ticked whose MAC pass has not finished reading
   always_ff @(posedge clk) begin
@@ -692,7 +670,7 @@ module gdc_tx_pfb
   end
 
   assign clip_hit       = sample_valid && sample_clip;
-  assign underflow_hit  = m_axis_tready && (held == '0) && run && (state == RUN_ACTIVE)
+  assign underflow_hit  = m_axis_tready && (held == '0) && run && active
                           && first_written;
   assign clip_rise      = clip_hit && !clip_flag;
   assign underflow_rise = underflow_hit && !underflow_flag;
