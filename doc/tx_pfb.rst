@@ -402,10 +402,16 @@ Output                 ``m_axis_tvalid`` low in reset. Data held while stalled. 
                        never above 512.
 Errors                 Events of kinds 8 and 9 only, with info 0. A rising flag
                        posts its event. No underflow without ``run``.
-Coefficient access     ``done`` answers a request, accesses served only while
-                       stopped, and a request while running is refused in the next
-                       clock.
+Coefficient access     ``done`` answers a request and accesses are served only while
+                       stopped.
 =====================  ===============================================================
+
+The shared modules carry their own checkers. ``gdc_pfb_coef_checker`` holds
+that a request while running or out of range is refused in the next clock and
+that a read answers ``RAM_READ_LATENCY + 1`` clocks after service.
+``gdc_run_control_checker`` holds the run, drain and stop sequence, and
+``gdc_stream_fifo_checker`` holds that every sample taken in and not yet given
+out is in exactly one stage of the output FIFO.
 
 12 Verification
 ===============

@@ -51,6 +51,5 @@ bind gdc_tx_pfb gdc_tx_pfb_checker #(
   .access_req         (coef_access.req),
   .access_done        (coef_access.done),
   .access_error       (coef_access.error),
-  .coef_served        (u_coef.access_write || u_coef.access_read),
-  .coef_idle          (u_coef.state == u_coef.ACCESS_IDLE)
+  .coef_served        (u_coef.access_write || u_coef.access_read)
 );

@@ -63,8 +63,7 @@ module gdc_tx_pfb_checker
   input logic                      access_req,
   input logic                      access_done,
   input logic                      access_error,
-  input logic                      coef_served,
-  input logic                      coef_idle
+  input logic                      coef_served
 );
 
   localparam int COUNT_W    = TX_PFB_FRAME_W + FRAME_W;
@@ -255,11 +254,6 @@ module gdc_tx_pfb_checker
 
   a_served_stopped : assert property (
     @(posedge clk) disable iff (!rst_n) coef_served |-> stopped && !run && !issuing
-  );
-
-  a_refused_running : assert property (
-    @(posedge clk) disable iff (!rst_n)
-    access_req && run && coef_idle |=> access_done && access_error
   );
 
   // ===========================================================================
