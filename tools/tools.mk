@@ -122,7 +122,7 @@ synth-units: $(addprefix synth-,$(SYN_UNITS))
 $(addprefix synth-,$(SYN_UNITS)): synth-%:
 	@mkdir -p $(SYNTH_DIR)/$*
 	@$(GATESYN) $(SYNTH_SCRIPT) $(SYN_TOP_$*) $(SYNTH_DIR)/$* $(SYNTH_SDC) -f rtl/gdc_full.f \
-	  $(addprefix -v ,$(wildcard syn/wrappers/gdc_syn_*.sv)) $(SYNTH_DEFINES) \
+	  $(addprefix -v ,$(wildcard syn/wrappers/gdc_syn_*.sv)) $(SYNTH_DEFINES) -threads $(SYNTH_THREADS) \
 	  $(addprefix -G ,$(SYN_PARAMS_$*)) > $(SYNTH_DIR)/$*/synth.log 2>&1 || \
 	  { echo "fail synth $* (see $(SYNTH_DIR)/$*/synth.log)"; exit 1; }
 	$(call synth_check,$(SYNTH_DIR)/$*,$*)
