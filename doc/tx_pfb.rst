@@ -118,6 +118,11 @@ following hold:
   (section 5.3), and
 * the sub-band stream of the previous tick has ended with its ``last`` sample.
 
+The spacing is counted within a run, and reset and restart clear it. The
+first PFB frame of a run therefore starts in the clock after the restart
+whenever the FIFO level allows it, whatever the time since the last tick
+before the stop or reset.
+
 Starting a PFB frame raises ``timeline.tick`` for one clock in the next clock,
 with ``pfb_frame`` = ``P mod 512`` and ``frame`` = ``floor(P / 512) mod 256``.
 Both fields hold their values until the next tick. ``timeline.running`` is 1

@@ -156,9 +156,21 @@ module tb_tx_pfb;
   int  tick_clock;
   int  first_write_clock;
   int  last_tick_clock;
+  int  restart_clock;
+  bit  restart_room;
   int  min_tick_interval;
   int  max_tick_interval;
   longint clock_count;
+
+  // A run's first tick needs no spacing, so with room in the FIFO it comes
+  // two clocks after the restart. The restart is taken at the clock edge,
+  // since RUN may rise in the same clock.
+  always @(posedge clk) begin
+    if (rst_n && stopped && run) begin
+      restart_clock = int'(clock_count);
+      restart_room  = int'(dut.level) <= TX_OUT_FIFO_DEPTH - TX_BANK_OUTPUTS;
+    end
+  end
 
   always @(negedge clk) begin
     clock_count++;
@@ -171,6 +183,7 @@ module tb_tx_pfb;
       subband.valid <= 1'b0;
       subband.first <= 1'b0;
       subband.last  <= 1'b0;
+
       if (timeline.tick) begin
         int frame_number;
         frame_number = int'(timeline.frame) * TX_FRAME_PFB_FRAMES + int'(timeline.pfb_frame);
@@ -189,6 +202,10 @@ module tb_tx_pfb;
           segment_ticks[tick_segment] = 0;
           tick_clock = int'(clock_count);
           first_write_clock = -1;
+          if (restart_room && tick_clock - restart_clock != 2) begin
+            fail($sformatf("first tick of a run %0d clocks after the restart, expected 2",
+                           tick_clock - restart_clock));
+          end
         end
         if (frame_number != segment_ticks[tick_segment]) begin
           fail($sformatf("tick numbers PFB frame %0d, expected %0d", frame_number,
