@@ -17,11 +17,22 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ram/gdc_ram_1r1w.sv" -match "*tile_stage
 // Slot phase decode read only by the bound checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/symbol/gdc_symbol_engine.sv" -match "*is_wait*"
 
-// The transmit package holds every build's constants, so each build leaves some unused
-lint_off -rule UNUSEDPARAM -file "*rtl/tx/gdc_tx_pkg.sv"
+// Record widths of the transmit package. The input testbench packs job
+// descriptors with TX_JOB_DESC_W, and the other two are kept beside their records.
+lint_off -rule UNUSEDPARAM -file "*rtl/tx/gdc_tx_pkg.sv" -match "*'TX_JOB_DESC_W'"
+lint_off -rule UNUSEDPARAM -file "*rtl/tx/gdc_tx_pkg.sv" -match "*'TX_CHAN_ENTRY_W'"
+lint_off -rule UNUSEDPARAM -file "*rtl/tx/gdc_tx_pkg.sv" -match "*'TX_INVERSE_DESC_W'"
 
-// Transmit interfaces carry every field of a boundary and the clock of their monitor modport
-lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/if/*.sv"
+// Sizes that the transaction model mirrors (TX_SLOTS) or that name the
+// register map (TX_CHAN_WORDS), read by no unit
+lint_off -rule UNUSEDPARAM -file "*rtl/tx/gdc_tx_pkg.sv" -match "*'TX_SLOTS'"
+lint_off -rule UNUSEDPARAM -file "*rtl/tx/gdc_tx_pkg.sv" -match "*'TX_CHAN_WORDS'"
+
+// Marks the formal time base in both branches of the build switch, read by no unit
+lint_off -rule UNUSEDPARAM -file "*rtl/tx/gdc_tx_pkg.sv" -match "*'TX_TIME_SCALED'"
+
+// Transmit interfaces take a clock for their monitor modport, which no unit reads
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/if/*.sv" -match "*'clk'"
 
 // Transmit state read only by the bound checkers
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/input/gdc_tx_input.sv" -match "*update_in_state*"
