@@ -236,16 +236,17 @@ were drawn across the receive units and fifteen across the transmit units,
 in each draw about half in control logic. They are deliberate test bugs and
 never enter the product. A row names its line, and a line that has moved is
 found by its text in the same file. A row whose text is gone fails as line
-gone. For the receive rows the table gives the outcome of ``make mutants``
+gone. M04 and M37 left the table when their lines moved into shared modules,
+and M52 and M53 were drawn in their units in their place. For the receive rows the table gives the outcome of ``make mutants``
 run from a clean build folder after the two-state tests of the six units
 that carry mutants (fft, output, pfb, regs, scheduler and symbol).
 
 =====================================  =======================================
 Outcome                                Mutants
 =====================================  =======================================
-Killed by their test                   M01, M03, M04, M06, M08, M09, M11, M12,
-                                       M18, M19, M21, M25, M26, M29, M30, M31,
-                                       M32, M33, M34, M36
+Killed by their test                   M01, M03, M06, M08, M09, M11, M12, M18,
+                                       M19, M21, M25, M26, M29, M30, M31, M32,
+                                       M33, M34, M36, M52
 Proved equivalent by eqy               M02, M07, M16, M20, M22, M23, M27
 Proved equivalent by SymbiYosys        M13
 Waived with a reason                   M10, M15
@@ -275,16 +276,19 @@ are given in the following table.
 =====================================  =======================================
 Outcome                                Mutants
 =====================================  =======================================
-Killed by their test                   M37, M38, M39, M40, M41, M42, M43, M44,
-                                       M45, M47, M48, M49
-Proved equivalent by eqy               M46, M50, M51
+Killed by their test                   M38, M39, M40, M41, M42, M43, M44, M45,
+                                       M47, M48, M49, M53
+Proved equivalent by eqy               M44, M46, M50, M51
 =====================================  =======================================
 
 M41 is killed by the new assertion ``a_stopped_written`` of the
 synthesis-bank checker, which requires the last sample of a drain to reach
 the output FIFO before the bank reports ``stopped``. The kill of M44 depends
 on the simulator, which writes a part-select past the end of a packed field
-into the next field where the language drops the write. M49 spaces the
+into the next field where the language drops the write, and eqy proves the
+mutant equivalent under the language's rule. M53 is killed by the
+testbench's check that the first tick of a run comes two clocks after the
+restart. M49 spaces the
 channel-job loads two clocks further apart than the product, and the new
 assertion ``a_pace_range`` of the transmit scheduler checker, which holds the
 pacing counter between 1 and ``TX_CHANNEL_JOB_CLOCKS``, fails on it in
