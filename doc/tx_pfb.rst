@@ -81,7 +81,6 @@ Port                    Direction  Function
 ``clk``, ``rst_n``      in         Clock and synchronous active-low reset
 ``run``                 in         ``CTRL.RUN``
 ``out_scale``           in         ``OUT_SCALE``, unsigned ``TX_SCALE_W`` bits
-``stopped``             out        Bank idle, coefficient access possible
 ``timeline``            bank       PFB frame ticks (``gdc_tx_timeline_if``)
 ``subband_in``          sink       Sub-band samples (``TX_SUB_W``, index 8 bits)
 ``coef_access``         completer  ``PFB_COEF`` indirect access

@@ -75,7 +75,6 @@ module tb_tx_pfb;
     .rst_n           (rst_n),
     .run             (run),
     .out_scale       (out_scale),
-    .stopped         (stopped),
     .timeline        (timeline),
     .subband_in      (subband),
     .coef_access     (coef_access),
@@ -91,6 +90,9 @@ module tb_tx_pfb;
     .underflow_clear (underflow_clear),
     .event_out       (events)
   );
+
+  // The stop is internal to the bank, and the bench follows it for drains
+  assign stopped = dut.stopped;
 
   // ===========================================================================
   // Vectors

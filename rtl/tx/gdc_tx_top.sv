@@ -92,7 +92,6 @@ module gdc_tx_top
   logic                       underflow_pulse;
   logic                       underflow_flag;
   logic                       underflow_clear;
-  logic                       unused_bank_stopped;
 
   // ===========================================================================
   // Symbols and modulation
@@ -195,7 +194,6 @@ module gdc_tx_top
     .rst_n           (rst_n),
     .run             (run),
     .out_scale       (out_scale),
-    .stopped         (unused_bank_stopped),
     .timeline        (timeline_link),
     .subband_in      (subband_link),
     .coef_access     (coef_access),

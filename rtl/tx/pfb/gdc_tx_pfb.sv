@@ -9,7 +9,6 @@ module gdc_tx_pfb
   input  logic                  rst_n,
   input  logic                  run,
   input  logic [TX_SCALE_W-1:0] out_scale,
-  output logic                  stopped,
 
   gdc_tx_timeline_if.bank       timeline,
   gdc_stream_if.sink            subband_in,
@@ -92,6 +91,7 @@ module gdc_tx_pfb
   // ===========================================================================
 
   logic                        active;
+  logic                        stopped;
   logic                        restart;
   logic                        drained;
   logic                        tick;
