@@ -32,11 +32,12 @@ The bank is split into the submodules listed below.
 ========================  ==============================================================
 Module                    Function
 ========================  ==============================================================
-``gdc_tx_pfb``            Run control, timeline, MAC sequencer, requantization, errors
+``gdc_tx_pfb``            Timeline, MAC sequencer, requantization, errors
+``gdc_run_control``       Run, drain and stop sequence, shared with the receiver
 ``gdc_tx_pfb_history``    Transform history in eight banks, write holds, valid bits
-``gdc_tx_pfb_coef``       Prototype in four banks and the ``PFB_COEF`` access port
+``gdc_pfb_coef``          Prototype banks and access port of the receiver, read signed
 ``gdc_pfb_lane``          Complex-by-real MAC lane of the receiver, at the bank's widths
-``gdc_tx_pfb_fifo``       Output FIFO with its read-ahead buffer and stream register
+``gdc_stream_fifo``       Output FIFO with its read-ahead buffer and stream register
 ``gdc_fft``               256-point inverse instance (FFT Engine)
 ========================  ==============================================================
 
@@ -80,7 +81,6 @@ Port                    Direction  Function
 ``clk``, ``rst_n``      in         Clock and synchronous active-low reset
 ``run``                 in         ``CTRL.RUN``
 ``out_scale``           in         ``OUT_SCALE``, unsigned ``TX_SCALE_W`` bits
-``stopped``             out        Bank idle, coefficient access possible
 ``timeline``            bank       PFB frame ticks (``gdc_tx_timeline_if``)
 ``subband_in``          sink       Sub-band samples (``TX_SUB_W``, index 8 bits)
 ``coef_access``         completer  ``PFB_COEF`` indirect access
@@ -116,6 +116,11 @@ following hold:
 * at most two ticked PFB frames have not finished their MAC pass
   (section 5.3), and
 * the sub-band stream of the previous tick has ended with its ``last`` sample.
+
+The spacing is counted within a run, and reset and restart clear it. The
+first PFB frame of a run therefore starts in the clock after the restart
+whenever the FIFO level allows it, whatever the time since the last tick
+before the stop or reset.
 
 Starting a PFB frame raises ``timeline.tick`` for one clock in the next clock,
 with ``pfb_frame`` = ``P mod 512`` and ``frame`` = ``floor(P / 512) mod 256``.
@@ -401,10 +406,16 @@ Output                 ``m_axis_tvalid`` low in reset. Data held while stalled. 
                        never above 512.
 Errors                 Events of kinds 8 and 9 only, with info 0. A rising flag
                        posts its event. No underflow without ``run``.
-Coefficient access     ``done`` answers a request, accesses served only while
-                       stopped, and a request while running is refused in the next
-                       clock.
+Coefficient access     ``done`` answers a request and accesses are served only while
+                       stopped.
 =====================  ===============================================================
+
+The shared modules carry their own checkers. ``gdc_pfb_coef_checker`` holds
+that a request while running or out of range is refused in the next clock and
+that a read answers ``RAM_READ_LATENCY + 1`` clocks after service.
+``gdc_run_control_checker`` holds the run, drain and stop sequence, and
+``gdc_stream_fifo_checker`` holds that every sample taken in and not yet given
+out is in exactly one stage of the output FIFO.
 
 12 Verification
 ===============

@@ -16,6 +16,7 @@ rtl/ram/gdc_ram_1r1w.sv
 rtl/pfb/gdc_pfb_lane.sv
 rtl/pfb/gdc_pfb_coef.sv
 rtl/pfb/gdc_pfb_overload.sv
+rtl/pfb/gdc_run_control.sv
 rtl/pfb/gdc_pfb.sv
 rtl/subband/gdc_subband_timer.sv
 rtl/subband/gdc_subband_buffer.sv
@@ -28,6 +29,7 @@ rtl/fft/gdc_fft_twiddle.sv
 rtl/fft/gdc_fft_reorder.sv
 rtl/fft/gdc_fft.sv
 rtl/condition/gdc_requantize.sv
+rtl/spectrum/gdc_profile_port.sv
 rtl/spectrum/gdc_spectrum_select.sv
 rtl/condition/gdc_sine_table.sv
 rtl/condition/gdc_sincos.sv
@@ -50,5 +52,6 @@ rtl/symbol/gdc_symbol_engine.sv
 rtl/output/gdc_record_fifo.sv
 rtl/output/gdc_event_queue.sv
 rtl/output/gdc_output.sv
+rtl/regs/gdc_reg_access.sv
 rtl/regs/gdc_regs.sv
 rtl/gdc_top.sv
