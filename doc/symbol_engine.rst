@@ -132,7 +132,7 @@ Field                Bits     Format      Restart      Meaning
 ``psiprev``          16       signed      0            Folded angle of the previous record
 ``lmetric``          16       signed      0            Carrier lock metric
 ``dwell``            6        unsigned    0            Records counted against the carrier lock flag
-``acquire``          12       unsigned    0            Records since restart, saturating at 4,095
+``acquire``          12       unsigned    0            Schedule count (section 7)
 ``timing_lock``      1                    0            Timing lock flag
 ``carrier_lock``     1                    0            Carrier lock flag
 ===================  =======  ==========  ===========  ============================================
@@ -319,14 +319,25 @@ loop that starts on the other parity locks 45 degrees away, on the same
 constellation, and the differential outputs are unaffected.
 
 **Gear shift.** Every record runs in a gear, chosen from the table of its
-order ``m`` below by ``acquire``, the number of records since the restart, as
-it stands before the record's own count. The row is the last of the order
-whose first record is at most ``acquire``. After the row is chosen,
+order ``m`` below by ``acquire``, the record count of the schedule, as it
+stands before the record's own count. The row is the last of the order whose
+first record is at most ``acquire``. After the row is chosen, with
+``carrier_lock`` the flag as it stands before the record's own lock update,
 
-``acquire <- min(acquire + 1, 4095)``
+``acquire <- min(acquire + 1, ACQUIRE_HELD)`` while ``carrier_lock`` is 1
 
-Every record counts, whatever the flag. A loop whose flag clears therefore
-runs in the gear of its count and does not start the schedule again.
+``acquire <- (acquire + 1) mod 4096`` while ``carrier_lock`` is 0
+
+where ``ACQUIRE_HELD`` = 4096 - ``REACQUIRE_COUNT`` = 3,584 and
+``REACQUIRE_COUNT`` is 512. A restart sets ``acquire`` to 0.
+
+The count therefore stops at record 3,584 of a held lock, and a channel whose
+carrier lock flag then stays clear for 512 records wraps to 0 and starts the
+schedule again at row 0, in every modulation. A flag that clears before
+record 3,584 leaves the schedule running on its count, which wraps to 0 at
+record 4,096, and a channel that never locks starts its schedule again every
+4,096 records. A flag that is set again before the wrap brings the count back
+to 3,584 at most, which is still the last row of every order.
 
 While ``carrier_lock`` is 0 the record runs in the acquisition gear of the
 row, and while it is 1 in the tracking gear of the row, where
@@ -712,8 +723,8 @@ wide_shifts           Gain shifts of 255 and a carrier threshold of 1, whose
                       8PSK set level is 0
 zero_shifts           Every gain shift at 0, with inputs from 2^6 to 2^22 RMS
 acquisition_gears     8PSK through every acquisition gear at 10 and 12 dB, past
-                      the saturation of ``acquire`` and a restart after it, 8PSK
-                      locked in the first gear, and QPSK noise past saturation
+                      the wrap of ``acquire`` and a restart after it, 8PSK
+                      locked in the first gear, and QPSK noise past the wrap
 acquisition_settings  8PSK at 10 dB through every gear with ``pll_kp_shift`` 3,
                       ``pll_ki_shift`` 7 and ``fll_shift`` 2
 acquisition_no_fll    8PSK at 10 dB through every gear with ``fll_shift`` 0

@@ -48,6 +48,7 @@ module tb_loops;
     real   theory_ser;
     int    records;
     int    first_lock;
+    int    held_from;
     int    drops;
     int    bits;
     int    bit_errors;
@@ -66,6 +67,8 @@ module tb_loops;
   string       folder;
   int          seed;
   int          lock_target;
+  int          event_at;
+  int          event_end;
   job_t        jobs [$];
   int          sample_re [$];
   int          sample_im [$];
@@ -106,7 +109,7 @@ module tb_loops;
     while ($fscanf(handle, "channel %d %d %d %f %f %f %s\n", a, b, c, esn0, theory, theory_ser,
                    name) == 7) begin
       entry = '{name: name, modulation: b, negative: bit'(c), esn0: esn0, theory: theory,
-                theory_ser: theory_ser, records: 0, first_lock: -1, drops: 0, bits: 0,
+                theory_ser: theory_ser, records: 0, first_lock: -1, held_from: 0, drops: 0, bits: 0,
                 bit_errors: 0, locked: 1'b0, carrier_records: 0, blocks: 0, slips: 0,
                 false_blocks: 0, block_errors: 0, block_bit_errors: 0, delay: -1,
                 rotation: -1};
@@ -391,6 +394,7 @@ module tb_loops;
           channels[channel].first_lock = channels[channel].records;
         end
         if (channels[channel].locked && !both) channels[channel].drops++;
+        if (!both) channels[channel].held_from = channels[channel].records + 1;
         channels[channel].locked = both;
         if (record.flags.carrier_lock) channels[channel].carrier_records++;
         if (channels[channel].first_lock >= 0 && !channels[channel].negative) begin
@@ -454,6 +458,30 @@ module tb_loops;
     end
   endtask
 
+  // A relock test misses when the flags were not both set before the event or
+  // are not both set from some record after it to the end of the run
+  task automatic report_relock();
+    int relock;
+    int missed = 0;
+    bit miss;
+
+    $display("%-48s %5s %7s %7s  %s", "channel", "lock", "records", "relock", "result");
+    foreach (channel_order[k]) begin
+      channel_t entry = channels[channel_order[k]];
+      miss   = entry.first_lock < 0 || entry.first_lock >= event_at ||
+               entry.held_from >= entry.records;
+      relock = entry.held_from > event_end ? entry.held_from - event_end : 0;
+      $display("%-48s %5d %7d %7d  %s", entry.name, entry.first_lock, entry.records,
+               miss ? -1 : relock, miss ? "miss" : "pass");
+      if (miss) missed++;
+    end
+    if (missed > 0) begin
+      errors++;
+      $display("ERROR %0d of %0d channels did not lock again after record %0d", missed,
+               channel_order.size(), event_end);
+    end
+  endtask
+
   // A negative test misses on any record or final status with carrier lock
   task automatic report_quiet();
     int missed = 0;
@@ -482,6 +510,10 @@ module tb_loops;
 
     if (test_name.substr(0, 4) == "lock_") begin
       report_lock();
+      return;
+    end
+    if (test_name.substr(0, 6) == "relock_") begin
+      report_relock();
       return;
     end
     if (test_name.substr(0, 7) == "no_lock_") begin
@@ -562,6 +594,8 @@ module tb_loops;
     if (!$value$plusargs("vectors=%s", folder)) $fatal(1, "no +vectors");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("lock_target=%d", lock_target)) lock_target = LOCK_TARGET;
+    if (!$value$plusargs("event_at=%d", event_at)) event_at = 0;
+    if (!$value$plusargs("event_end=%d", event_end)) event_end = event_at;
     void'($urandom(seed));
     folder = {folder, "/", test_name};
 

@@ -36,6 +36,10 @@ SWEEP_SPAN  = 400
 STATS_SPAN  = 20000
 STATS_HZ    = 100
 SEED_SETS   = 4
+STEP_HZ     = 300
+EVENT_AT    = 3700
+FADE_SPAN   = 256
+RELOCK_SPAN = 5000
 QPSK_BITS   = np.array([0b00, 0b01, 0b11, 0b10])
 QUADRANT    = np.array([0, 1, 3, 2])
 
@@ -115,6 +119,9 @@ class Case:
     level:      float = LEVEL
     sent_mod:   int = -1
     noise_only: bool = False
+    event:      str = ""
+    event_at:   int = 0
+    fade:       int = 0
 
     @property
     def signal_mod(self):
@@ -199,6 +206,9 @@ def stimulus(case, start=None):
     for offset in range(-SPAN, SPAN + 1):
         k = np.floor(instants).astype(int) + offset
         signal += data[np.clip(k, 0, len(data) - 1)] * raised_cosine(instants - k)
+    elapsed = np.arange(count) / per_symbol
+    if case.event == "fade":
+        signal[(elapsed >= case.event_at) & (elapsed < case.event_at + case.fade)] = 0
 
     # Noise through the matched filter
     taps = root_raised_cosine(np.arange(-SPAN * per_symbol, SPAN * per_symbol + 1) / per_symbol)
@@ -211,6 +221,8 @@ def stimulus(case, start=None):
 
     # Carrier offset and level
     phase = 2 * np.pi * (case.carrier_hz / sample_rate * np.arange(count) + rng.uniform())
+    if case.event == "step":
+        phase += 2 * np.pi * STEP_HZ / case.baud * np.maximum(0.0, elapsed - case.event_at)
     signal *= case.level * np.exp(1j * phase)
     re = np.clip(np.round(signal.real), -COND_MAX - 1, COND_MAX).astype(np.int64)
     im = np.clip(np.round(signal.imag), -COND_MAX - 1, COND_MAX).astype(np.int64)
@@ -462,6 +474,43 @@ def sweep_cases(carrier_hz, symbols=SWEEP_SPAN, seed=900):
             cases.append(Case(name, symbol.MOD_8PSK, baud, halfbands, 10.0, ppm, carrier,
                               symbols, seed + carrier_hz + len(cases), channel=800 + len(cases)))
     return cases
+
+
+def relock_cases(event, symbols=RELOCK_SPAN, seed=1500):
+    """QPSK at 10 dB and 8PSK at 16 dB, locked, then a carrier step or a fade."""
+    cases = []
+    for mod, esn0 in ((symbol.MOD_QPSK, 10.0), (symbol.MOD_8PSK, 16.0)):
+        for rate_name, baud, halfbands in (SETTINGS[0], SETTINGS[2]):
+            ppm, carrier = OFFSETS[len(cases)]
+            name = case_name(mod, rate_name, halfbands, esn0, ppm, carrier) + f"_{event}"
+            cases.append(Case(name, mod, baud, halfbands, esn0, ppm, carrier, symbols,
+                              seed + len(cases), channel=900 + len(cases), event=event,
+                              event_at=EVENT_AT, fade=FADE_SPAN if event == "fade" else 0))
+    return cases
+
+
+def relock_time(case, timing_lock, carrier_lock):
+    """Records from the end of the event to the start of the final run of both flags.
+
+    None when the flags were not both set before the event or are not both
+    set at the end of the run.
+    """
+    both = np.asarray(timing_lock, bool) & np.asarray(carrier_lock, bool)
+    end = case.event_at + case.fade
+    if not both[:case.event_at].any() or not both[-1]:
+        return None
+    unlocked = np.nonzero(~both)[0]
+    held = int(unlocked[-1]) + 1 if len(unlocked) else 0
+    return max(0, held - end)
+
+
+def run_relock(case, cfg=symbol.LoopConfig()):
+    samples, rate_step, per_job, _ = stimulus(case)
+    records = run_model(case, samples, rate_step, per_job, cfg)
+    timing = [r.timing_lock for r in records]
+    carrier = [r.carrier_lock for r in records]
+    cleared = [n for n in range(case.event_at, len(records)) if not carrier[n]]
+    return case, relock_time(case, timing, carrier), cleared[0] if cleared else None
 
 
 def folded_gears():

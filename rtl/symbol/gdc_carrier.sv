@@ -215,9 +215,22 @@ module gdc_carrier
   // ===========================================================================
 
   logic [ACQUIRE_W-1:0] acquire_20;
+  logic [ACQUIRE_W-1:0] next_acquire;
 
   always_ff @(posedge clk) begin
     acquire_20 <= acquire[symbol_slot];
+  end
+
+  // The count stops at ACQUIRE_HELD while the flag is set and wraps to 0
+  // while it is clear, so a lost carrier starts the schedule again
+  always_comb begin
+    if (!carry_at[20].carrier_lock) begin
+      next_acquire = acquire_20 + 1'b1;
+    end else if (acquire_20 >= ACQUIRE_W'(ACQUIRE_HELD)) begin
+      next_acquire = ACQUIRE_W'(ACQUIRE_HELD);
+    end else begin
+      next_acquire = acquire_20 + 1'b1;
+    end
   end
 
   // ===========================================================================
@@ -546,7 +559,7 @@ module gdc_carrier
 
   always_ff @(posedge clk) begin
     if (valid_at[20]) begin
-      acquire[carry_at[20].slot] <= (acquire_20 == '1) ? acquire_20 : acquire_20 + 1'b1;
+      acquire[carry_at[20].slot] <= next_acquire;
     end
     if (valid_at[28]) begin
       previous[carry_at[28].slot] <= rotated_28;

@@ -51,6 +51,8 @@ package gdc_symbol_pkg;
   localparam int DWELL_W         = $clog2(LOCK_DWELL);
 
   localparam int ACQUIRE_W       = 12;
+  localparam int REACQUIRE_COUNT = 512;
+  localparam int ACQUIRE_HELD    = (1 << ACQUIRE_W) - REACQUIRE_COUNT;
 
   typedef struct packed {
     logic [CARRIER_W-1:0]               phase;

@@ -32,6 +32,8 @@ LOCK_DWELL        = 64
 LOOP_TERM_SCALE   = 256
 ACQUIRE_W         = 12
 ACQUIRE_MAX       = (1 << ACQUIRE_W) - 1
+REACQUIRE_COUNT   = 512
+ACQUIRE_HELD      = (1 << ACQUIRE_W) - REACQUIRE_COUNT
 CROSS_SHIFT       = 13
 CROSS_OUT_SHIFT   = 15
 
@@ -270,6 +272,17 @@ def carrier_gear(exponent, acquire, locked, cfg):
     return cfg.pll_kp_shift + kp, ki, detector, cfg.fll_shift + fll
 
 
+def next_acquire(acquire, locked):
+    """Record count after a record, held while locked and wrapping to 0 while not.
+
+    A channel locked past ACQUIRE_HELD whose flag then stays clear for
+    REACQUIRE_COUNT records starts its schedule again at row 0.
+    """
+    if locked:
+        return min(acquire + 1, ACQUIRE_HELD)
+    return (acquire + 1) % (ACQUIRE_MAX + 1)
+
+
 def wrap_frequency(value, limit):
     """((v + F) mod 2F) - F, so that the frequency stays from -F to F - 1."""
     return (value + limit) % (2 * limit) - limit
@@ -425,7 +438,7 @@ def _on_time(state, q, channel, overload, cfg, p, mod):
 
     # Loop filter in the gear of the flag and the record count as they stand
     kp, ki, detector, fll_shift = carrier_gear(exponent, state.acquire, state.carrier_lock, cfg)
-    state.acquire = min(state.acquire + 1, ACQUIRE_MAX)
+    state.acquire = next_acquire(state.acquire, state.carrier_lock)
     integral = 0 if ki is None else loop_term(phase_error, ki)
     fll = 0
     if detector == FLL_FOLDED:

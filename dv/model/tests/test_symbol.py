@@ -234,7 +234,7 @@ def test_cross_detector_follows_the_turn_less_half_the_loop_frequency():
         assert abs(symbol.cross_detector(q, ymid, freq)) <= 4
 
 
-def test_count_saturates_and_first_order_gears_hold_the_flag():
+def test_count_holds_locked_and_wraps_unlocked_and_first_order_gears_hold_the_flag():
     case = loops.Case("clean", symbol.MOD_8PSK, 25000.0, 0, 40.0, 0, 0, 2000, 14)
     samples, rate_step, per_job, _ = loops.stimulus(case)
     state = symbol.SymbolState()
@@ -249,9 +249,13 @@ def test_count_saturates_and_first_order_gears_hold_the_flag():
     assert not any(flags[:start + 1792 - 320 + symbol.LOCK_DWELL])
     assert any(flags)
 
-    state.acquire = symbol.ACQUIRE_MAX - 3
+    assert state.carrier_lock
+    state.acquire = symbol.ACQUIRE_HELD - 3
     symbol.symbol_job(state, samples[:per_job], 0, rate_step, False, False, mod=case.mod)
-    assert state.acquire == symbol.ACQUIRE_MAX
+    assert state.acquire == symbol.ACQUIRE_HELD
+    assert symbol.next_acquire(symbol.ACQUIRE_HELD + 7, True) == symbol.ACQUIRE_HELD
+    assert symbol.next_acquire(symbol.ACQUIRE_MAX, False) == 0
+    assert symbol.next_acquire(symbol.ACQUIRE_HELD, False) == symbol.ACQUIRE_HELD + 1
 
 
 # -----------------------------------------------------------------------------
