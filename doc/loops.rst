@@ -65,9 +65,83 @@ compares symbols within one symbol of each other leaves any part of 300 symbols
 for the lock, and the estimate needs more than one order of magnitude more
 symbols than the target.
 
+**Acquisition candidates.** The estimation limit above holds for detectors
+that compare symbols less than one symbol apart, and two designs that do not
+were evaluated on the model (``python3 dv/model/acquisition_study.py``, the 12
+cases of ``lock_8psk_10``, 400 symbols each). The stimulus of the study is
+built at 50 kHz before the matched filter, so that the 128-bin window of each
+job can be taken from it, and its lock times at 8PSK 16 dB agree with those of
+section 3 within the spread between seeds.
+
+The spectral FLL sums the power of the window's bins, weighted by the slope of
+the profile's squared magnitude (the difference of its two neighbours), and
+divides by the window power, which the AGC gain would stand in for. The sum
+is odd in the offset and takes no decision. A second weighting, the
+likelihood score dS/df / S^2 of the expected window power S at 10 dB, was
+tried beside it. The table gives the RMS error of the estimate in hertz, per
+job and as the mean of 16 jobs, as the range over the four offset cases of
+each rate column (1,200 symbols per case).
+
+===========  ===========  ============  ===============  ================
+Symbol rate  Slope, job   Slope, 16     Likelihood, job  Likelihood, 16
+===========  ===========  ============  ===============  ================
+25 kbaud     737 to 994   205 to 439    384 to 431       60 to 205
+12.5 kbaud   556 to 702   180 to 326    258 to 356       82 to 149
+6.25 kbaud   393 to 515   135 to 182    289 to 361       81 to 159
+===========  ===========  ============  ===============  ================
+
+Each job's window covers 2.56 ms, which is 16 symbols at 6.25 kbaud, and the
+periodogram of so few symbols varies by its full value from bin to bin
+whatever the noise. After 16 jobs at 6.25 kbaud (128 symbols) the slope
+weighting is still 135 to 182 Hz RMS off, 8 to 10 degrees per symbol, and not
+tens of hertz. In degrees per symbol the error after a given number of symbols
+is nearly the same at every rate, because a wider channel has more edge bins
+per job but fewer jobs per symbol.
+
+The hypothesis search runs 15 copies of a narrow gear (``kp`` 4, ``ki`` 9)
+from preset frequencies 2.5 degrees per symbol apart, which cover +/-17.5
+degrees per symbol, and keeps the copy with the highest ``lmetric`` at record
+192. The spectral FLL was run as a first-order loop with the FLL term
+``rq(256 (F - freq) >> 8, fll_shift + Df, 24)`` of the estimate ``F`` in
+rows of 128 records, followed by the narrow second-order loop (S1), or with
+the narrow loop and the FLL together from record 0 (S3). The bound is the
+narrow gear (``kp`` 5, ``ki`` 11) started on the true frequency. Each design
+ran with the present lock detector and with a faster one for 8PSK
+(``LOCK_METRIC_SHIFT`` 6, set level 1,536, dwell 32). The table counts the
+cases that lock within 300 symbols without a drop, slip or false lock.
+
+=====================================  ========  =============
+Design                                 Present   Faster lock
+=====================================  ========  =============
+Cross-product schedule (section 1)     0         0
+Spectral FLL, slope weights, S1 or S3  0         0
+Spectral FLL, likelihood, S1 or S3     0 to 1    1
+Hypothesis search, 15 copies           2         2
+True frequency, narrow gear            4         7
+=====================================  ========  =============
+
+Neither candidate comes near the bound, and the bound itself misses five of
+the 12 cases. Timing lock alone comes after record 100 in four cases and not
+within 400 records in the 25 kbaud case at +200 ppm and -300 Hz, and a carrier held on the true frequency needs the dwell of a metric
+that stands little above its set level. The hypothesis search would also need
+15 derotations, angles and loop updates per record, which the carrier loop's
+one update per visit does not allow. Neither design is built, and the
+cross-product schedule stays.
+
+**Lock statistic.** The folded cosine of a held 8PSK carrier at 10 dB has a
+mean of about 0.29 of its spread per symbol, so a metric that separates a held
+carrier from noise by 5 of its RMS needs about 300 symbols, the whole target.
+The faster detector of the table let 2 of 48 noise channels set the flag in
+2,000 symbols. A slow metric (shift 8, set level 1,536) in rows 3 to 6 locked 8
+of the 12 cases of ``lock_8psk_10_long`` against 7, but let 4 of 24 noise
+channels set the flag in 5,000 symbols and locked one case falsely, because
+the metric carried from rows 1 and 2 starts above the set level. The present
+detector is kept.
+
 **Acquisition schedule.** The gear steps by the count of symbols since the
-restart while the carrier lock flag is 0, and the flag still selects the
-tracking gear. The steps for 8PSK, with the loop settings at their reset
+restart, and the carrier lock flag selects the tracking gear. The count stops
+at 3,584 while the flag is set and wraps to 0 at 4,096 while it is clear, so a
+lost lock starts the schedule again (section 3, Relock after a lost lock). The steps for 8PSK, with the loop settings at their reset
 values, are listed below.
 
 =======  ==============  =========  =========  ================  =============
@@ -264,6 +338,32 @@ passes the rule of the test with a 5,000-symbol limit. Two clear a flag once
 after lock while the carrier stays held, and two slip. The other five do not
 lock in 5,000 symbols.
 
+**Relock after a lost lock.** A channel whose carrier lock flag stays clear
+for 512 records after a lock held past record 3,584 starts its schedule again
+at row 0 (Symbol Engine section, Carrier Loop). The relock tests lock QPSK at
+10 dB and 8PSK at 16 dB, then at symbol 3,700 either step the carrier by
++300 Hz or turn the signal off for 256 symbols, leaving the noise. The table
+gives the relock time in records after the end of the event, on the RTL
+(tests ``relock_step`` and ``relock_fade`` of ``python3 dv/run_tests.py
+loops``), with every record matching the model. A time of 0 means that the
+flags never cleared.
+
+==========  ===========  ======  ========  ==========  ==========
+Mod         Symbol rate  Rate    Carrier   Step        Fade
+==========  ===========  ======  ========  ==========  ==========
+QPSK 10 dB  25 kbaud     +200    +300 Hz   0           159
+QPSK 10 dB  6.25 kbaud   -200    -300 Hz   255         243
+8PSK 16 dB  25 kbaud     +200    -300 Hz   860         93
+8PSK 16 dB  6.25 kbaud   -200    +300 Hz   845         13
+==========  ===========  ======  ========  ==========  ==========
+
+The 8PSK step clears the carrier flag within 253 records, and the count then
+runs for 512 records before row 0, whose wide loop relocks within 100 to 210
+records. Without the restart such a channel would stay in the narrowest gear,
+which cannot pull in 300 Hz. The fade is short enough that the 8PSK loop keeps its
+frequency and relocks in the last row before the count wraps. Each test has 4
+channels of 5,000 symbols and takes about 24 s on one core.
+
 **Carrier offset at 300 symbols.** The model ran the 12 cases of 8PSK at
 10 dB (both rate offsets, both carrier signs, the three rate columns) at
 carrier offsets of 0, 25, 50, 100, 150, 200 and 300 Hz over 400 symbols
@@ -324,12 +424,6 @@ phase detector on the angle of a running mean of the folded vector over 4 to
 16 symbols. Best figures: 0 of 12 within 300 symbols, 7 of 12 within 5,000
 symbols (3 of 12 without a drop or slip), earliest lock at symbol 2,073.
 
-**Acquisition after a lost lock.** The schedule runs once from each restart,
-and its count saturates. An 8PSK carrier lost after symbol 3,392 is acquired
-again only in the narrowest gear, which pulls in 0.3 to 0.7 degrees per
-symbol, so a larger frequency step needs a restart. This follows from the
-specification and was not tested.
-
 **pi/4-QPSK at 10 dB** (``lock_pi4qpsk``, 11 of 12). The 25 kbaud case at
 -200 ppm and -300 Hz locks at symbol 455. Its timing lock flag is first set
 at symbol 367, and the carrier locks 88 symbols later.
@@ -362,12 +456,16 @@ Command                                            Result
 ``python3 dv/model/loops.py --compare-detectors``  The schedule with either frequency
                                                    detector, 48 cases over 5,000 symbols
                                                    (section 1)
+``python3 dv/model/acquisition_study.py``          Spectral FLL and hypothesis search
+                                                   against the schedule and the bound of
+                                                   the true frequency (section 1)
 =================================================  ========================================
 
 The loop tests are ``lock_qpsk_10``, ``lock_qpsk_16``, ``lock_8psk_10``,
 ``lock_8psk_10_long``, ``lock_8psk_16``, ``lock_bpsk``, ``lock_pi4qpsk``,
 ``lock_dqpsk``, ``no_lock_noise``, ``no_lock_8psk_as_qpsk``,
-``no_lock_qpsk_as_8psk``, ``ber`` and ``ber_curve``, as described in the Test
+``no_lock_qpsk_as_8psk``, ``relock_step``, ``relock_fade``, ``ber`` and
+``ber_curve``, as described in the Test
 Plan, Loop Tests. Other
 loop settings are given to the model as ``--config FIELD=VALUE``, for example
 ``python3 dv/model/loops.py --config pll_kp_shift=3``.

@@ -344,11 +344,24 @@ Test                      Cases
                           24 cases
 ``no_lock_qpsk_as_8psk``  QPSK signal with 8PSK configured, 10 and 16 dB,
                           24 cases
+``relock_step``           QPSK at 10 dB and 8PSK at 16 dB, 25 and 6.25 kbaud,
+                          a carrier step of +300 Hz at symbol 3,700, 4 cases
+                          of 5,000 symbols
+``relock_fade``           The same 4 cases with the signal off from symbol
+                          3,700 to 3,956, noise only in between
 ``ber``                   QPSK at Es/N0 10.30 dB, 16 channels of 2,500
                           symbols, pooled BER after lock at most 1e-3
 ``ber_curve``             QPSK at 8.8 to 11.8 dB, 4 channels of 20,000 symbols
                           per level, loss at 1e-3 at most 0.5 dB
 ========================  ====================================================
+
+A relock case misses when no record before the event carries both flags, or
+when the last record of the run lacks either flag. Drops, slips and false
+locks are not counted, because the event is meant to clear the flags and a
+fade may leave the carrier on another rotation. The relock time is the number
+of records from the end of the event (``+event_end``, or ``+event_at`` for
+the step) to the first record from which both flags stay set to the end of
+the run, and 0 when they never cleared.
 
 The BER reference is the closed form Q(sqrt(2 Eb/N0)), evaluated with SciPy
 when the vectors are written. The same cases run on the model alone with
