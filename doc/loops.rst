@@ -354,7 +354,7 @@ Mod         Symbol rate  Rate    Carrier   Step        Fade
 QPSK 10 dB  25 kbaud     +200    +300 Hz   0           159
 QPSK 10 dB  6.25 kbaud   -200    -300 Hz   255         243
 8PSK 16 dB  25 kbaud     +200    -300 Hz   860         93
-8PSK 16 dB  6.25 kbaud   -200    +300 Hz   845         13
+8PSK 16 dB  6.25 kbaud   -200    +300 Hz   845         37
 ==========  ===========  ======  ========  ==========  ==========
 
 The 8PSK step clears the carrier flag within 253 records, and the count then
@@ -362,7 +362,21 @@ runs for 512 records before row 0, whose wide loop relocks within 100 to 210
 records. Without the restart such a channel would stay in the narrowest gear,
 which cannot pull in 300 Hz. The fade is short enough that the 8PSK loop keeps its
 frequency and relocks in the last row before the count wraps. Each test has 4
-channels of 5,000 symbols and takes about 24 s on one core.
+channels of 5,000 symbols and runs in about 9 s on one core.
+
+**Burst after silence.** After silence the AGC gain has risen far above its
+settled value, and the first records of a burst leave the AGC several times
+too large. The timing lock metric scales with the amplitude, so it could
+cross its set level before the timing loop had converged and clear once the
+gain had settled. The timing detector now holds its metric and flag in a
+record with an interpolant part beyond twice the AGC output level (Symbol
+Engine section, Lock Detectors). The test ``burst_after_silence`` runs 8 QPSK
+channels (25 and 6.25 kbaud, the four offset pairs) whose first 64 symbols
+carry only noise 30 dB below the burst, with a lock limit of 364 records from
+the restart. On the RTL no timing flag clears after it was first set, and the
+channels lock at records 149 to 302. Without the hold, the model clears the
+timing flag after its first set in 13 of 24 such channels (the 8 of the test
+and 16 more with other seeds), in runs outside the make targets.
 
 **Carrier offset at 300 symbols.** The model ran the 12 cases of 8PSK at
 10 dB (both rate offsets, both carrier signs, the three rate columns) at
@@ -464,8 +478,8 @@ Command                                            Result
 The loop tests are ``lock_qpsk_10``, ``lock_qpsk_16``, ``lock_8psk_10``,
 ``lock_8psk_10_long``, ``lock_8psk_16``, ``lock_bpsk``, ``lock_pi4qpsk``,
 ``lock_dqpsk``, ``no_lock_noise``, ``no_lock_8psk_as_qpsk``,
-``no_lock_qpsk_as_8psk``, ``relock_step``, ``relock_fade``, ``ber`` and
-``ber_curve``, as described in the Test
+``no_lock_qpsk_as_8psk``, ``burst_after_silence``, ``relock_step``,
+``relock_fade``, ``ber`` and ``ber_curve``, as described in the Test
 Plan, Loop Tests. Other
 loop settings are given to the model as ``--config FIELD=VALUE``, for example
 ``python3 dv/model/loops.py --config pll_kp_shift=3``.

@@ -508,6 +508,18 @@ With ``L = timing_lock_threshold``, the flag is then set when
 ``tmetric >= L`` and cleared when ``tmetric < L - (L >> 2)``, and otherwise
 kept.
 
+A record in which any part of ``q`` or ``ymid`` has a magnitude of
+``TIMING_RANGE`` (2^14, twice the AGC output level) or more, or of
+``2 * TIMING_RANGE`` or more for BPSK (``m`` of 1), updates neither
+``tmetric`` nor the flag, except that a threshold of 0 still clears the flag.
+BPSK carries its power in one part, whose peaks pass 2^14 in about one record
+in ten at 10 dB.
+After silence the AGC gain has risen far above its settled value, and the
+first records of a burst then leave the AGC several times too large. The
+metric scales with the amplitude, so without the hold it can cross its set
+level before the timing loop has converged and fall back once the gain has
+settled, which is a false timing lock.
+
 **Carrier lock.** The metric is the mean of a triangle cosine of the folded
 angle, which is 16,384 for a symbol on a constellation point and falls
 linearly to -16,384 at the midpoint between two points:
@@ -627,7 +639,8 @@ Field                       Reset       Effect
 
 The package constants used above are ``AGC_W`` (18), ``GAIN_W`` (22),
 ``ANGLE_W`` (16), ``CORDIC_STEPS`` (12), ``LOCK_METRIC_SHIFT`` (5),
-``LOCK_DWELL`` (64) and ``ACQUIRE_W`` (12), with the gear tables of section 7.
+``LOCK_DWELL`` (64), ``TIMING_RANGE`` (2^14), ``ACQUIRE_W`` (12) and
+``REACQUIRE_COUNT`` (512), with the gear tables of section 7.
 
 12 Pipeline
 ===========

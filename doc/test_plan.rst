@@ -344,6 +344,9 @@ Test                      Cases
                           24 cases
 ``no_lock_qpsk_as_8psk``  QPSK signal with 8PSK configured, 10 and 16 dB,
                           24 cases
+``burst_after_silence``   QPSK at 30 dB after 64 symbols of noise only, 25 and
+                          6.25 kbaud by 4 offsets, lock within 364 records and
+                          no clear of the timing flag after its first set
 ``relock_step``           QPSK at 10 dB and 8PSK at 16 dB, 25 and 6.25 kbaud,
                           a carrier step of +300 Hz at symbol 3,700, 4 cases
                           of 5,000 symbols

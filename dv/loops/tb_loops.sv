@@ -50,6 +50,8 @@ module tb_loops;
     int    first_lock;
     int    held_from;
     int    drops;
+    bit    timing;
+    int    timing_drops;
     int    bits;
     int    bit_errors;
     bit    locked;
@@ -109,7 +111,8 @@ module tb_loops;
     while ($fscanf(handle, "channel %d %d %d %f %f %f %s\n", a, b, c, esn0, theory, theory_ser,
                    name) == 7) begin
       entry = '{name: name, modulation: b, negative: bit'(c), esn0: esn0, theory: theory,
-                theory_ser: theory_ser, records: 0, first_lock: -1, held_from: 0, drops: 0, bits: 0,
+                theory_ser: theory_ser, records: 0, first_lock: -1, held_from: 0, drops: 0, timing: 1'b0,
+                timing_drops: 0, bits: 0,
                 bit_errors: 0, locked: 1'b0, carrier_records: 0, blocks: 0, slips: 0,
                 false_blocks: 0, block_errors: 0, block_bit_errors: 0, delay: -1,
                 rotation: -1};
@@ -395,6 +398,8 @@ module tb_loops;
         end
         if (channels[channel].locked && !both) channels[channel].drops++;
         if (!both) channels[channel].held_from = channels[channel].records + 1;
+        if (channels[channel].timing && !record.flags.timing_lock) channels[channel].timing_drops++;
+        channels[channel].timing = record.flags.timing_lock;
         channels[channel].locked = both;
         if (record.flags.carrier_lock) channels[channel].carrier_records++;
         if (channels[channel].first_lock >= 0 && !channels[channel].negative) begin
@@ -426,25 +431,27 @@ module tb_loops;
     end
   end
 
-  // A lock test misses on a late lock, a dropped flag, a slip or a false lock
-  task automatic report_lock();
+  // A lock test misses on a late lock, a dropped flag, a slip or a false lock,
+  // and a burst test also on a timing flag that clears after it was first set
+  task automatic report_lock(bit burst = 1'b0);
     int  missed = 0;
     int  latest = -1;
     real ser;
     bit  miss;
 
-    $display("%-44s %5s %5s %5s %5s %6s %9s %9s %7s  %s", "channel", "lock", "drops", "slips",
-             "false", "blocks", "SER", "theory", "BER", "result");
+    $display("%-44s %5s %5s %5s %5s %6s %9s %9s %7s %6s  %s", "channel", "lock", "drops",
+             "slips", "false", "blocks", "SER", "theory", "BER", "timing", "result");
     foreach (channel_order[k]) begin
       channel_t entry = channels[channel_order[k]];
       ser  = entry.blocks > 0 ? real'(entry.block_errors) / real'(BLOCK * entry.blocks) : 0.0;
       miss = entry.first_lock < 0 || entry.first_lock > lock_target || entry.drops > 0 ||
-             entry.slips > 0 || entry.false_blocks > 0 || entry.blocks == 0;
-      $display("%-44s %5d %5d %5d %5d %6d %9.2e %9.2e %7.1e  %s", entry.name, entry.first_lock,
+             entry.slips > 0 || entry.false_blocks > 0 || entry.blocks == 0 ||
+             (burst && entry.timing_drops > 0);
+      $display("%-44s %5d %5d %5d %5d %6d %9.2e %9.2e %7.1e %6d  %s", entry.name, entry.first_lock,
                entry.drops, entry.slips, entry.false_blocks, entry.blocks, ser, entry.theory_ser,
                entry.blocks > 0 ? real'(entry.block_bit_errors) /
                real'(BLOCK * entry.blocks * $clog2(points(entry.modulation))) : 0.0,
-               miss ? "miss" : "pass");
+               entry.timing_drops, miss ? "miss" : "pass");
       if (miss) missed++;
       if (entry.first_lock < 0) latest = 1 << 30;
       else if (entry.first_lock > latest) latest = entry.first_lock;
@@ -510,6 +517,10 @@ module tb_loops;
 
     if (test_name.substr(0, 4) == "lock_") begin
       report_lock();
+      return;
+    end
+    if (test_name.substr(0, 5) == "burst_") begin
+      report_lock(1'b1);
       return;
     end
     if (test_name.substr(0, 6) == "relock_") begin

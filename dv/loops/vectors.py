@@ -54,6 +54,7 @@ TESTS = {
     "no_lock_noise":        lambda: loops.noise_cases(),
     "no_lock_8psk_as_qpsk": lambda: wrong_mod(QPSK),
     "no_lock_qpsk_as_8psk": lambda: wrong_mod(PSK8),
+    "burst_after_silence":  lambda: loops.burst_cases(),
     "relock_step":          lambda: loops.relock_cases("step"),
     "relock_fade":          lambda: loops.relock_cases("fade"),
     "ber":                  lambda: loops.ber_cases([BER_ESN0], 2500, repeats=16, seed=2000),

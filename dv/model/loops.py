@@ -40,6 +40,7 @@ STEP_HZ     = 300
 EVENT_AT    = 3700
 FADE_SPAN   = 256
 RELOCK_SPAN = 5000
+SILENCE     = 64
 QPSK_BITS   = np.array([0b00, 0b01, 0b11, 0b10])
 QUADRANT    = np.array([0, 1, 3, 2])
 
@@ -486,6 +487,19 @@ def relock_cases(event, symbols=RELOCK_SPAN, seed=1500):
             cases.append(Case(name, mod, baud, halfbands, esn0, ppm, carrier, symbols,
                               seed + len(cases), channel=900 + len(cases), event=event,
                               event_at=EVENT_AT, fade=FADE_SPAN if event == "fade" else 0))
+    return cases
+
+
+def burst_cases(symbols=800, seed=1600):
+    """QPSK bursts after 64 symbols in which only noise 30 dB below the burst arrives."""
+    cases = []
+    for repeat in range(4):
+        for rate_name, baud, halfbands in (SETTINGS[0], SETTINGS[2]):
+            ppm, carrier = OFFSETS[repeat]
+            name = case_name(symbol.MOD_QPSK, rate_name, halfbands, 30.0, ppm, carrier)
+            cases.append(Case(f"{name}_burst_{repeat}", symbol.MOD_QPSK, baud, halfbands, 30.0,
+                              ppm, carrier, symbols, seed + len(cases), channel=950 + len(cases),
+                              event="fade", event_at=0, fade=SILENCE))
     return cases
 
 

@@ -595,6 +595,7 @@ module gdc_carrier
     .symbol_slot           (symbol_slot),
     .symbol                (symbol),
     .middle                (symbol_middle),
+    .symbol_single         (symbol_mode.order == ORDER_TWO),
     .fold_valid            (valid_at[42]),
     .fold_slot             (carry_at[42].slot),
     .fold_eight            (carry_at[42].mode.order == ORDER_EIGHT),

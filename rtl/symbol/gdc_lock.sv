@@ -16,6 +16,7 @@ module gdc_lock
   input  slot_t                              symbol_slot,
   input  agc_sample_t                        symbol,
   input  agc_sample_t                        middle,
+  input  logic                               symbol_single,
 
   // Folded angle of the derotated symbol
   input  logic                               fold_valid,
@@ -51,6 +52,7 @@ module gdc_lock
   localparam int LEVEL_W       = LOCK_METRIC_W + 2;
   localparam int GAP_W         = LOCK_METRIC_W + 1;
   localparam int TIMING_SHIFT  = 6;
+  localparam int TIMING_RANGE  = 1 << 14;
 
   // The timing rounding sum takes one more bit than its gap, which never
   // comes near its range
@@ -123,8 +125,14 @@ module gdc_lock
   logic [MAGNITUDE_W-1:0]             on_im_1;
   logic [MAGNITUDE_W-1:0]             mid_re_1;
   logic [MAGNITUDE_W-1:0]             mid_im_1;
+  logic [MAGNITUDE_W-1:0]             range_1;
   logic                               timing_valid_2;
   slot_t                              timing_slot_2;
+  logic                               in_range_2;
+  logic                               in_range_3;
+  logic                               in_range_4;
+  logic                               in_range_5;
+  logic                               in_range_6;
   logic [NORM_W-1:0]                  on_norm_2;
   logic [NORM_W-1:0]                  mid_norm_2;
   logic                               timing_valid_3;
@@ -171,7 +179,14 @@ module gdc_lock
     on_im_1       <= magnitude(symbol.im);
     mid_re_1      <= magnitude(middle.re);
     mid_im_1      <= magnitude(middle.im);
+    range_1       <= symbol_single ? MAGNITUDE_W'(2 * TIMING_RANGE) : MAGNITUDE_W'(TIMING_RANGE);
     timing_slot_2 <= timing_slot_1;
+    in_range_2    <= (on_re_1 < range_1) && (on_im_1 < range_1) && (mid_re_1 < range_1) &&
+                     (mid_im_1 < range_1);
+    in_range_3    <= in_range_2;
+    in_range_4    <= in_range_3;
+    in_range_5    <= in_range_4;
+    in_range_6    <= in_range_5;
     on_norm_2     <= NORM_W'(on_re_1) + NORM_W'(on_im_1);
     mid_norm_2    <= NORM_W'(mid_re_1) + NORM_W'(mid_im_1);
     timing_slot_3 <= timing_slot_2;
@@ -268,8 +283,11 @@ module gdc_lock
   // State writes
   // ===========================================================================
 
+  // A record with an interpolant part of twice the AGC output level or more,
+  // four times for BPSK, leaves the timing metric and flag alone, which keeps
+  // an AGC that is still settling on a burst from setting the flag
   always_ff @(posedge clk) begin
-    if (timing_valid_5) begin
+    if (timing_valid_5 && in_range_5) begin
       timing_metric[timing_slot_5] <= timing_next;
     end
     if (carrier_valid_3) begin
@@ -308,6 +326,8 @@ module gdc_lock
       if (timing_valid_6) begin
         if (!timing_enable) begin
           timing_flag[timing_slot_6] <= 1'b0;
+        end else if (!in_range_6) begin
+          timing_flag[timing_slot_6] <= timing_flag[timing_slot_6];
         end else if (THRESHOLD_W'(timing_next_6) >= timing_set) begin
           timing_flag[timing_slot_6] <= 1'b1;
         end else if (THRESHOLD_W'(timing_next_6) < timing_clear) begin

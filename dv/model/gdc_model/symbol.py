@@ -17,7 +17,8 @@ MOD_8PSK    = 2
 MOD_PI4QPSK = 3
 MOD_DQPSK   = 4
 
-TMETRIC_W = 20
+TMETRIC_W    = 20
+TIMING_RANGE = 1 << 14
 
 # Folded-angle carrier loop
 ANGLE_W           = 16
@@ -463,12 +464,17 @@ def _on_time(state, q, channel, overload, cfg, p, mod):
     state.skip_seen = 0
     state.stuff_seen = 0
 
-    # Timing lock
-    timing = abs(q[0]) + abs(q[1]) - abs(state.ymid[0]) - abs(state.ymid[1])
-    state.tmetric += rq(timing - state.tmetric, 6, TMETRIC_W)
+    # Timing lock, held while an interpolant is beyond the AGC's range, which
+    # BPSK reaches in one part at twice the level of the other modulations
     level = cfg.timing_lock_threshold
-    state.timing_lock = hysteresis(state.timing_lock, state.tmetric >= level,
-                                   state.tmetric < level - (level >> 2), level)
+    timing_range = TIMING_RANGE << 1 if exponent == 1 else TIMING_RANGE
+    if max(abs(part) for part in q + state.ymid) < timing_range:
+        timing = abs(q[0]) + abs(q[1]) - abs(state.ymid[0]) - abs(state.ymid[1])
+        state.tmetric += rq(timing - state.tmetric, 6, TMETRIC_W)
+        state.timing_lock = hysteresis(state.timing_lock, state.tmetric >= level,
+                                       state.tmetric < level - (level >> 2), level)
+    elif level == 0:
+        state.timing_lock = 0
 
     # Carrier lock with dwell, held off in a gear without integral term
     cosine = QUARTER_TURN - abs(psi)

@@ -84,7 +84,11 @@ for which the requirements set no lock time, lock within 300 symbols in 11
 and 10 of their 12 cases at 10 dB. Lock times and BER are measured on the
 symbol engine's own testbench. Noise-only channels and channels read with the
 wrong modulation set no lock in 2,000 symbols (`loops/no_lock_noise`,
-`loops/no_lock_8psk_as_qpsk`).
+`loops/no_lock_8psk_as_qpsk`). A channel whose carrier lock flag stays clear
+for 512 records after a lock held past record 3,584 starts its acquisition
+again. After a +300 Hz carrier step QPSK at 10 dB relocks within 255 records
+and 8PSK at 16 dB within 860, and after 256 symbols of fade within 243 and 93
+(`loops/relock_step`, `loops/relock_fade`).
 
 ## Sign-off
 
@@ -131,10 +135,12 @@ not fail CI.
   5,000 symbols 7 of the 12 cases lock (symbols 2,073 to 3,296), 3 of them
   without a drop or slip, and 5 never lock (`loops/lock_8psk_10_long`). At
   this level the cross-product frequency estimate needs about 7,900 symbols
-  for 1 degree per symbol RMS.
-- The 8PSK gear schedule runs once from each restart, so a carrier lost after
-  symbol 3,392 is acquired again only in the narrowest gear (found by
-  reasoning, no test).
+  for 1 degree per symbol RMS. On the model a spectral FLL on the channel's
+  bin window locks at most 1 of the 12 cases within 300 symbols, a search
+  over 15 frequency hypotheses 2, and a narrow loop started on the true
+  frequency only 4, because timing lock also comes late and the lock metric
+  stands little above its set level (`python3 dv/model/acquisition_study.py`).
+  Neither candidate is built.
 - pi/4-QPSK at 10 dB locks at symbol 455 in one case, and DQPSK at 10 dB at
   symbols 307 and 365 in two 6.25 kbaud cases, because the timing loop locks
   late there (`loops/lock_pi4qpsk`, `loops/lock_dqpsk`, `make test`).
@@ -255,8 +261,12 @@ figure and the make target that measured it, or the reason it has none.
   rest of the RTL, every transmitter file at 90.0% or more of its lines and
   branches (`make coverage`).
 - The loopback test fails its own stricter check that no lock flag clears
-  after lock: QPSK channel 21 clears its timing lock once, with no symbol
-  error (`tx_loopback/loopback_all`, `make test`, in `dv/known_issues.txt`).
+  after lock: by the receiver model of the bench, QPSK channel 21 sets timing
+  lock at record 204 and clears it once at record 248, with no symbol error,
+  because its timing lock metric sits near its set level
+  (`tx_loopback/loopback_all`, `make test`, in `dv/known_issues.txt`). The
+  false timing lock that it set earlier, while the AGC settled after the
+  silence before the burst, is removed (`loops/burst_after_silence`).
 - Only the scenarios above run at the top level. Commits that move channels
   under traffic, disable and re-enable of a sub-band's last channel, forced
   block drops, late and stale records across a restart, bursts ending and
