@@ -136,6 +136,13 @@ memory of the scheduler is split into banks of two macro rows with request
 registers of their own (Channel Scheduler and Context Manager, section 8.1),
 so no context net drives more than four macros.
 
+The Gardner product now takes two clocks, the products of the upper ten and
+lower nine bits of the gap and then their sum (Symbol Engine section,
+Pipeline). The loop's delay allows it with no change to the model, because the
+timing filter output is now written at clock 27 and first read by the NCO at
+clock 33, as before. The figures of this section were measured before that
+change and have not been measured again.
+
 The bare netlist still misses the clock in seven instances. The table gives
 the worst bare slack of each instance below 0 ps. Each is a product or a sum
 in a datapath, where an operand or a valid register drives tens of

@@ -655,8 +655,8 @@ Path                              Read    Written  Next use
 ================================  ======  =======  ==============================================
 AGC gain ``G``                    3       11       Step ``k + 1``, clock 19
 NCO ``eta``, ``hold``             1       3        Step ``k + 1``, clocks 16 and 17
-Timing filter ``v``               1       26       Step ``k + 2``, clock 33 (not step ``k + 1``)
-``integ``, ``ymid``, ``yprev``    19, 25  19, 25   Next interpolant, 16 clocks later or more
+Timing filter ``v``               1       27       Step ``k + 2``, clock 33 (not step ``k + 1``)
+``integ``, ``ymid``, ``yprev``    19, 26  19, 26   Next interpolant, 16 clocks later or more
 Carrier ``theta``                 19, 49  49       Next on-time interpolant, clock 51 or later
 Carrier ``freq``                  19, 47  48       Next on-time interpolant, clock 51 or later
 Record count ``acquire``          19      20       Next on-time interpolant
@@ -679,7 +679,8 @@ terms are ready at clock 44 and the FLL term at clock 46, the sum of the
 frequency terms at clock 47, and the frequency before the wrap at clock 48. The
 carrier metric is updated at clock 45 and the flag at clock 47. The soft
 symbol is ready at clock 33. Every stage holds one multiply or one add, except
-the phase update, which adds ``freq`` and the proportional term to ``theta`` in
+the Gardner product, which takes clocks 21 and 22 as the products of the upper
+ten and lower nine bits of the gap and their sum, and the phase update, which adds ``freq`` and the proportional term to ``theta`` in
 one 24-bit stage as in the earlier release. The last write lands at clock 49,
 so a slot waits four visits after its last step before its context is stored.
 

@@ -43,6 +43,8 @@ module gdc_timing
   localparam int MU_PROD_W  = ETA_HIGH_W + RECIP_W;
   localparam int GAP_W      = AGC_W + 1;
   localparam int TED_W      = 2 * AGC_W + 2;
+  localparam int LOWER_W    = 9;
+  localparam int PARTIAL_W  = AGC_W + GAP_W - LOWER_W + 1;
   localparam int ERROR_W    = 24;
   localparam int TED_SHIFT  = 4;
   localparam int SHIFT_W    = 8;
@@ -433,45 +435,60 @@ module gdc_timing
     middle_20 <= middle[slot_19];
   end
 
-  logic                    detect_21;
-  slot_t                   slot_21;
-  logic signed [TED_W-1:0] term_re_21;
-  logic signed [TED_W-1:0] term_im_21;
-  logic                    detect_22;
-  slot_t                   slot_22;
-  logic signed [TED_W-1:0] detector_22;
-  logic                    detect_23;
-  slot_t                   slot_23;
-  logic signed [ERROR_W-1:0] error_23;
-  logic signed [TED_W-1:0] detector_rounded;
+  logic                        detect_21;
+  slot_t                       slot_21;
+  logic signed [PARTIAL_W-1:0] upper_re_21;
+  logic signed [PARTIAL_W-1:0] lower_re_21;
+  logic signed [PARTIAL_W-1:0] upper_im_21;
+  logic signed [PARTIAL_W-1:0] lower_im_21;
+  logic                        detect_22;
+  slot_t                       slot_22;
+  logic signed [TED_W-1:0]     term_re_22;
+  logic signed [TED_W-1:0]     term_im_22;
+  logic                        detect_23;
+  slot_t                       slot_23;
+  logic signed [TED_W-1:0]     detector_23;
+  logic                        detect_24;
+  slot_t                       slot_24;
+  logic signed [ERROR_W-1:0]   error_24;
+  logic signed [TED_W-1:0]     detector_rounded;
 
-  assign detector_rounded = (detector_22 + TED_W'(1 << (TED_SHIFT - 1))) >>> TED_SHIFT;
+  assign detector_rounded = (detector_23 + TED_W'(1 << (TED_SHIFT - 1))) >>> TED_SHIFT;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       detect_21 <= 1'b0;
       detect_22 <= 1'b0;
       detect_23 <= 1'b0;
+      detect_24 <= 1'b0;
     end else begin
       detect_21 <= detect_20;
       detect_22 <= detect_21;
       detect_23 <= detect_22;
+      detect_24 <= detect_23;
     end
   end
 
+  // The product takes two clocks, as a signed upper and an unsigned lower
+  // part of the gap
   always_ff @(posedge clk) begin
     slot_21     <= slot_20;
-    term_re_21  <= TED_W'(middle_20.re) * TED_W'(gap_re_20);
-    term_im_21  <= TED_W'(middle_20.im) * TED_W'(gap_im_20);
+    upper_re_21 <= PARTIAL_W'(middle_20.re) * PARTIAL_W'(gap_re_20 >>> LOWER_W);
+    lower_re_21 <= PARTIAL_W'(middle_20.re) * $signed(PARTIAL_W'(gap_re_20[LOWER_W-1:0]));
+    upper_im_21 <= PARTIAL_W'(middle_20.im) * PARTIAL_W'(gap_im_20 >>> LOWER_W);
+    lower_im_21 <= PARTIAL_W'(middle_20.im) * $signed(PARTIAL_W'(gap_im_20[LOWER_W-1:0]));
     slot_22     <= slot_21;
-    detector_22 <= term_re_21 + term_im_21;
+    term_re_22  <= (TED_W'(upper_re_21) <<< LOWER_W) + TED_W'(lower_re_21);
+    term_im_22  <= (TED_W'(upper_im_21) <<< LOWER_W) + TED_W'(lower_im_21);
     slot_23     <= slot_22;
+    detector_23 <= term_re_22 + term_im_22;
+    slot_24     <= slot_23;
     if (detector_rounded > TED_W'((1 << (ERROR_W - 1)) - 1)) begin
-      error_23 <= ERROR_W'((1 << (ERROR_W - 1)) - 1);
+      error_24 <= ERROR_W'((1 << (ERROR_W - 1)) - 1);
     end else if (detector_rounded < -TED_W'(1 << (ERROR_W - 1))) begin
-      error_23 <= ERROR_W'(-(1 << (ERROR_W - 1)));
+      error_24 <= ERROR_W'(-(1 << (ERROR_W - 1)));
     end else begin
-      error_23 <= detector_rounded[ERROR_W-1:0];
+      error_24 <= detector_rounded[ERROR_W-1:0];
     end
   end
 
@@ -479,64 +496,65 @@ module gdc_timing
   // Proportional-integral filter
   // ===========================================================================
 
-  logic                       detect_24;
-  slot_t                      slot_24;
-  logic signed [ERROR_W:0]    half_integral_24;
-  logic signed [ERROR_W:0]    half_proportional_24;
-  logic                       round_integral_24;
-  logic                       round_proportional_24;
   logic                       detect_25;
   slot_t                      slot_25;
-  logic signed [TIMING_W-1:0] integral_term_25;
-  logic signed [TIMING_W-1:0] proportional_term_25;
+  logic signed [ERROR_W:0]    half_integral_25;
+  logic signed [ERROR_W:0]    half_proportional_25;
+  logic                       round_integral_25;
+  logic                       round_proportional_25;
   logic                       detect_26;
   slot_t                      slot_26;
-  logic signed [TIMING_W-1:0] integral_26;
-  logic signed [TIMING_W-1:0] proportional_26;
+  logic signed [TIMING_W-1:0] integral_term_26;
+  logic signed [TIMING_W-1:0] proportional_term_26;
+  logic                       detect_27;
+  slot_t                      slot_27;
+  logic signed [TIMING_W-1:0] integral_27;
+  logic signed [TIMING_W-1:0] proportional_27;
   logic signed [TIMING_W-1:0] next_integral;
   logic signed [TIMING_W-1:0] next_control;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      detect_24 <= 1'b0;
       detect_25 <= 1'b0;
       detect_26 <= 1'b0;
+      detect_27 <= 1'b0;
     end else begin
-      detect_24 <= detect_23;
       detect_25 <= detect_24;
       detect_26 <= detect_25;
+      detect_27 <= detect_26;
     end
   end
 
   always_ff @(posedge clk) begin
-    slot_24               <= slot_23;
-    half_integral_24      <= half_shift(error_23, ki_shift);
-    half_proportional_24  <= half_shift(error_23, kp_shift);
-    round_integral_24     <= (ki_shift != '0);
-    round_proportional_24 <= (kp_shift != '0);
     slot_25               <= slot_24;
-    integral_term_25      <= saturate_timing((ERROR_W + 2)'(
-        (half_integral_24 + $signed((ERROR_W + 1)'(round_integral_24))) >>> 1));
-    proportional_term_25  <= saturate_timing((ERROR_W + 2)'(
-        (half_proportional_24 + $signed((ERROR_W + 1)'(round_proportional_24))) >>> 1));
+    half_integral_25      <= half_shift(error_24, ki_shift);
+    half_proportional_25  <= half_shift(error_24, kp_shift);
+    round_integral_25     <= (ki_shift != '0);
+    round_proportional_25 <= (kp_shift != '0);
     slot_26               <= slot_25;
-    integral_26           <= next_integral;
-    proportional_26       <= proportional_term_25;
+    integral_term_26      <= saturate_timing((ERROR_W + 2)'(
+        (half_integral_25 + $signed((ERROR_W + 1)'(round_integral_25))) >>> 1));
+    proportional_term_26  <= saturate_timing((ERROR_W + 2)'(
+        (half_proportional_25 + $signed((ERROR_W + 1)'(round_proportional_25))) >>> 1));
+    slot_27               <= slot_26;
+    integral_27           <= next_integral;
+    proportional_27       <= proportional_term_26;
   end
 
-  assign next_integral = saturate_timing((ERROR_W + 2)'(integral[slot_25]) +
-                                         (ERROR_W + 2)'(integral_term_25));
-  assign next_control  = saturate_timing((ERROR_W + 2)'(integral_26) +
-                                         (ERROR_W + 2)'(proportional_26));
+  assign next_integral = saturate_timing((ERROR_W + 2)'(integral[slot_26]) +
+                                         (ERROR_W + 2)'(integral_term_26));
+  assign next_control  = saturate_timing((ERROR_W + 2)'(integral_27) +
+                                         (ERROR_W + 2)'(proportional_27));
 
-  // The output is written at clock 26, after the next step's NCO read at clock
-  // 17, so the NCO sees it two steps after its interpolant
+  // The output is written at clock 27, after the next step's NCO read at clock
+  // 17 and before the one after it at clock 33, so the NCO sees it two steps
+  // after its interpolant
   always_ff @(posedge clk) begin
-    if (detect_25) begin
-      integral[slot_25] <= next_integral;
-    end
     if (detect_26) begin
-      control[slot_26] <= next_control;
+      integral[slot_26] <= next_integral;
+    end
+    if (detect_27) begin
+      control[slot_27] <= next_control;
     end
     if (load_valid) begin
       integral[load_slot] <= load_state.integral;
