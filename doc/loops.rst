@@ -122,8 +122,9 @@ True frequency, narrow gear            4         7
 
 Neither candidate comes near the bound, and the bound itself misses five of
 the 12 cases. Timing lock alone comes after record 100 in four cases and not
-within 400 records in the 25 kbaud case at +200 ppm and -300 Hz, and a carrier held on the true frequency needs the dwell of a metric
-that stands little above its set level. The hypothesis search would also need
+within 400 records in the 25 kbaud case at +200 ppm and -300 Hz, and a carrier
+held on the true frequency needs the dwell of a metric that stands little
+above its set level. The hypothesis search would also need
 15 derotations, angles and loop updates per record, which the carrier loop's
 one update per visit does not allow. Neither design is built, and the
 cross-product schedule stays.
@@ -131,18 +132,19 @@ cross-product schedule stays.
 **Lock statistic.** The folded cosine of a held 8PSK carrier at 10 dB has a
 mean of about 0.29 of its spread per symbol, so a metric that separates a held
 carrier from noise by 5 of its RMS needs about 300 symbols, the whole target.
-The faster detector of the table let 2 of 48 noise channels set the flag in
-2,000 symbols. A slow metric (shift 8, set level 1,536) in rows 3 to 6 locked 8
-of the 12 cases of ``lock_8psk_10_long`` against 7, but let 4 of 24 noise
-channels set the flag in 5,000 symbols and locked one case falsely, because
-the metric carried from rows 1 and 2 starts above the set level. The present
-detector is kept.
+In runs of the model outside the make targets, the faster detector of the
+table let 2 of 48 noise channels set the flag in 2,000 symbols. A slow metric
+(shift 8, set level 1,536) in rows 3 to 6 locked 8 of the 12 cases of
+``lock_8psk_10_long`` against 7, but let 4 of 24 noise channels set the flag
+in 5,000 symbols and locked one case falsely, because the metric carried from
+rows 1 and 2 starts above the set level. The present detector is kept.
 
 **Acquisition schedule.** The gear steps by the count of symbols since the
 restart, and the carrier lock flag selects the tracking gear. The count stops
 at 3,584 while the flag is set and wraps to 0 at 4,096 while it is clear, so a
-lost lock starts the schedule again (section 3, Relock after a lost lock). The steps for 8PSK, with the loop settings at their reset
-values, are listed below.
+lost lock starts the schedule again (section 3, Relock after a lost lock). The
+steps for 8PSK, with the loop settings at their reset values, are listed
+below.
 
 =======  ==============  =========  =========  ================  =============
 Row      First symbol    kp shift   ki shift   FLL               Tracking
@@ -360,15 +362,15 @@ QPSK 10 dB  6.25 kbaud   -200    -300 Hz   255         243
 The 8PSK step clears the carrier flag within 253 records, and the count then
 runs for 512 records before row 0, whose wide loop relocks within 100 to 210
 records. Without the restart such a channel would stay in the narrowest gear,
-which cannot pull in 300 Hz. The fade is short enough that the 8PSK loop keeps its
-frequency and relocks in the last row before the count wraps. Each test has 4
+which cannot pull in 300 Hz. The fade is short enough that the 8PSK loop
+keeps its frequency and relocks in the last row before the count wraps. Each test has 4
 channels of 5,000 symbols and runs in about 9 s on one core.
 
 **Burst after silence.** After silence the AGC gain has risen far above its
 settled value, and the first records of a burst leave the AGC several times
 too large. The timing lock metric scales with the amplitude, so it could
 cross its set level before the timing loop had converged and clear once the
-gain had settled. The timing detector now holds its metric and flag in a
+gain had settled. The timing detector therefore holds its metric and flag in a
 record with an interpolant part beyond twice the AGC output level (Symbol
 Engine section, Lock Detectors). The test ``burst_after_silence`` runs 8 QPSK
 channels (25 and 6.25 kbaud, the four offset pairs) whose first 64 symbols
