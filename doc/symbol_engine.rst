@@ -132,7 +132,7 @@ Field                Bits     Format      Restart      Meaning
 ``psiprev``          16       signed      0            Folded angle of the previous record
 ``lmetric``          16       signed      0            Carrier lock metric
 ``dwell``            6        unsigned    0            Records counted against the carrier lock flag
-``acquire``          12       unsigned    0            Records since restart, saturating at 4,095
+``acquire``          12       unsigned    0            Schedule count (section 7)
 ``timing_lock``      1                    0            Timing lock flag
 ``carrier_lock``     1                    0            Carrier lock flag
 ===================  =======  ==========  ===========  ============================================
@@ -319,14 +319,25 @@ loop that starts on the other parity locks 45 degrees away, on the same
 constellation, and the differential outputs are unaffected.
 
 **Gear shift.** Every record runs in a gear, chosen from the table of its
-order ``m`` below by ``acquire``, the number of records since the restart, as
-it stands before the record's own count. The row is the last of the order
-whose first record is at most ``acquire``. After the row is chosen,
+order ``m`` below by ``acquire``, the record count of the schedule, as it
+stands before the record's own count. The row is the last of the order whose
+first record is at most ``acquire``. After the row is chosen, with
+``carrier_lock`` the flag as it stands before the record's own lock update,
 
-``acquire <- min(acquire + 1, 4095)``
+``acquire <- min(acquire + 1, ACQUIRE_HELD)`` while ``carrier_lock`` is 1
 
-Every record counts, whatever the flag. A loop whose flag clears therefore
-runs in the gear of its count and does not start the schedule again.
+``acquire <- (acquire + 1) mod 4096`` while ``carrier_lock`` is 0
+
+where ``ACQUIRE_HELD`` = 4096 - ``REACQUIRE_COUNT`` = 3,584 and
+``REACQUIRE_COUNT`` is 512. A restart sets ``acquire`` to 0.
+
+The count therefore stops at record 3,584 of a held lock, and a channel whose
+carrier lock flag then stays clear for 512 records wraps to 0 and starts the
+schedule again at row 0, in every modulation. A flag that clears before
+record 3,584 leaves the schedule running on its count, which wraps to 0 at
+record 4,096, and a channel that never locks starts its schedule again every
+4,096 records. A flag that is set again before the wrap brings the count back
+to 3,584 at most, which is still the last row of every order.
 
 While ``carrier_lock`` is 0 the record runs in the acquisition gear of the
 row, and while it is 1 in the tracking gear of the row, where
@@ -497,6 +508,18 @@ With ``L = timing_lock_threshold``, the flag is then set when
 ``tmetric >= L`` and cleared when ``tmetric < L - (L >> 2)``, and otherwise
 kept.
 
+A record in which any part of ``q`` or ``ymid`` has a magnitude of
+``TIMING_RANGE`` (2^14, twice the AGC output level) or more, or of
+``2 * TIMING_RANGE`` or more for BPSK (``m`` of 1), updates neither
+``tmetric`` nor the flag, except that a threshold of 0 still clears the flag.
+BPSK carries its power in one part, whose peaks pass 2^14 in about one record
+in ten at 10 dB.
+After silence the AGC gain has risen far above its settled value, and the
+first records of a burst then leave the AGC several times too large. The
+metric scales with the amplitude, so without the hold it can cross its set
+level before the timing loop has converged and fall back once the gain has
+settled, which is a false timing lock.
+
 **Carrier lock.** The metric is the mean of a triangle cosine of the folded
 angle, which is 16,384 for a symbol on a constellation point and falls
 linearly to -16,384 at the midpoint between two points:
@@ -616,7 +639,8 @@ Field                       Reset       Effect
 
 The package constants used above are ``AGC_W`` (18), ``GAIN_W`` (22),
 ``ANGLE_W`` (16), ``CORDIC_STEPS`` (12), ``LOCK_METRIC_SHIFT`` (5),
-``LOCK_DWELL`` (64) and ``ACQUIRE_W`` (12), with the gear tables of section 7.
+``LOCK_DWELL`` (64), ``TIMING_RANGE`` (2^14), ``ACQUIRE_W`` (12) and
+``REACQUIRE_COUNT`` (512), with the gear tables of section 7.
 
 12 Pipeline
 ===========
@@ -631,8 +655,8 @@ Path                              Read    Written  Next use
 ================================  ======  =======  ==============================================
 AGC gain ``G``                    3       11       Step ``k + 1``, clock 19
 NCO ``eta``, ``hold``             1       3        Step ``k + 1``, clocks 16 and 17
-Timing filter ``v``               1       26       Step ``k + 2``, clock 33 (not step ``k + 1``)
-``integ``, ``ymid``, ``yprev``    19, 25  19, 25   Next interpolant, 16 clocks later or more
+Timing filter ``v``               1       27       Step ``k + 2``, clock 33 (not step ``k + 1``)
+``integ``, ``ymid``, ``yprev``    19, 26  19, 26   Next interpolant, 16 clocks later or more
 Carrier ``theta``                 19, 49  49       Next on-time interpolant, clock 51 or later
 Carrier ``freq``                  19, 47  48       Next on-time interpolant, clock 51 or later
 Record count ``acquire``          19      20       Next on-time interpolant
@@ -655,7 +679,8 @@ terms are ready at clock 44 and the FLL term at clock 46, the sum of the
 frequency terms at clock 47, and the frequency before the wrap at clock 48. The
 carrier metric is updated at clock 45 and the flag at clock 47. The soft
 symbol is ready at clock 33. Every stage holds one multiply or one add, except
-the phase update, which adds ``freq`` and the proportional term to ``theta`` in
+the Gardner product, which takes clocks 21 and 22 as the products of the upper
+ten and lower nine bits of the gap and their sum, and the phase update, which adds ``freq`` and the proportional term to ``theta`` in
 one 24-bit stage as in the earlier release. The last write lands at clock 49,
 so a slot waits four visits after its last step before its context is stored.
 
@@ -712,8 +737,8 @@ wide_shifts           Gain shifts of 255 and a carrier threshold of 1, whose
                       8PSK set level is 0
 zero_shifts           Every gain shift at 0, with inputs from 2^6 to 2^22 RMS
 acquisition_gears     8PSK through every acquisition gear at 10 and 12 dB, past
-                      the saturation of ``acquire`` and a restart after it, 8PSK
-                      locked in the first gear, and QPSK noise past saturation
+                      the wrap of ``acquire`` and a restart after it, 8PSK
+                      locked in the first gear, and QPSK noise past the wrap
 acquisition_settings  8PSK at 10 dB through every gear with ``pll_kp_shift`` 3,
                       ``pll_ki_shift`` 7 and ``fll_shift`` 2
 acquisition_no_fll    8PSK at 10 dB through every gear with ``fll_shift`` 0

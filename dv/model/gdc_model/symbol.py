@@ -17,7 +17,8 @@ MOD_8PSK    = 2
 MOD_PI4QPSK = 3
 MOD_DQPSK   = 4
 
-TMETRIC_W = 20
+TMETRIC_W    = 20
+TIMING_RANGE = 1 << 14
 
 # Folded-angle carrier loop
 ANGLE_W           = 16
@@ -32,6 +33,8 @@ LOCK_DWELL        = 64
 LOOP_TERM_SCALE   = 256
 ACQUIRE_W         = 12
 ACQUIRE_MAX       = (1 << ACQUIRE_W) - 1
+REACQUIRE_COUNT   = 512
+ACQUIRE_HELD      = (1 << ACQUIRE_W) - REACQUIRE_COUNT
 CROSS_SHIFT       = 13
 CROSS_OUT_SHIFT   = 15
 
@@ -270,6 +273,17 @@ def carrier_gear(exponent, acquire, locked, cfg):
     return cfg.pll_kp_shift + kp, ki, detector, cfg.fll_shift + fll
 
 
+def next_acquire(acquire, locked):
+    """Record count after a record, held while locked and wrapping to 0 while not.
+
+    A channel locked past ACQUIRE_HELD whose flag then stays clear for
+    REACQUIRE_COUNT records starts its schedule again at row 0.
+    """
+    if locked:
+        return min(acquire + 1, ACQUIRE_HELD)
+    return (acquire + 1) % (ACQUIRE_MAX + 1)
+
+
 def wrap_frequency(value, limit):
     """((v + F) mod 2F) - F, so that the frequency stays from -F to F - 1."""
     return (value + limit) % (2 * limit) - limit
@@ -425,7 +439,7 @@ def _on_time(state, q, channel, overload, cfg, p, mod):
 
     # Loop filter in the gear of the flag and the record count as they stand
     kp, ki, detector, fll_shift = carrier_gear(exponent, state.acquire, state.carrier_lock, cfg)
-    state.acquire = min(state.acquire + 1, ACQUIRE_MAX)
+    state.acquire = next_acquire(state.acquire, state.carrier_lock)
     integral = 0 if ki is None else loop_term(phase_error, ki)
     fll = 0
     if detector == FLL_FOLDED:
@@ -450,12 +464,17 @@ def _on_time(state, q, channel, overload, cfg, p, mod):
     state.skip_seen = 0
     state.stuff_seen = 0
 
-    # Timing lock
-    timing = abs(q[0]) + abs(q[1]) - abs(state.ymid[0]) - abs(state.ymid[1])
-    state.tmetric += rq(timing - state.tmetric, 6, TMETRIC_W)
+    # Timing lock, held while an interpolant is beyond the AGC's range, which
+    # BPSK reaches in one part at twice the level of the other modulations
     level = cfg.timing_lock_threshold
-    state.timing_lock = hysteresis(state.timing_lock, state.tmetric >= level,
-                                   state.tmetric < level - (level >> 2), level)
+    timing_range = TIMING_RANGE << 1 if exponent == 1 else TIMING_RANGE
+    if max(abs(part) for part in q + state.ymid) < timing_range:
+        timing = abs(q[0]) + abs(q[1]) - abs(state.ymid[0]) - abs(state.ymid[1])
+        state.tmetric += rq(timing - state.tmetric, 6, TMETRIC_W)
+        state.timing_lock = hysteresis(state.timing_lock, state.tmetric >= level,
+                                       state.tmetric < level - (level >> 2), level)
+    elif level == 0:
+        state.timing_lock = 0
 
     # Carrier lock with dwell, held off in a gear without integral term
     cosine = QUARTER_TURN - abs(psi)
