@@ -8,12 +8,12 @@ import os
 import pathlib
 import re
 import shlex
-import subprocess
 import sys
 import threading
-import time
 from concurrent.futures import ThreadPoolExecutor
 from queue import PriorityQueue
+
+import timing
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD_ROOT = pathlib.Path(os.environ.get("GDC_BUILD", ROOT / "build")).resolve()
@@ -42,15 +42,8 @@ def read_tests(unit_dir):
     return tests
 
 
-def run(command, log, timeout, env=None):
-    with open(log, "w") as handle:
-        try:
-            result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=timeout, env=env)
-            return result.returncode
-        except subprocess.TimeoutExpired:
-            handle.write(f"\nwall-clock limit of {timeout} s reached\n")
-            return 124
+def run(command, log, timeout, env=None, piece=None):
+    return timing.run(command, log=log, timeout=timeout, env=env, timing=piece)
 
 
 def unit_build(unit, args):
@@ -71,12 +64,13 @@ def build_c_unit(unit, args):
     where = os.path.relpath(build, ROOT)
     vectors = BUILD_ROOT / unit / "vectors"
     command = [sys.executable, str(ROOT / "dv" / unit / "vectors.py"), "--out", str(vectors)]
-    if run(command, build / "vectors.log", args.build_timeout) != 0:
+    if run(command, build / "vectors.log", args.build_timeout,
+           piece=(args.step, "vectors", unit)) != 0:
         return f"vector generation failed, see {where}/vectors.log"
     (build / "obj").mkdir(exist_ok=True)
     command = C_COMPILE + ["-I", str(ROOT / "include"), "-I", str(vectors),
                            "-o", str(build / "obj" / f"Vtb_{unit}"), str(c_source(unit))]
-    if run(command, build / "compile.log", args.build_timeout) != 0:
+    if run(command, build / "compile.log", args.build_timeout, piece=(args.step, "build", unit)) != 0:
         return f"compile failed, see {where}/compile.log"
     return None
 
@@ -103,8 +97,10 @@ def build_unit(unit, args):
         if vectors.exists():
             env = dict(os.environ, PYTHONPATH=str(ROOT / "dv" / "model"))
             model = [sys.executable, str(vectors), "--out", str(BUILD_ROOT / unit / "vectors")]
-            written = side.submit(run, model, build / "vectors.log", args.build_timeout, env)
-        compiled = run(command, build / "compile.log", args.build_timeout)
+            written = side.submit(run, model, build / "vectors.log", args.build_timeout, env,
+                                  (args.step, "vectors", unit))
+        compiled = run(command, build / "compile.log", args.build_timeout,
+                       piece=(args.step, "build", unit))
         if written and written.result() != 0:
             return f"vector generation failed, see {where}/vectors.log"
     if compiled != 0:
@@ -127,7 +123,7 @@ def run_test(unit, name, seed, extra, args):
     else:
         log = build / f"{name}.log"
         command = [str(build / "obj" / f"Vtb_{unit}")] + plusargs + [f"+verilator+seed+{seed}"]
-    code = run(command, log, args.test_timeout)
+    code = run(command, log, args.test_timeout, piece=(args.step, "test", f"{unit}/{name}"))
     text = log.read_text(errors="replace")
     passed = code == 0 and PASS_PATTERN.format(name=name) in text
 
@@ -157,6 +153,7 @@ def main():
     parser.add_argument("--known", default=str(ROOT / "dv" / "known_issues.txt"))
     parser.add_argument("--results", default=str(BUILD_ROOT / "results" / "test.txt"))
     args = parser.parse_args()
+    args.step = args.tag
     if args.coverage and args.simulator:
         parser.error("--coverage runs in Verilator only")
 
@@ -177,18 +174,9 @@ def main():
     tests = {unit: read_tests(ROOT / "dv" / unit) for unit in units}
     queue = PriorityQueue()
     outcomes = {}
-    timing_file = BUILD_ROOT / "timing" / f"{args.tag}{'-coverage' if args.coverage else ''}.tsv"
-    timing_file.parent.mkdir(parents=True, exist_ok=True)
-    timing_file.write_text("")
-    timing_lock = threading.Lock()
-
-    # Written as each build or test ends, so that a stopped run keeps its times
-    def note_time(unit, name, began):
-        with timing_lock, open(timing_file, "a") as handle:
-            handle.write(f"{unit}\t{name}\t{time.monotonic() - began:.0f}\n")
+    (timing.TIMING_DIR / f"{args.step}.tsv").unlink(missing_ok=True)
 
     def build(position, unit):
-        began = time.monotonic()
         if args.simulator:
             problem = "a C program has no four-state run" if c_source(unit) else \
                 None if (BUILD_ROOT / unit / "vectors").exists() or \
@@ -199,7 +187,6 @@ def main():
                 problem = build_unit(unit, args)
             except Exception as error:  # a build that cannot run fails its tests
                 problem = f"build could not run: {error}"
-            note_time(unit, "build", began)
         for number, (name, seed, extra) in enumerate(tests[unit]):
             queue.put((position, number, (unit, name, seed, extra, problem)))
 
@@ -209,7 +196,6 @@ def main():
             if item is None:
                 return
             unit, name, seed, extra, problem = item
-            began = time.monotonic()
             if problem:
                 outcomes[unit, name] = False, problem
             else:
@@ -217,7 +203,6 @@ def main():
                     outcomes[unit, name] = run_test(unit, name, seed, extra, args)
                 except Exception as error:
                     outcomes[unit, name] = False, f"test could not run: {error}"
-            note_time(unit, name, began)
 
     workers = [threading.Thread(target=worker) for _ in range(args.jobs)]
     for thread in workers:

@@ -1,0 +1,202 @@
+#!/usr/bin/env python3
+# =============================================================================
+# timing.py : timed runs, CPU accounting and the CI time report
+# =============================================================================
+
+import argparse
+import os
+import pathlib
+import signal
+import subprocess
+import sys
+import threading
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+BUILD_ROOT = pathlib.Path(os.environ.get("GDC_BUILD", ROOT / "build")).resolve()
+TIMING_DIR = BUILD_ROOT / "timing"
+COLUMNS = ("step", "kind", "name", "start", "end", "wall", "cpu", "code")
+TIMEOUT_CODE = 124
+
+_lock = threading.Lock()
+
+
+def record(step, kind, name, start, end, cpu, code):
+    """Append one row to the step's timing file, so that a stopped run keeps its times."""
+    TIMING_DIR.mkdir(parents=True, exist_ok=True)
+    row = (step, kind, name, f"{start:.1f}", f"{end:.1f}", f"{end - start:.1f}", f"{cpu:.1f}",
+           str(code))
+    with _lock, open(TIMING_DIR / f"{step}.tsv", "a") as handle:
+        handle.write("\t".join(row) + "\n")
+
+
+def run(command, log=None, timeout=None, env=None, cwd=ROOT, timing=None):
+    """Run a command in its own process group and return its exit code.
+
+    The CPU time is the user and system time of the command and of every
+    process below it that it waited for. A command that reaches its time-out
+    is killed with its whole group, a line saying so ends its log, and the
+    code is 124. timing is (step, kind, name), or None to record nothing.
+    """
+    handle = open(log, "w") if log else None
+    start = time.time()
+    try:
+        process = subprocess.Popen(command, cwd=cwd, env=env, stdout=handle,
+                                   stderr=subprocess.STDOUT if handle else None,
+                                   start_new_session=True)
+    except OSError as error:
+        if handle:
+            handle.write(f"could not start {command[0]}: {error}\n")
+            handle.close()
+        if timing:
+            record(*timing, start, time.time(), 0.0, 127)
+        return 127
+
+    expired = threading.Event()
+
+    def stop():
+        expired.set()
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    timer = threading.Timer(timeout, stop) if timeout else None
+    if timer:
+        timer.start()
+    _, status, usage = os.wait4(process.pid, 0)
+    if timer:
+        timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    end = time.time()
+    code = TIMEOUT_CODE if expired.is_set() else process.returncode
+
+    # Orphans left by a killed command go with their group
+    if expired.is_set():
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    if handle:
+        if expired.is_set():
+            handle.write(f"\nwall-clock limit of {timeout} s reached, run stopped\n")
+        handle.close()
+    if timing:
+        record(*timing, start, end, usage.ru_utime + usage.ru_stime, code)
+    return code
+
+
+# =============================================================================
+# Report
+# =============================================================================
+
+def read_rows():
+    rows = []
+    for path in sorted(TIMING_DIR.glob("*.tsv")):
+        for line in path.read_text().splitlines():
+            words = line.split("\t")
+            if len(words) != len(COLUMNS):
+                continue
+            row = dict(zip(COLUMNS, words))
+            for key in ("start", "end", "wall", "cpu"):
+                row[key] = float(row[key])
+            rows.append(row)
+    return rows
+
+
+def critical_path(pieces):
+    """Chain of pieces that set the length of the run.
+
+    The chain starts at the piece that ended last and steps back each time to
+    the piece that ended last before the current one started, which is the
+    one it waited for or the last that held its slot.
+    """
+    if not pieces:
+        return []
+    chain = [max(pieces, key=lambda row: row["end"])]
+    while True:
+        current = chain[-1]
+        before = [row for row in pieces
+                  if row is not current and row["end"] <= current["start"] + 1.0
+                  and row["start"] < current["start"]]
+        if not before:
+            return chain[::-1]
+        chain.append(max(before, key=lambda row: row["end"]))
+
+
+def label(row):
+    return f"{row['step']} {row['kind']} {row['name']}"
+
+
+def report(out, largest):
+    rows = read_rows()
+    steps = [row for row in rows if row["kind"] == "step"]
+    pieces = [row for row in rows if row["kind"] != "step"]
+    lines = []
+    if not rows:
+        lines.append("no timing rows recorded")
+    else:
+        first = min(row["start"] for row in rows)
+        last = max(row["end"] for row in rows)
+        lines.append(f"span {last - first:.0f} s, CPU {sum(r['cpu'] for r in pieces):.0f} s "
+                     f"in {len(pieces)} pieces")
+        lines.append("")
+        lines.append("step             span s    CPU s   pieces")
+        for name in sorted({row["step"] for row in pieces}):
+            own = [row for row in pieces if row["step"] == name]
+            span = max(r["end"] for r in own) - min(r["start"] for r in own)
+            lines.append(f"{name:<14} {span:>8.0f} {sum(r['cpu'] for r in own):>8.0f} {len(own):>8}")
+        for step in steps:
+            lines.append(f"{'make ' + step['name']:<14} {step['wall']:>8.0f} {step['cpu']:>8.0f}"
+                         f"        1   started at {step['start'] - first:.0f} s")
+        lines.append("")
+        lines.append(f"largest {largest} pieces by CPU time")
+        lines.append("CPU s    wall s   piece")
+        for row in sorted(pieces, key=lambda row: -row["cpu"])[:largest]:
+            lines.append(f"{row['cpu']:>6.0f} {row['wall']:>9.0f}   {label(row)}")
+        lines.append("")
+        lines.append("critical path (start s, wall s, piece)")
+        for row in critical_path(pieces):
+            lines.append(f"{row['start'] - first:>7.0f} {row['wall']:>7.0f}   {label(row)}")
+        stopped = [row for row in rows if row["code"] == str(TIMEOUT_CODE)]
+        for row in stopped:
+            lines.append(f"time-out: {label(row)} after {row['wall']:.0f} s")
+    text = "\n".join(lines) + "\n"
+    if out:
+        pathlib.Path(out).write_text(text)
+    return text
+
+
+# =============================================================================
+# Command line
+# =============================================================================
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--step", help="step the timed command belongs to")
+    parser.add_argument("--kind", default="step", help="build, test, proof, mutant or step")
+    parser.add_argument("--name", help="name of the timed command")
+    parser.add_argument("--timeout", type=float, default=None, help="wall-clock limit in seconds")
+    parser.add_argument("--log", help="log of the command's output")
+    parser.add_argument("--report", action="store_true", help="write the time report")
+    parser.add_argument("--out", default=str(TIMING_DIR / "report.txt"))
+    parser.add_argument("--largest", type=int, default=10)
+    parser.add_argument("command", nargs=argparse.REMAINDER)
+    args = parser.parse_args()
+
+    if args.report:
+        print(report(args.out, args.largest), end="")
+        return 0
+    command = args.command[1:] if args.command[:1] == ["--"] else args.command
+    if not command or not args.step or not args.name:
+        parser.error("--step, --name and a command are needed")
+    code = run(command, log=args.log, timeout=args.timeout, cwd=os.getcwd(),
+               timing=(args.step, args.kind, args.name))
+    if code == TIMEOUT_CODE:
+        print(f"fail {args.step} {args.name}: stopped by its time-out of {args.timeout:.0f} s",
+              file=sys.stderr)
+    return code
+
+
+if __name__ == "__main__":
+    sys.exit(main())
