@@ -7,7 +7,6 @@ import argparse
 import os
 import pathlib
 import shutil
-import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
 
@@ -16,6 +15,7 @@ BUILD_ROOT = pathlib.Path(os.environ.get("GDC_BUILD", ROOT / "build")).resolve()
 
 sys.path.insert(0, str(ROOT / "dv"))
 from results import mark_known  # noqa: E402
+import timing  # noqa: E402
 
 
 def passing_tests(results):
@@ -71,42 +71,58 @@ def run_mutant(row, args):
                        "-Wno-fatal", "-Wno-lint", "-Wno-style", "-f", f"dv/{unit}/tb.f",
                        "--top-module", f"tb_{unit}", "--Mdir", str(build / "obj")]
     build.mkdir(parents=True, exist_ok=True)
-    with open(build / "compile.log", "w") as log:
-        if subprocess.run(compile_command, cwd=work, stdout=log, stderr=subprocess.STDOUT).returncode:
-            return ident, "no-build", f"compile failed at {where}"
+    code = timing.run(compile_command, log=build / "compile.log", timeout=args.build_timeout, cwd=work,
+                      timing=("mutants", "build", ident))
+    if code == timing.TIMEOUT_CODE:
+        return ident, "timeout", f"build reached its wall-clock limit at {where}"
+    if code:
+        return ident, "no-build", f"compile failed at {where}"
     vectors = BUILD_ROOT / unit / "vectors"
     command = [str(build / "obj" / f"Vtb_{unit}"), f"+test={test}", f"+seed={seed}",
                f"+vectors={vectors}"]
-    with open(build / "test.log", "w") as log:
-        try:
-            code = subprocess.run(command, cwd=work, stdout=log, stderr=subprocess.STDOUT,
-                                  timeout=args.timeout).returncode
-        except subprocess.TimeoutExpired:
-            return ident, "timeout", f"wall-clock limit reached at {where}, which is no kill"
+    code = timing.run(command, log=build / "test.log", timeout=args.timeout, cwd=work,
+                      timing=("mutants", "test", ident))
+    if code == timing.TIMEOUT_CODE:
+        return ident, "timeout", f"wall-clock limit reached at {where}, which is no kill"
     text = (build / "test.log").read_text(errors="replace")
     if code != 0 or f"TEST PASSED {test}" not in text:
         return ident, "killed", f"{test} at {where}"
     return ident, "survived", f"{test} at {where}"
 
 
+def proof_setup(ident):
+    for suffix in ("eqy", "sby"):
+        setup = ROOT / "dv" / "mutants" / "equivalence" / f"{ident}.{suffix}"
+        if setup.exists():
+            return setup
+    return None
+
+
 def run_proof(ident, args):
-    """Run every task of a survivor's SymbiYosys set-up, or None where it has none."""
-    setup = ROOT / "dv" / "mutants" / "equivalence" / f"{ident}.sby"
-    if not setup.exists():
+    """Run a survivor's equivalence or bound proof, or None where it has none."""
+    setup = proof_setup(ident)
+    if setup is None:
         return None
     work = BUILD_ROOT / "mutants" / "proofs"
     work.mkdir(parents=True, exist_ok=True)
-    command = ["sby", "-f", "--prefix", str(work / ident), str(setup)]
-    with open(work / f"{ident}.log", "w") as log:
-        try:
-            code = subprocess.run(command, cwd=args.source, stdout=log, stderr=subprocess.STDOUT,
-                                  timeout=args.timeout).returncode
-        except subprocess.TimeoutExpired:
-            return False, f"proof {setup.name} reached the wall-clock limit, undecided"
-        except OSError as error:
-            return False, f"proof {setup.name} could not run ({error})"
+
+    # The eqy set-ups name the mutated copy under build/mutants of the
+    # repository, which is moved to the build folder in use
+    if setup.suffix == ".eqy":
+        config = work / setup.name
+        config.write_text(setup.read_text().replace("build/mutants/", f"{BUILD_ROOT}/mutants/"))
+        command = ["eqy", "-f", "-j", str(args.proof_jobs), "-d", str(work / ident), str(config)]
+    else:
+        command = ["sby", "-f", "-j", str(args.proof_jobs), "--prefix", str(work / ident), str(setup)]
+    log = work / f"{ident}.log"
+    code = timing.run(command, log=log, timeout=args.proof_timeout, cwd=args.source,
+                      timing=("mutants", "proof", ident))
+    if code == timing.TIMEOUT_CODE:
+        return False, f"proof {setup.name} stopped by its time-out of {args.proof_timeout} s, undecided"
+    if code == 127:
+        return False, f"proof {setup.name} could not run (see {log})"
     if code != 0:
-        return False, f"proof {setup.name} did not pass (see {work / ident}.log)"
+        return False, f"proof {setup.name} did not pass (see {log})"
     return True, f"proof {setup.name} passed"
 
 
@@ -117,6 +133,9 @@ def main():
     parser.add_argument("--out", default=str(BUILD_ROOT / "results" / "mutants.txt"))
     parser.add_argument("--waived", default=str(ROOT / "dv" / "mutants" / "waived.txt"))
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--build-timeout", type=int, default=2400)
+    parser.add_argument("--proof-timeout", type=int, default=3600)
+    parser.add_argument("--proof-jobs", type=int, default=1, help="solver jobs of each proof")
     parser.add_argument("--source", type=pathlib.Path, default=ROOT,
                         help="tree the mutants are applied to a copy of")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
@@ -141,13 +160,20 @@ def main():
     # A mutant is judged only against a test that passed on the product in this run
     selected = [row for row in rows if not args.only or row[0] in args.only]
     runnable = [row for row in selected if f"{row[4]}/{row[5]}" in passed]
+
+    # Every survivor listed as equivalent is proved again in this run
     def judge(row):
         ident, state, note = run_mutant(row, args)
         if state == "survived" and ident in proved:
             proof = run_proof(ident, args)
-            if proof is not None and not proof[0]:
+            if proof is None:
+                return ident, "unproved", f"{note}, no set-up in the equivalence folder"
+            if not proof[0]:
                 return ident, "unproved", f"{note}, {proof[1]}"
         return ident, state, note
+
+    # Rows with a proof take longest, so they start first
+    runnable.sort(key=lambda row: row[0] not in proved)
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = list(pool.map(judge, runnable))
