@@ -29,6 +29,9 @@ LINT_SETS ?= full:rtl/gdc_full.f:gdc_top: \
 VERILATOR_LINT := verilator --lint-only -Wall rtl/lint.vlt
 SLANG          := slang --quiet
 
+# Timed commands leave wall and CPU time in build/timing: STEP NAME -- COMMAND
+TIMED          = $(PYTHON) dv/timing.py --kind $(or $(TIMED_KIND),piece) --step
+
 -include tools/tools.mk
 include formal/formal.mk
 
@@ -51,19 +54,23 @@ CI_TEST_JOBS   ?= 6
 CI_EARLY       ?=
 CI_LATE        ?= $(TEST_EXTRA)
 FORMAL_FIRST   ?= formal-scheduler-admitted formal-scheduler-scenario formal-issue-bmc
+CI_STEP        := $(PYTHON) dv/timing.py --kind step --step ci --name
 
 ci:
-	@mkdir -p $(RESULTS); status=0; early=""; \
-	$(MAKE) --no-print-directory -k -j$(CI_FORMAL_JOBS) $(filter $(FORMAL_TARGETS),$(FORMAL_FIRST)) formal \
-	  > $(BUILD)/ci-formal.log 2>&1 & early="$$!"; \
+	@mkdir -p $(RESULTS); rm -rf $(BUILD)/timing; status=0; early=""; \
+	$(CI_STEP) formal -- $(MAKE) --no-print-directory -k -j$(CI_FORMAL_JOBS) \
+	  $(filter $(FORMAL_TARGETS),$(FORMAL_FIRST)) formal > $(BUILD)/ci-formal.log 2>&1 & early="$$!"; \
 	for target in lint elab $(CI_EARLY); do \
-	  $(MAKE) --no-print-directory $$target > $(BUILD)/ci-$$target.log 2>&1 & early="$$early $$!"; \
+	  $(CI_STEP) $$target -- $(MAKE) --no-print-directory $$target > $(BUILD)/ci-$$target.log 2>&1 & \
+	  early="$$early $$!"; \
 	done; \
-	$(MAKE) --no-print-directory TEST_COVERAGE=1 TEST_EXTRA= TEST_JOBS=$(CI_TEST_JOBS) test || status=1; \
-	$(MAKE) --no-print-directory -k -j$(CI_PARALLEL) --output-sync=target TEST_COVERAGE=1 \
+	$(CI_STEP) test -- $(MAKE) --no-print-directory TEST_COVERAGE=1 TEST_EXTRA= TEST_JOBS=$(CI_TEST_JOBS) test \
+	  || status=1; \
+	$(CI_STEP) late -- $(MAKE) --no-print-directory -k -j$(CI_PARALLEL) --output-sync=target TEST_COVERAGE=1 \
 	  coverage mutants $(CI_LATE) || status=1; \
 	for job in $$early; do wait $$job || status=1; done; \
 	for target in formal lint elab $(CI_EARLY); do cat $(BUILD)/ci-$$target.log; done; \
+	$(PYTHON) dv/timing.py --report; \
 	exit $$status
 
 # =============================================================================
@@ -77,10 +84,12 @@ lint:
 	  IFS=: read -r name list top define <<< "$$set"; \
 	  defs=""; [ -n "$$define" ] && defs="+define+$$define"; \
 	  sdefs=""; [ -n "$$define" ] && sdefs="-D$$define"; \
-	  if $(VERILATOR_LINT) $$defs -f $$list --top-module $$top > $(BUILD)/lint-verilator-$$name.log 2>&1; \
+	  if $(TIMED) lint --name verilator-$$name -- $(VERILATOR_LINT) $$defs -f $$list --top-module $$top \
+	    > $(BUILD)/lint-verilator-$$name.log 2>&1; \
 	  then echo "pass lint verilator $$name" >> $(RESULTS)/lint.txt; \
 	  else echo "fail lint verilator $$name (see $(BUILD)/lint-verilator-$$name.log)" >> $(RESULTS)/lint.txt; fi; \
-	  if $(SLANG) $$sdefs -f $$list --top $$top > $(BUILD)/lint-slang-$$name.log 2>&1; \
+	  if $(TIMED) lint --name slang-$$name -- $(SLANG) $$sdefs -f $$list --top $$top \
+	    > $(BUILD)/lint-slang-$$name.log 2>&1; \
 	  then echo "pass lint slang $$name" >> $(RESULTS)/lint.txt; \
 	  else echo "fail lint slang $$name (see $(BUILD)/lint-slang-$$name.log)" >> $(RESULTS)/lint.txt; fi; \
 	done
@@ -131,7 +140,7 @@ mutants:
 
 model-test:
 	@mkdir -p $(RESULTS)
-	@if $(PYTHON) -m pytest -q dv/model/tests > $(BUILD)/model-test.log 2>&1; \
+	@if $(TIMED) model --name pytest -- $(PYTHON) -m pytest -q dv/model/tests > $(BUILD)/model-test.log 2>&1; \
 	then echo "pass test model/pytest" > $(RESULTS)/model.txt; \
 	else echo "fail test model/pytest (see $(BUILD)/model-test.log)" > $(RESULTS)/model.txt; fi
 	@$(CHECK_RESULTS) $(RESULTS)/model.txt

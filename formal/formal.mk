@@ -25,6 +25,7 @@ FORMAL_DEEP_TIMEOUT ?= 3600
 
 FORMAL_TARGETS      := $(foreach run,$(FORMAL_RUNS),formal-$(subst :,-,$(run)))
 FORMAL_DEEP_TARGETS := $(foreach run,$(FORMAL_DEEP_RUNS),formal-$(subst :,-,$(run)))
+FORMAL_RUN           = $(PYTHON) dv/timing.py --step formal --kind proof --timeout $(FORMAL_TIMEOUT) --name
 
 .PHONY: formal formal-deep $(FORMAL_TARGETS) $(FORMAL_DEEP_TARGETS)
 
@@ -39,21 +40,25 @@ $(FORMAL_TARGETS) $(FORMAL_DEEP_TARGETS): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
 	@set=$(word 1,$(subst -, ,$*)); task=$(word 2,$(subst -, ,$*)); \
 	 verdict=pass; note=""; \
-	 timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_BUILD)/$* formal/$$set.sby $$task \
-	   > $(FORMAL_BUILD)/$*.log 2>&1 || verdict=fail; \
+	 $(FORMAL_RUN) $* -- sby -f -d $(FORMAL_BUILD)/$* formal/$$set.sby $$task \
+	   > $(FORMAL_BUILD)/$*.log 2>&1; code=$$?; \
+	 [ $$code = 0 ] || verdict=fail; \
+	 [ $$code = 124 ] && note=" stopped by its time-out of $(FORMAL_TIMEOUT) s"; \
 	 if sby --dumptasks formal/$$set.sby | grep -qx "$${task}_cover"; then \
 	   depth=$$(sby --dumpcfg formal/$$set.sby $$task | awk '$$1 == "depth" {print $$2}'); \
 	   cover_depth=$$(sby --dumpcfg formal/$$set.sby $${task}_cover | awk '$$1 == "depth" {print $$2}'); \
 	   covers=reached; \
-	   timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_BUILD)/$*_cover formal/$$set.sby $${task}_cover \
-	     > $(FORMAL_BUILD)/$*_cover.log 2>&1 || covers=unreached; \
+	   $(FORMAL_RUN) $*_cover -- sby -f -d $(FORMAL_BUILD)/$*_cover formal/$$set.sby $${task}_cover \
+	     > $(FORMAL_BUILD)/$*_cover.log 2>&1; code=$$?; \
+	   [ $$code = 0 ] || covers=unreached; \
+	   [ $$code = 124 ] && note="$$note, cover task stopped by its time-out of $(FORMAL_TIMEOUT) s"; \
 	   if [ -z "$$depth" ] || [ "$$depth" != "$$cover_depth" ]; then covers=unreached; fi; \
 	   step=$$(sed -n 's/.*failed assertion .*a_reach_covers.* step \([0-9]*\).*/\1/p' \
 	     $(FORMAL_BUILD)/$*_cover.log | head -n 1); \
 	   [ -n "$$step" ] || covers=unreached; \
 	   clock=$${step:+$$((step - 1))}; \
 	   [ $$covers = reached ] || verdict=fail; \
-	   note=" depth $$depth, covers $$covers by clock $${clock:-none}"; \
+	   note=" depth $$depth, covers $$covers by clock $${clock:-none}$$note"; \
 	 fi; \
 	 echo "$$verdict formal $*$$note (see $(FORMAL_BUILD)/$*.log)" > $(FORMAL_BUILD)/$*.result
 
