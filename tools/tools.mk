@@ -42,7 +42,8 @@ test4-top:
 	@for state in $(TOP4_STATES); do \
 	  options=""; [ $$state != x ] && options="--two-state=$$state --two-state-module gdc_top"; \
 	  log=$(BUILD)/top/reset_x.test4-$${state/:/}.log; \
-	  if timeout $(TOP4_LIMIT) $(TOP4_RESET) $$options > $$log 2>&1 && grep -q '^TEST PASSED reset_x' $$log; \
+	  if $(TIMED) test4-top --name reset_x-$${state/:/} --timeout $(TOP4_LIMIT) -- $(TOP4_RESET) $$options \
+	    > $$log 2>&1 && grep -q '^TEST PASSED reset_x' $$log; \
 	  then echo "pass test4 top/reset_x $$state" >> $(RESULTS)/test4-top.txt; \
 	  else echo "fail test4 top/reset_x $$state (see $$log)" >> $(RESULTS)/test4-top.txt; fi; \
 	done
@@ -56,7 +57,7 @@ elab:
 	@: > $(RESULTS)/elab.txt
 	@for set in $(ELAB_SETS); do \
 	  IFS=: read -r name list top <<< "$$set"; \
-	  if $(ELAB) --top $$top -f $$list > $(BUILD)/elab-$$name.log 2>&1; \
+	  if $(TIMED) elab --name $$name -- $(ELAB) --top $$top -f $$list > $(BUILD)/elab-$$name.log 2>&1; \
 	  then echo "pass elab $$name" >> $(RESULTS)/elab.txt; \
 	  else echo "fail elab $$name (see $(BUILD)/elab-$$name.log)" >> $(RESULTS)/elab.txt; fi; \
 	done
