@@ -19,6 +19,12 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD_ROOT = pathlib.Path(os.environ.get("GDC_BUILD", ROOT / "build")).resolve()
 PASS_PATTERN = "TEST PASSED {name}"
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+COMPILE = "verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style"
+
+# A build that the mutants repeat on copies with one line changed is made
+# without precompiled headers, because the header file differs in every build
+# and keeps the compiler cache from matching any file of the model
+CACHEABLE_FLAGS = ["-MAKEFLAGS", "VK_PCH_I_FAST= VK_PCH_I_SLOW="]
 C_COMPILE = ["gcc", "-std=c99", "-pedantic", "-Wall", "-Wextra", "-Werror"]
 
 
@@ -46,6 +52,10 @@ def run(command, log, timeout, env=None, piece=None):
     return timing.run(command, log=log, timeout=timeout, env=env, timing=piece)
 
 
+def failure(code, args):
+    return timing.limit_text(args.build_timeout) if code == timing.TIMEOUT_CODE else "failed"
+
+
 def unit_build(unit, args):
     build = BUILD_ROOT / unit
     return build / "cov" if args.coverage else build
@@ -64,15 +74,27 @@ def build_c_unit(unit, args):
     where = os.path.relpath(build, ROOT)
     vectors = BUILD_ROOT / unit / "vectors"
     command = [sys.executable, str(ROOT / "dv" / unit / "vectors.py"), "--out", str(vectors)]
-    if run(command, build / "vectors.log", args.build_timeout,
-           piece=(args.step, "vectors", unit)) != 0:
-        return f"vector generation failed, see {where}/vectors.log"
+    code = run(command, build / "vectors.log", args.build_timeout, piece=(args.step, "vectors", unit))
+    if code != 0:
+        return f"vector generation {failure(code, args)}, see {where}/vectors.log"
     (build / "obj").mkdir(exist_ok=True)
     command = C_COMPILE + ["-I", str(ROOT / "include"), "-I", str(vectors),
                            "-o", str(build / "obj" / f"Vtb_{unit}"), str(c_source(unit))]
-    if run(command, build / "compile.log", args.build_timeout, piece=(args.step, "build", unit)) != 0:
-        return f"compile failed, see {where}/compile.log"
+    code = run(command, build / "compile.log", args.build_timeout, piece=(args.step, "build", unit))
+    if code != 0:
+        return f"compile {failure(code, args)}, see {where}/compile.log"
     return None
+
+
+def compile_command(compile, unit, folder, jobs, coverage, cacheable):
+    """Testbench build, which the mutant runner repeats on its copies."""
+    command = shlex.split(compile) + ["-j", str(jobs), "-f", f"dv/{unit}/tb.f",
+                                      "--top-module", f"tb_{unit}", "--Mdir", str(folder)]
+    if coverage:
+        command += COVERAGE_FLAGS
+    if cacheable:
+        command += CACHEABLE_FLAGS
+    return command
 
 
 def build_unit(unit, args):
@@ -82,11 +104,10 @@ def build_unit(unit, args):
     build = unit_build(unit, args)
     build.mkdir(parents=True, exist_ok=True)
     where = os.path.relpath(build, ROOT)
-    top = f"tb_{unit}"
-    command = shlex.split(args.compile) + [
-        "-f", str(unit_dir / "tb.f"), "--top-module", top, "--Mdir", str(build / "obj")]
+    jobs = args.compile_jobs or max(1, timing.cores() // args.build_jobs)
+    command = compile_command(args.compile, unit, build / "obj", jobs, args.coverage,
+                              unit in args.cacheable)
     if args.coverage:
-        command += COVERAGE_FLAGS
         for database in (build / "tests").glob("*.dat"):
             database.unlink()
 
@@ -101,10 +122,11 @@ def build_unit(unit, args):
                                   (args.step, "vectors", unit))
         compiled = run(command, build / "compile.log", args.build_timeout,
                        piece=(args.step, "build", unit))
-        if written and written.result() != 0:
-            return f"vector generation failed, see {where}/vectors.log"
+        generated = written.result() if written else 0
+        if generated != 0:
+            return f"vector generation {failure(generated, args)}, see {where}/vectors.log"
     if compiled != 0:
-        return f"compile failed, see {where}/compile.log"
+        return f"compile {failure(compiled, args)}, see {where}/compile.log"
     return None
 
 
@@ -123,33 +145,40 @@ def run_test(unit, name, seed, extra, args):
     else:
         log = build / f"{name}.log"
         command = [str(build / "obj" / f"Vtb_{unit}")] + plusargs + [f"+verilator+seed+{seed}"]
-    code = run(command, log, args.test_timeout, piece=(args.step, "test", f"{unit}/{name}"))
+    code = timing.run(command, log=log, cpu_limit=args.test_timeout, timing=(args.step, "test", f"{unit}/{name}"))
     text = log.read_text(errors="replace")
     passed = code == 0 and PASS_PATTERN.format(name=name) in text
 
     # Only passing tests count towards coverage
     if args.coverage and not passed:
         database.unlink(missing_ok=True)
-    return passed, os.path.relpath(log, ROOT)
+    where = os.path.relpath(log, ROOT)
+    if code == timing.TIMEOUT_CODE:
+        return False, f"{timing.limit_text(cpu_limit=args.test_timeout)}, see {where}"
+    return passed, where
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("units", nargs="*")
-    parser.add_argument("--compile", default="verilator --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style")
+    parser.add_argument("--compile", default=COMPILE)
     parser.add_argument("--simulator", default="",
                         help="run the tests in this simulator, which compiles and runs in one call")
     parser.add_argument("--tag", default="test", help="kind written in the result lines")
     parser.add_argument("--exclude", nargs="*", default=[], help="testbenches to leave out")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line, branch and cover-point coverage into build/<unit>/cov")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--build-jobs", type=int, default=max(1, (os.cpu_count() or 2) // 4),
+    parser.add_argument("--jobs", type=int, default=timing.cores())
+    parser.add_argument("--build-jobs", type=int, default=max(1, timing.cores() // 4),
                         help="testbenches built side by side")
+    parser.add_argument("--cacheable", nargs="*", default=[],
+                        help="testbenches built so that the compiler cache serves the mutant builds")
+    parser.add_argument("--compile-jobs", type=int, default=0,
+                        help="compiler jobs of each build, by default the cores shared among the builds")
     parser.add_argument("--first", nargs="*", default=[],
                         help="testbenches to build and run ahead of the others, longest first")
     parser.add_argument("--build-timeout", type=int, default=1200)
-    parser.add_argument("--test-timeout", type=int, default=900)
+    parser.add_argument("--test-timeout", type=int, default=900, help="CPU seconds of one test")
     parser.add_argument("--known", default=str(ROOT / "dv" / "known_issues.txt"))
     parser.add_argument("--results", default=str(BUILD_ROOT / "results" / "test.txt"))
     args = parser.parse_args()

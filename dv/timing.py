@@ -21,6 +21,14 @@ TIMEOUT_CODE = 124
 _lock = threading.Lock()
 
 
+def cores():
+    """Cores this process may run on, which taskset or a container can limit."""
+    try:
+        return len(os.sched_getaffinity(0))
+    except AttributeError:
+        return os.cpu_count() or 1
+
+
 def record(step, kind, name, start, end, cpu, code):
     """Append one row to the step's timing file, so that a stopped run keeps its times."""
     TIMING_DIR.mkdir(parents=True, exist_ok=True)
@@ -30,14 +38,20 @@ def record(step, kind, name, start, end, cpu, code):
         handle.write("\t".join(row) + "\n")
 
 
-def run(command, log=None, timeout=None, env=None, cwd=ROOT, timing=None):
+def run(command, log=None, timeout=None, env=None, cwd=ROOT, timing=None, cpu_limit=None):
     """Run a command in its own process group and return its exit code.
 
     The CPU time is the user and system time of the command and of every
-    process below it that it waited for. A command that reaches its time-out
-    is killed with its whole group, a line saying so ends its log, and the
-    code is 124. timing is (step, kind, name), or None to record nothing.
+    process below it that it waited for. timeout is a wall-clock limit, which
+    kills the whole group. cpu_limit is a CPU-time limit for each process of
+    the command, which does not depend on how loaded the machine is, and it
+    brings a wall-clock guard of four times its value. A command stopped by
+    either limit gets code 124 and a line saying so at the end of its log.
+    timing is (step, kind, name), or None to record nothing.
     """
+    if cpu_limit:
+        command = ["bash", "-c", f'ulimit -S -t {int(cpu_limit)} && exec "$@"', "limit"] + list(command)
+        timeout = min(timeout or 4 * cpu_limit, 4 * cpu_limit)
     handle = open(log, "w") if log else None
     start = time.time()
     try:
@@ -69,21 +83,36 @@ def run(command, log=None, timeout=None, env=None, cwd=ROOT, timing=None):
         timer.cancel()
     process.returncode = os.waitstatus_to_exitcode(status)
     end = time.time()
-    code = TIMEOUT_CODE if expired.is_set() else process.returncode
+    cpu = usage.ru_utime + usage.ru_stime
+
+    # A process that reached its CPU limit dies of SIGXCPU, and a tool that
+    # runs it as a child fails with its own code, once the limit is spent
+    spent = cpu_limit and process.returncode != 0 and \
+        (process.returncode == -signal.SIGXCPU or cpu >= cpu_limit - 1)
+    code = TIMEOUT_CODE if expired.is_set() or spent else process.returncode
 
     # Orphans left by a killed command go with their group
-    if expired.is_set():
+    if code == TIMEOUT_CODE:
         try:
             os.killpg(process.pid, signal.SIGKILL)
         except ProcessLookupError:
             pass
     if handle:
         if expired.is_set():
-            handle.write(f"\nwall-clock limit of {timeout} s reached, run stopped\n")
+            handle.write(f"\nwall-clock limit of {timeout:.0f} s reached, run stopped\n")
+        elif spent:
+            handle.write(f"\nCPU-time limit of {cpu_limit:.0f} s reached, run stopped\n")
         handle.close()
     if timing:
-        record(*timing, start, end, usage.ru_utime + usage.ru_stime, code)
+        record(*timing, start, end, cpu, code)
     return code
+
+
+def limit_text(timeout=None, cpu_limit=None):
+    """How a stopped run's limit is named in its result line."""
+    if cpu_limit:
+        return f"stopped by its time-out of {cpu_limit:.0f} s of CPU time"
+    return f"stopped by its time-out of {timeout:.0f} s"
 
 
 # =============================================================================
@@ -177,6 +206,8 @@ def main():
     parser.add_argument("--kind", default="step", help="build, test, proof, mutant or step")
     parser.add_argument("--name", help="name of the timed command")
     parser.add_argument("--timeout", type=float, default=None, help="wall-clock limit in seconds")
+    parser.add_argument("--cpu-limit", type=float, default=None,
+                        help="CPU-time limit in seconds of each process, with a wall-clock guard")
     parser.add_argument("--log", help="log of the command's output")
     parser.add_argument("--report", action="store_true", help="write the time report")
     parser.add_argument("--out", default=str(TIMING_DIR / "report.txt"))
@@ -191,10 +222,9 @@ def main():
     if not command or not args.step or not args.name:
         parser.error("--step, --name and a command are needed")
     code = run(command, log=args.log, timeout=args.timeout, cwd=os.getcwd(),
-               timing=(args.step, args.kind, args.name))
+               timing=(args.step, args.kind, args.name), cpu_limit=args.cpu_limit)
     if code == TIMEOUT_CODE:
-        print(f"fail {args.step} {args.name}: stopped by its time-out of {args.timeout:.0f} s",
-              file=sys.stderr)
+        print(f"fail {args.step} {args.name}: {limit_text(args.timeout, args.cpu_limit)}", file=sys.stderr)
     return code
 
 
