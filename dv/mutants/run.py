@@ -15,6 +15,7 @@ BUILD_ROOT = pathlib.Path(os.environ.get("GDC_BUILD", ROOT / "build")).resolve()
 
 sys.path.insert(0, str(ROOT / "dv"))
 from results import mark_known  # noqa: E402
+import run_tests  # noqa: E402
 import timing  # noqa: E402
 
 
@@ -67,23 +68,22 @@ def run_mutant(row, args):
         if words and words[0] == test:
             seed = words[1] if len(words) > 1 else "1"
     build = work / "build" / unit
-    compile_command = ["verilator", "--binary", "--timing", "--assert", "-j", str(args.build_jobs),
-                       "-Wno-fatal", "-Wno-lint", "-Wno-style", "-f", f"dv/{unit}/tb.f",
-                       "--top-module", f"tb_{unit}", "--Mdir", str(build / "obj")]
+    compile_command = run_tests.compile_command(run_tests.COMPILE, unit, build / "obj", args.build_jobs,
+                                                args.coverage, args.coverage)
     build.mkdir(parents=True, exist_ok=True)
     code = timing.run(compile_command, log=build / "compile.log", timeout=args.build_timeout, cwd=work,
                       timing=("mutants", "build", ident))
     if code == timing.TIMEOUT_CODE:
-        return ident, "timeout", f"build reached its wall-clock limit at {where}"
+        return ident, "timeout", f"build {timing.limit_text(args.build_timeout)} at {where}"
     if code:
         return ident, "no-build", f"compile failed at {where}"
     vectors = BUILD_ROOT / unit / "vectors"
     command = [str(build / "obj" / f"Vtb_{unit}"), f"+test={test}", f"+seed={seed}",
-               f"+vectors={vectors}"]
-    code = timing.run(command, log=build / "test.log", timeout=args.timeout, cwd=work,
+               f"+vectors={vectors}", f"+verilator+coverage+file+{build / 'coverage.dat'}"]
+    code = timing.run(command, log=build / "test.log", cpu_limit=args.timeout, cwd=work,
                       timing=("mutants", "test", ident))
     if code == timing.TIMEOUT_CODE:
-        return ident, "timeout", f"wall-clock limit reached at {where}, which is no kill"
+        return ident, "timeout", f"{timing.limit_text(cpu_limit=args.timeout)} at {where}, which is no kill"
     text = (build / "test.log").read_text(errors="replace")
     if code != 0 or f"TEST PASSED {test}" not in text:
         return ident, "killed", f"{test} at {where}"
@@ -115,10 +115,10 @@ def run_proof(ident, args):
     else:
         command = ["sby", "-f", "-j", str(args.proof_jobs), "--prefix", str(work / ident), str(setup)]
     log = work / f"{ident}.log"
-    code = timing.run(command, log=log, timeout=args.proof_timeout, cwd=args.source,
+    code = timing.run(command, log=log, cpu_limit=args.proof_timeout, cwd=args.source,
                       timing=("mutants", "proof", ident))
     if code == timing.TIMEOUT_CODE:
-        return False, f"proof {setup.name} stopped by its time-out of {args.proof_timeout} s, undecided"
+        return False, f"proof {setup.name} {timing.limit_text(cpu_limit=args.proof_timeout)}, undecided"
     if code == 127:
         return False, f"proof {setup.name} could not run (see {log})"
     if code != 0:
@@ -132,14 +132,16 @@ def main():
     parser.add_argument("--results", default=str(BUILD_ROOT / "results" / "test.txt"))
     parser.add_argument("--out", default=str(BUILD_ROOT / "results" / "mutants.txt"))
     parser.add_argument("--waived", default=str(ROOT / "dv" / "mutants" / "waived.txt"))
-    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--timeout", type=int, default=600, help="CPU seconds of a test")
     parser.add_argument("--build-timeout", type=int, default=2400)
-    parser.add_argument("--proof-timeout", type=int, default=3600)
+    parser.add_argument("--proof-timeout", type=int, default=3600, help="CPU seconds of each proof process")
     parser.add_argument("--proof-jobs", type=int, default=1, help="solver jobs of each proof")
     parser.add_argument("--source", type=pathlib.Path, default=ROOT,
                         help="tree the mutants are applied to a copy of")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int, default=max(1, timing.cores() // 2))
     parser.add_argument("--build-jobs", type=int, default=2, help="compiler jobs of each build")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build as the coverage run of the tests does, to draw on its compiler cache")
     parser.add_argument("--only", nargs="*", default=[], help="mutant ids to run")
     args = parser.parse_args()
 
@@ -172,8 +174,13 @@ def main():
                 return ident, "unproved", f"{note}, {proof[1]}"
         return ident, state, note
 
-    # Rows with a proof take longest, so they start first
-    runnable.sort(key=lambda row: row[0] not in proved)
+    # Rows with a proof take longest, so they start first. The others take
+    # one row of each unit in turn, so that the first build of a unit fills
+    # the compiler cache before its next rows build.
+    turn = {}
+    for row in runnable:
+        turn[row[0]] = sum(other[4] == row[4] for other in runnable[:runnable.index(row)])
+    runnable.sort(key=lambda row: (row[0] not in proved, turn[row[0]]))
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = list(pool.map(judge, runnable))
