@@ -43,18 +43,31 @@ all: lint test elab
 # result file, and any other failure fails the step.
 CHECK_RESULTS := $(PYTHON) dv/results.py --check
 
-# The proofs, lint, elaboration and the early four-state runs need no test
-# build, so they start at once beside the two-state tests, the longest proofs
-# first. The two-state tests collect coverage as they run, with the
-# longest testbenches built and run first. The coverage report, the mutants
-# and the four-state unit tests then run side by side.
-CI_PARALLEL    ?= 3
-CI_FORMAL_JOBS ?= 2
-CI_TEST_JOBS   ?= 6
+# Job counts follow the cores that nproc reports, which taskset limits, so
+# that a small machine is not oversubscribed. share(N,D) is N/D of them, at
+# least one.
+CORES          := $(shell nproc)
+share           = $(shell echo $$(( $(CORES) * $(1) / $(2) > 0 ? $(CORES) * $(1) / $(2) : 1 )))
+
+# The proofs, lint, elaboration and the top-level four-state reset runs need
+# no test build and start at once, the longest proofs first. The two-state
+# tests collect coverage as they run, in two runs side by side. The top-level
+# benches of CI_TOP_BENCHES, whose tests are the longest, take most cores.
+# The unit benches take the rest, and the mutants and the four-state unit
+# tests follow them at once, since they need only the unit results and
+# vectors. The coverage report is made when both runs have ended.
+CI_TEST_JOBS   ?= $(CORES)
+CI_UNIT_JOBS   ?= $(call share,1,2)
+CI_FORMAL_JOBS ?= $(call share,1,4)
+CI_PARALLEL    ?= 2
+CI_TOP_BENCHES ?= top_load top tx_top_load tx_loopback tx_top scheduler_full loops
 CI_EARLY       ?=
 CI_LATE        ?= $(TEST_EXTRA)
-FORMAL_FIRST   ?= formal-scheduler-admitted formal-scheduler-scenario formal-issue-bmc
+FORMAL_FIRST   ?= formal-scheduler-admitted formal-issue-scenario formal-scheduler-bmc \
+                  formal-output-prove formal-issue-bmc formal-record_fifo-prove
 CI_STEP        := $(PYTHON) dv/timing.py --kind step --step ci --name
+CI_TESTS        = $(PYTHON) dv/run_tests.py --coverage --build-timeout $(BUILD_LIMIT) $(TEST_LIMIT) \
+                  --cacheable $(MUTANT_UNITS)
 
 ci:
 	@mkdir -p $(RESULTS); rm -rf $(BUILD)/timing; status=0; early=""; \
@@ -64,10 +77,18 @@ ci:
 	  $(CI_STEP) $$target -- $(MAKE) --no-print-directory $$target > $(BUILD)/ci-$$target.log 2>&1 & \
 	  early="$$early $$!"; \
 	done; \
-	$(CI_STEP) test -- $(MAKE) --no-print-directory TEST_COVERAGE=1 TEST_EXTRA= TEST_JOBS=$(CI_TEST_JOBS) test \
-	  || status=1; \
-	$(CI_STEP) late -- $(MAKE) --no-print-directory -k -j$(CI_PARALLEL) --output-sync=target TEST_COVERAGE=1 \
-	  coverage mutants $(CI_LATE) || status=1; \
+	$(MAKE) --no-print-directory model-test || status=1; \
+	( part=0; \
+	  $(CI_STEP) test-units -- $(CI_TESTS) --exclude $(CI_TOP_BENCHES) --jobs $(CI_UNIT_JOBS) \
+	    --results $(RESULTS)/test-units.txt || part=1; \
+	  $(CI_STEP) late -- $(MAKE) --no-print-directory -k -j$(CI_PARALLEL) --output-sync=target \
+	    TEST_COVERAGE=1 MUTANT_RESULTS=$(RESULTS)/test-units.txt mutants $(CI_LATE) || part=1; \
+	  exit $$part ) > $(BUILD)/ci-units.log 2>&1 & units=$$!; \
+	$(CI_STEP) test-top -- $(CI_TESTS) $(CI_TOP_BENCHES) --first $(CI_TOP_BENCHES) --jobs $(CI_TEST_JOBS) \
+	  --results $(RESULTS)/test.txt || status=1; \
+	wait $$units || status=1; \
+	cat $(BUILD)/ci-units.log; \
+	$(CI_STEP) coverage -- $(MAKE) --no-print-directory TEST_COVERAGE=1 coverage || status=1; \
 	for job in $$early; do wait $$job || status=1; done; \
 	for target in formal lint elab $(CI_EARLY); do cat $(BUILD)/ci-$$target.log; done; \
 	$(PYTHON) dv/timing.py --report; \
@@ -104,10 +125,12 @@ lint:
 # TEST_COVERAGE=1 they are built with coverage and leave their databases for
 # the coverage step.
 TEST_COVERAGE ?= 0
-COVERAGE_RUN  := $(if $(filter 1,$(TEST_COVERAGE)),--coverage --build-timeout 2400)
-# The longest top-level tests run about seven million clocks, which takes
-# over ten minutes with coverage on a loaded machine
-TEST_LIMIT    := --test-timeout 1800
+BUILD_LIMIT   := 5400
+COVERAGE_RUN  := $(if $(filter 1,$(TEST_COVERAGE)),--coverage --build-timeout $(BUILD_LIMIT))
+# The limit of a test is on CPU time, so it does not depend on the load of
+# the machine. The longest top-level tests take about 10 minutes with
+# coverage.
+TEST_LIMIT    := --test-timeout 2400
 TEST_JOBS     ?= $(shell nproc)
 TEST_FIRST    ?= top top_load tx_top_load tx_loopback loops tx_top scheduler_full
 TEST_UNITS    ?=
@@ -124,19 +147,23 @@ test: model-test
 coverage:
 	@status=0; \
 	if [ "$(TEST_COVERAGE)" != 1 ]; then \
-	  $(PYTHON) dv/run_tests.py --coverage --tag coverage-test --build-timeout 2400 $(TEST_LIMIT) \
+	  $(PYTHON) dv/run_tests.py --coverage --tag coverage-test --build-timeout $(BUILD_LIMIT) $(TEST_LIMIT) \
 	    --results $(RESULTS)/coverage-tests.txt || status=1; \
 	fi; \
 	$(PYTHON) dv/coverage_report.py --results $(RESULTS)/coverage.txt || status=1; \
 	exit $$status
 
 # Planted faults whose tests passed in this run
-MUTANT_JOBS       ?= 4
+MUTANT_JOBS       ?= $(call share,1,2)
 MUTANT_BUILD_JOBS ?= 2
+MUTANT_RESULTS    ?= $(RESULTS)/test.txt
+MUTANT_UNITS      := $(sort $(shell cut -f 5 dv/mutants/mutants.tsv | tail -n +2))
 
+# After tests with coverage the mutants are built the same way, so that the
+# compiler cache holds every file of their testbench that the fault leaves alone
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --build-jobs $(MUTANT_BUILD_JOBS) \
-	  --results $(RESULTS)/test.txt --out $(RESULTS)/mutants.txt
+	  $(if $(filter 1,$(TEST_COVERAGE)),--coverage) --results $(MUTANT_RESULTS) --out $(RESULTS)/mutants.txt
 
 model-test:
 	@mkdir -p $(RESULTS)

@@ -63,8 +63,8 @@ def check(paths):
 
 
 # Every CI step writes one of these, so a missing file is a step that did not run
-EXPECTED = ("lint", "model", "test", "test4", "test4-top", "elab", "coverage", "mutants",
-            "formal")
+EXPECTED = ("lint", "model", "test", "test-units", "test4", "test4-top", "elab", "coverage",
+            "mutants", "formal")
 
 
 def main():

@@ -4,6 +4,9 @@
 
 RESULTS        ?= $(BUILD)/results
 FORMAL_BUILD   := $(BUILD)/formal
+
+# Time-outs are CPU seconds of each solver process, so they hold on a loaded
+# or small machine
 FORMAL_TIMEOUT ?= 1500
 
 # Proof set and task of every run
@@ -25,7 +28,7 @@ FORMAL_DEEP_TIMEOUT ?= 3600
 
 FORMAL_TARGETS      := $(foreach run,$(FORMAL_RUNS),formal-$(subst :,-,$(run)))
 FORMAL_DEEP_TARGETS := $(foreach run,$(FORMAL_DEEP_RUNS),formal-$(subst :,-,$(run)))
-FORMAL_RUN           = $(PYTHON) dv/timing.py --step formal --kind proof --timeout $(FORMAL_TIMEOUT) --name
+FORMAL_RUN           = $(PYTHON) dv/timing.py --step formal --kind proof --cpu-limit $(FORMAL_TIMEOUT) --name
 
 .PHONY: formal formal-deep $(FORMAL_TARGETS) $(FORMAL_DEEP_TARGETS)
 
@@ -43,7 +46,7 @@ $(FORMAL_TARGETS) $(FORMAL_DEEP_TARGETS): formal-%:
 	 $(FORMAL_RUN) $* -- sby -f -d $(FORMAL_BUILD)/$* formal/$$set.sby $$task \
 	   > $(FORMAL_BUILD)/$*.log 2>&1; code=$$?; \
 	 [ $$code = 0 ] || verdict=fail; \
-	 [ $$code = 124 ] && note=" stopped by its time-out of $(FORMAL_TIMEOUT) s"; \
+	 [ $$code = 124 ] && note=" stopped by its time-out of $(FORMAL_TIMEOUT) s of CPU time"; \
 	 if sby --dumptasks formal/$$set.sby | grep -qx "$${task}_cover"; then \
 	   depth=$$(sby --dumpcfg formal/$$set.sby $$task | awk '$$1 == "depth" {print $$2}'); \
 	   cover_depth=$$(sby --dumpcfg formal/$$set.sby $${task}_cover | awk '$$1 == "depth" {print $$2}'); \
@@ -51,7 +54,7 @@ $(FORMAL_TARGETS) $(FORMAL_DEEP_TARGETS): formal-%:
 	   $(FORMAL_RUN) $*_cover -- sby -f -d $(FORMAL_BUILD)/$*_cover formal/$$set.sby $${task}_cover \
 	     > $(FORMAL_BUILD)/$*_cover.log 2>&1; code=$$?; \
 	   [ $$code = 0 ] || covers=unreached; \
-	   [ $$code = 124 ] && note="$$note, cover task stopped by its time-out of $(FORMAL_TIMEOUT) s"; \
+	   [ $$code = 124 ] && note="$$note, cover task stopped by its time-out of $(FORMAL_TIMEOUT) s of CPU time"; \
 	   if [ -z "$$depth" ] || [ "$$depth" != "$$cover_depth" ]; then covers=unreached; fi; \
 	   step=$$(sed -n 's/.*failed assertion .*a_reach_covers.* step \([0-9]*\).*/\1/p' \
 	     $(FORMAL_BUILD)/$*_cover.log | head -n 1); \
