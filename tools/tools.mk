@@ -23,10 +23,13 @@ CI_LATE  := test4
 
 .PHONY: test4 test4-top
 
+# The unit runs share the cores with the mutants in CI
+TEST4_JOBS ?= $(call share,1,2)
+
 # The top-level benches of both blocks run millions of clocks and stay in the
 # two-state runs
 test4:
-	$(PYTHON) dv/run_tests.py --simulator "$(SIM4)" --tag test4 \
+	$(PYTHON) dv/run_tests.py --simulator "$(SIM4)" --tag test4 --jobs $(TEST4_JOBS) \
 	  --exclude top top_load loops tx_top tx_top_load tx_loopback \
 	  --results $(RESULTS)/test4.txt
 
@@ -42,9 +45,13 @@ test4-top:
 	@for state in $(TOP4_STATES); do \
 	  options=""; [ $$state != x ] && options="--two-state=$$state --two-state-module gdc_top"; \
 	  log=$(BUILD)/top/reset_x.test4-$${state/:/}.log; \
-	  if $(TIMED) test4-top --name reset_x-$${state/:/} --timeout $(TOP4_LIMIT) -- $(TOP4_RESET) $$options \
-	    > $$log 2>&1 && grep -q '^TEST PASSED reset_x' $$log; \
+	  $(TIMED) test4-top --name reset_x-$${state/:/} --cpu-limit $(TOP4_LIMIT) -- $(TOP4_RESET) $$options \
+	    > $$log 2>&1; code=$$?; \
+	  if [ $$code = 0 ] && grep -q '^TEST PASSED reset_x' $$log; \
 	  then echo "pass test4 top/reset_x $$state" >> $(RESULTS)/test4-top.txt; \
+	  elif [ $$code = 124 ]; then \
+	    echo "fail test4 top/reset_x $$state stopped by its time-out of $(TOP4_LIMIT) s of CPU time (see $$log)" \
+	      >> $(RESULTS)/test4-top.txt; \
 	  else echo "fail test4 top/reset_x $$state (see $$log)" >> $(RESULTS)/test4-top.txt; fi; \
 	done
 	@$(CHECK_RESULTS) $(RESULTS)/test4-top.txt
