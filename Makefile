@@ -47,6 +47,8 @@ CHECK_RESULTS := $(PYTHON) dv/results.py --check
 # that a small machine is not oversubscribed. share(N,D) is N/D of them, at
 # least one.
 CORES          := $(shell nproc)
+comma          := ,
+space          := $(subst ,, )
 share           = $(shell echo $$(( $(CORES) * $(1) / $(2) > 0 ? $(CORES) * $(1) / $(2) : 1 )))
 
 # The proofs, lint, elaboration and the top-level four-state reset runs need
@@ -67,7 +69,7 @@ FORMAL_FIRST   ?= formal-scheduler-admitted formal-issue-scenario formal-schedul
                   formal-output-prove formal-issue-bmc formal-record_fifo-prove
 CI_STEP        := $(PYTHON) dv/timing.py --kind step --step ci --name
 CI_TESTS        = $(PYTHON) dv/run_tests.py --coverage --build-timeout $(BUILD_LIMIT) $(TEST_LIMIT) \
-                  --cacheable $(MUTANT_UNITS)
+                  --cacheable $(subst $(space),$(comma),$(MUTANT_UNITS))
 
 ci:
 	@mkdir -p $(RESULTS); rm -rf $(BUILD)/timing; status=0; early=""; \

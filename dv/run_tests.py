@@ -171,8 +171,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=timing.cores())
     parser.add_argument("--build-jobs", type=int, default=max(1, timing.cores() // 4),
                         help="testbenches built side by side")
-    parser.add_argument("--cacheable", nargs="*", default=[],
-                        help="testbenches built so that the compiler cache serves the mutant builds")
+    parser.add_argument("--cacheable", default="",
+                        help="testbenches, in one word separated by commas, built so that the "
+                             "compiler cache serves the mutant builds")
     parser.add_argument("--compile-jobs", type=int, default=0,
                         help="compiler jobs of each build, by default the cores shared among the builds")
     parser.add_argument("--first", nargs="*", default=[],
@@ -183,6 +184,7 @@ def main():
     parser.add_argument("--results", default=str(BUILD_ROOT / "results" / "test.txt"))
     args = parser.parse_args()
     args.step = args.tag
+    args.cacheable = args.cacheable.replace(",", " ").split()
     if args.coverage and args.simulator:
         parser.error("--coverage runs in Verilator only")
 
