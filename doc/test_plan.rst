@@ -257,13 +257,13 @@ earlier. M15 survives the activation clock check of the scheduler
 testbench, and its events match those of the product in every scheduler
 test, because its extra clock of the old-plan mark ends before a new build
 can be requested. It stays waived. M13 is proved equivalent by an unbounded
-proof that every held fold sum fits 33 signed bits, which ``make mutants``
-runs whenever the mutant survives. Its outcome was recorded from a run of
-that mutant and its proof alone (``python3 dv/mutants/run.py --only M13``)
-after the full run. The full run took 292 s of wall time with three mutants
-at a time (``make mutants MUTANT_JOBS=3 MUTANT_BUILD_JOBS=1``), with the
-compiler cache filled by the unit test builds, and did not yet include the
-proof.
+proof that every held fold sum fits 33 signed bits.
+
+Every mutant listed as equivalent has its proof run again by ``make
+mutants`` whenever it survives its test, from the eqy or SymbiYosys set-up
+kept with the mutants. The row passes only when that proof passes in the same
+run, and it fails when the proof fails, cannot run, has no set-up or reaches
+its limit of CPU time.
 
 The transmit rows fall in five units (6 in ``tx_scheduler``, 5 in
 ``tx_modulator``, 2 in ``tx_pfb`` and 1 each in ``tx_input`` and
@@ -359,6 +359,9 @@ cases that lock within 300 symbols at carrier offsets from 0 to 300 Hz.
 9 Continuous Integration
 ========================
 
+9.1 Steps and Results
+---------------------
+
 CI runs ``make ci`` in a fresh clone and then merges the result files of
 every step into one summary with ``dv/results.py``. Every step writes one
 line per check into ``build/results``, starting with ``pass``, ``fail`` or
@@ -369,66 +372,82 @@ summary counts no failure, and the closing line of the CI run counts one
 more failure if the two disagree. A step that does not write its result
 file counts as a failure.
 
-The steps start in the order below, so that the proofs, which need no test
-build, and the longest testbenches do not wait for the rest.
+The two-state tests run in two parts with coverage. The top-level
+testbenches (``top_load``, ``top``, ``tx_top_load``, ``tx_loopback``,
+``tx_top``, ``scheduler_full`` and ``loops``) write ``test.txt``, and every
+other testbench, a new one included, writes ``test-units.txt``. The mutant
+rows name unit testbenches only, so the mutants can start as soon as the
+unit part has ended.
 
-========  ===========================================  =====================
-Start     Steps                                        Parallel jobs
-========  ===========================================  =====================
-At once   Proofs, scheduler-admitted,                  Two proofs
-          scheduler-scenario and issue-bmc first
-At once   Lint, elaboration, top-level four-state      One each
-          reset runs
-At once   Two-state tests with coverage                Six tests, two builds
-Tests     Coverage report, mutants, four-state unit    Three steps, four
-done      tests                                        mutants
-========  ===========================================  =====================
+9.2 Schedule
+------------
 
-The two-state tests build each testbench once, with coverage, and the
-mutants read their results. The testbenches ``top``, ``top_load``,
-``loops`` and ``scheduler_full`` are built and run first, and the tests of a
-testbench start as soon as its own build ends. The model writes the vectors
-of a testbench while it compiles. Every build goes through the
-compiler cache in ``build/ccache`` where the cache is installed, which CI
-installs. The builds share the simulator's run-time library, and the copies
-of one testbench that the mutants build differ in one module only.
-``build/timing`` holds the time of every build and test of the last run.
+Every job count is derived from the number of cores that ``nproc`` reports,
+which ``taskset`` limits, as the following table shows for N cores. Every
+share is at least one job.
 
-A whole run of the CI entry point from a clean clone with an empty HOME took
-39 minutes with this order on an 8-core machine that also ran layout and
-proof jobs. The two-state tests with coverage set its length, the longest
-top-level tests taking 11 to 13 minutes each.
+=================  ==============================================  ==========
+Start              Steps                                           Jobs
+=================  ==============================================  ==========
+At once            Proofs, the six longest first                   N/4
+At once            Lint, elaboration, top-level four-state resets  One each
+After model tests  Top-level two-state tests                       N
+After model tests  Unit two-state tests                            N/2
+Unit tests done    Mutants and four-state unit tests side by side  N/2 each
+All tests done     Coverage report                                 One
+=================  ==============================================  ==========
 
-The pieces below were measured on three cores of an 8-core machine that
-other jobs kept loaded, so they bound each piece from above. The first three come from one ``make ci`` run limited to two testbenches and
-two proofs, and the others from the runners of ``make test`` and ``make
-mutants`` (``dv/run_tests.py`` and ``dv/mutants/run.py``) started alone.
+Builds start in the order of the list above, two at a time on 8 cores and
+one at a time on 2, and the compiler jobs of a build share the cores left
+to it. The tests of a testbench start as soon as its build ends, and the
+model writes the vectors of a testbench while it compiles. The mutant rows
+with a proof start first, and the other rows take one row of each unit in
+turn.
 
-=====================================  ==========  ================================
-Piece                                  Wall time   Measured by
-=====================================  ==========  ================================
-Lint of the three builds               57 s        ``make ci``, lint step
-Elaboration                            10 s        ``make ci``, elaboration step
-Model self-tests                       17 s        ``make ci``, test step
-Tests of fft, output, pfb, regs,       239 s       ``dv/run_tests.py``, three jobs
-scheduler and symbol
-Top-level testbench build with         398 s       ``dv/run_tests.py --coverage``
-coverage
-Top-level vectors                      160 s       ``dv/run_tests.py --coverage``
-Scheduler testbench build of one       169 s       ``dv/mutants/run.py --only M01``
-mutant, empty compiler cache
-The same for a second mutant, from     13 s        ``dv/mutants/run.py --only M21``
-the compiler cache
-All 30 mutants from a clean build      292 s       ``make mutants``
-folder, three at a time with one
-compiler job each
-=====================================  ==========  ================================
+Every build goes through the compiler cache in ``build/ccache`` where the
+cache is installed, which CI installs. The unit testbenches that the
+mutants use are built without precompiled headers, whose file differs in
+every build and keeps the cache from matching any file of the model. The
+mutants are then built with the same options as the tests, so that only the
+files that the fault changes are compiled again. A mutant build of the
+output testbench took 14 s of CPU time against 46 s for the first build of
+that testbench.
 
-The builds of the six units took 9 to 79 s each and their tests at most 4 s,
-so the unit testbenches cost their builds. The top-level vectors are now
-written while the testbench compiles. No top-level test with coverage
-finished within 12 minutes on the loaded cores, so the longest top-level
-tests decide the length of the test step.
+9.3 Time-outs
+-------------
+
+The limits of tests and proofs are on CPU time, which does not depend on
+the load of the machine or on its number of cores. Each process of a run
+may use its limit, and the run is stopped at four times the limit of wall
+time in case it waits without using the CPU. Builds have a wall-clock limit
+of 5,400 s. The limits are given in the next table.
+
+======================================  ===================================
+Run                                     Limit
+======================================  ===================================
+Two-state test                          2,400 s of CPU time
+Four-state unit test                    900 s of CPU time
+Four-state top-level reset              150 s of CPU time
+Proof or cover task of ``make formal``  1,500 s of CPU time
+Mutant test                             600 s of CPU time
+Mutant proof                            3,600 s of CPU time
+Testbench build or vector generation    5,400 s
+======================================  ===================================
+
+A run stopped by its limit fails with a result line that names the limit,
+for example ``fail test top/lock stopped by its time-out of 2400 s of CPU
+time, see build/top/cov/lock.log``, and its log ends with the same reason.
+
+9.4 Measured Time
+-----------------
+
+Every build, vector generation, test, proof and mutant is run through
+``dv/timing.py``, which records its wall time and the user and system time
+of its processes in ``build/timing``. ``make ci`` ends with the report of
+``dv/timing.py --report`` in ``build/timing/report.txt``. It gives the CPU
+time of each step, the ten largest pieces and the critical path, which is
+followed back from the piece that ended last to the piece that ended last
+before it started.
 
 10 Transmitter
 ==============
