@@ -62,7 +62,7 @@ CI_TEST_JOBS   ?= $(CORES)
 CI_UNIT_JOBS   ?= $(call share,1,2)
 CI_FORMAL_JOBS ?= $(call share,1,4)
 CI_PARALLEL    ?= 2
-CI_TOP_BENCHES ?= top_load top tx_top_load tx_loopback tx_top scheduler_full loops
+CI_TOP_BENCHES ?= $(TOP_BENCHES)
 CI_EARLY       ?=
 CI_LATE        ?= $(TEST_EXTRA)
 FORMAL_FIRST   ?= formal-scheduler-admitted formal-issue-scenario formal-scheduler-bmc \
@@ -135,6 +135,10 @@ COVERAGE_RUN  := $(if $(filter 1,$(TEST_COVERAGE)),--coverage --build-timeout $(
 TEST_LIMIT    := --test-timeout 2400
 TEST_JOBS     ?= $(shell nproc)
 TEST_FIRST    ?= top top_load tx_top_load tx_loopback loops tx_top scheduler_full
+
+# Top-level testbenches run millions of clocks and have no four-state unit
+# run, so the four-state runs never wait for their vectors
+TOP_BENCHES   := top_load top tx_top_load tx_loopback tx_top loops
 TEST_UNITS    ?=
 
 test: model-test
