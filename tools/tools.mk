@@ -30,7 +30,7 @@ TEST4_JOBS ?= $(call share,1,2)
 # two-state runs
 test4:
 	$(PYTHON) dv/run_tests.py --simulator "$(SIM4)" --tag test4 --jobs $(TEST4_JOBS) \
-	  --exclude top top_load loops tx_top tx_top_load tx_loopback \
+	  --exclude $(TOP_BENCHES) \
 	  --results $(RESULTS)/test4.txt
 
 # Top-level reset from X, then from random states of the design. The DPI-C
