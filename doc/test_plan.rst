@@ -374,10 +374,12 @@ file counts as a failure.
 
 The two-state tests run in two parts with coverage. The top-level
 testbenches (``top_load``, ``top``, ``tx_top_load``, ``tx_loopback``,
-``tx_top``, ``scheduler_full`` and ``loops``) write ``test.txt``, and every
-other testbench, a new one included, writes ``test-units.txt``. The mutant
-rows name unit testbenches only, so the mutants can start as soon as the
-unit part has ended.
+``tx_top`` and ``loops``) write ``test.txt``, and every other testbench, a
+new one included, writes ``test-units.txt``. The mutant rows and the
+four-state unit runs use unit testbenches only, so they start as soon as
+the unit part has ended. A new top-level testbench is added to
+``TOP_BENCHES`` in the Makefile, which also keeps it out of the four-state
+unit runs.
 
 9.2 Schedule
 ------------
