@@ -19,7 +19,10 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD_ROOT = pathlib.Path(os.environ.get("GDC_BUILD", ROOT / "build")).resolve()
 PASS_PATTERN = "TEST PASSED {name}"
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
-COMPILE = "verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style"
+
+# The model is compiled at -O2, after the default -Os, because a transmit
+# scheduler test then took a quarter less CPU time for a third more build time
+COMPILE = "verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O2"
 
 # A build that the mutants repeat on copies with one line changed is made
 # without precompiled headers, because the header file differs in every build
