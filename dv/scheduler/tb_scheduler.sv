@@ -1481,59 +1481,6 @@ module tb_scheduler
     drain();
   endtask
 
-  // Dense plans use only the sub-bands of the first and last slots
-  bit dense;
-
-  function automatic chan_entry_t random_entry();
-    return make_entry($urandom_range(0, 99) < 80,
-                      dense ? ($urandom_range(0, 1) ? rev_bits(SLOTS - 1) : 0)
-                            : $urandom_range(0, SUBBANDS - 1),
-                      $urandom_range(0, 1023), $urandom_range(0, 65535),
-                      $urandom_range(0, PROFILES - 1), $urandom_range(0, HALFBAND_STAGES),
-                      $urandom_range(262144, 524287), $urandom_range(0, 4));
-  endfunction
-
-  task automatic test_random();
-    logic [63:0] value;
-    int          earlier;
-    for (int channel = 0; channel < CHANNELS; channel++) chan_write(channel, random_entry());
-    earlier = applied_count;
-    commit();
-    wait_commit(earlier);
-    set_run(1'b1);
-    for (int round = 0; round < 24; round++) begin
-      engine_delay  = $urandom_range(TB_SLOT_CLOCKS / 4, 2 * TB_SLOT_CLOCKS);
-      ready_percent = $urandom_range(30, 100);
-      clocks($urandom_range(1, 3 * FRAME_CLOCKS));
-      case ($urandom_range(0, 4))
-        0, 1: begin
-          repeat ($urandom_range(1, 3)) chan_write($urandom_range(0, CHANNELS - 1), random_entry());
-          earlier = applied_count;
-          commit();
-          if ($urandom_range(0, 1) == 1) begin
-            clocks(1);
-            chan_write(0, random_entry(), commit_pending);
-          end
-          wait_commit(earlier);
-        end
-        2: begin
-          set_run(1'b0);
-          clocks($urandom_range(1, FRAME_CLOCKS));
-          if ($urandom_range(0, 1) == 1) begin
-            chan_write($urandom_range(0, CHANNELS - 1), random_entry());
-            earlier = applied_count;
-            commit();
-            wait_commit(earlier);
-          end
-          set_run(1'b1);
-        end
-        3: for (int channel = 0; channel < CHANNELS; channel++) status_check(channel, value);
-        default: for (int channel = 0; channel < CHANNELS; channel++) chan_check(channel);
-      endcase
-    end
-    drain();
-  endtask
-
   // RUN falls and rises again while jobs of the first run are outstanding
   task automatic test_run_quick_toggle();
     int earlier;
@@ -1592,10 +1539,11 @@ module tb_scheduler
   int script_mismatches;
   int script_accepted;
   int script_rejected;
+  int script_seed;
 
   // Commit and compare the outcome with the model's
   task automatic script_commit(int line, int expect_applied, int expect_reason, int expect_index,
-                               output bit matched);
+                               bit busy, output bit matched);
     int     applied_before;
     int     rejected_before;
     longint limit;
@@ -1608,6 +1556,13 @@ module tb_scheduler
     rejected_before = rejected_count;
     requested = cycle + 1;
     commit();
+
+    // A CHAN write during the build is refused and leaves the shadow table
+    if (busy) begin
+      clocks(1);
+      if (!commit_pending) fail($sformatf("script line %0d: no commit pending for the refused write", line));
+      chan_write(0, make_entry(1, 0, 1, 16'hFFFF, 0, 0, 1, 0), 1'b1);
+    end
 
     // Judged after the request, once a RUN change just before it has settled
     idle = !run && engine_jobs.size() == 0 && forward_due.size() == 0 && release_due.size() == 0;
@@ -1651,8 +1606,8 @@ module tb_scheduler
     end
     if (!matched) begin
       script_mismatches++;
-      fail($sformatf("script line %0d commit %0d: expected %s, observed %s", line, script_commits,
-                     expected, observed));
+      fail($sformatf("script line %0d commit %0d seed %0d: expected %s, observed %s", line,
+                     script_commits, script_seed, expected, observed));
     end
     if (expect_applied) script_accepted++;
     else script_rejected++;
@@ -1662,13 +1617,14 @@ module tb_scheduler
   // A mismatch makes the model's active plan unreliable, so the rest of that
   // sequence is skipped up to the next reset
   task automatic test_script(string name);
-    string directory;
-    string command;
-    int    fd;
-    int    line;
-    int    value [9];
-    bit    matched;
-    bit    skipping;
+    string       directory;
+    string       command;
+    int          fd;
+    int          line;
+    int          value       [9];
+    bit          matched;
+    bit          skipping;
+    logic [63:0] status_word;
 
     if (!$value$plusargs("vectors=%s", directory)) directory = "build/scheduler/vectors";
     fd = $fopen({directory, "/", name, ".txt"}, "r");
@@ -1697,12 +1653,12 @@ module tb_scheduler
                                             value[7], value[8], value[2]));
           end
         end
-        "commit": begin
+        "commit", "commit_busy": begin
           if ($fscanf(fd, "%d %d %d", value[0], value[1], value[2]) != 3) begin
             $fatal(1, "%s line %0d: bad commit", name, line);
           end
           if (!skipping) begin
-            script_commit(line, value[0], value[1], value[2], matched);
+            script_commit(line, value[0], value[1], value[2], command == "commit_busy", matched);
             skipping = !matched;
           end
         end
@@ -1717,6 +1673,27 @@ module tb_scheduler
         "ready": begin
           if ($fscanf(fd, "%d", value[0]) != 1) $fatal(1, "%s line %0d: bad ready", name, line);
           ready_percent = value[0];
+        end
+        "engine": begin
+          if ($fscanf(fd, "%d", value[0]) != 1) $fatal(1, "%s line %0d: bad engine", name, line);
+          engine_delay = value[0];
+        end
+        "clocks": begin
+          if ($fscanf(fd, "%d", value[0]) != 1) $fatal(1, "%s line %0d: bad clocks", name, line);
+          if (!skipping) clocks(value[0]);
+        end
+        "seed": begin
+          if ($fscanf(fd, "%d", value[0]) != 1) $fatal(1, "%s line %0d: bad seed", name, line);
+          script_seed = value[0];
+        end
+        "status": begin
+          if (!skipping) for (int channel = 0; channel < CHANNELS; channel++) status_check(channel, status_word);
+        end
+        "check": begin
+          if (!skipping) for (int channel = 0; channel < CHANNELS; channel++) chan_check(channel);
+        end
+        "drain": begin
+          if (!skipping) drain();
         end
         "config": begin
           if ($fscanf(fd, "%d %d", value[0], value[1]) != 2) $fatal(1, "%s line %0d: bad config", name, line);
@@ -1773,7 +1750,6 @@ module tb_scheduler
     engine_delay  = TB_SLOT_CLOCKS / 2;
     applied_count = 0;
     run_epoch     = 0;
-    dense         = 1'b0;
     hold_window   = 1'b0;
     rejected_count = 0;
     overrun_count = 0;
@@ -1798,12 +1774,9 @@ module tb_scheduler
     clear_counts();
     do_reset();
 
-    // Random tests carry a suffix so that each seed has its own name
-    if (test_name.len() > 12 && test_name.substr(0, 11) == "random_dense") begin
-      dense = 1'b1;
-      test_random();
-    end else if (test_name.len() > 6 && test_name.substr(0, 5) == "random") begin
-      test_random();
+    // Admission and random tests run scripts written from the model
+    if (test_name.len() > 7 && test_name.substr(0, 6) == "random_") begin
+      test_script(test_name);
     end else case (test_name)
       "basic":             test_basic();
       "move_in_flight":    test_move_in_flight();

@@ -64,7 +64,7 @@ class Script:
     def plan(self):
         return dict(self.shadow)
 
-    def commit(self, expect=None):
+    def commit(self, expect=None, busy=False):
         plan = self.plan()
         if self.running and self.model.carried[-1] > 0:
             self.switches += 1
@@ -76,7 +76,8 @@ class Script:
         outcome = self.model.commit(plan, self.running)
         if expect is not None:
             assert outcome == expect, (outcome, expect)
-        self.lines.append(f"commit {int(outcome.applied)} {outcome.reason} {outcome.channel}")
+        command = "commit_busy" if busy else "commit"
+        self.lines.append(f"{command} {int(outcome.applied)} {outcome.reason} {outcome.channel}")
         self.outcomes.append(outcome)
         return outcome
 
@@ -89,6 +90,25 @@ class Script:
 
     def ready(self, percent):
         self.lines.append(f"ready {percent}")
+
+    def clocks(self, count):
+        self.lines.append(f"clocks {count}")
+
+    def engine(self, delay):
+        self.lines.append(f"engine {delay}")
+
+    def seed(self, value):
+        self.lines.append(f"seed {value}")
+
+    def status(self):
+        self.lines.append("status")
+
+    def check(self):
+        self.lines.append("check")
+
+    def drain(self):
+        self.running = False
+        self.lines.append("drain")
 
     def text(self):
         return "\n".join(self.lines) + "\n"
@@ -283,6 +303,73 @@ def margin_test(first_counts, cases, pool=None, margin=None, frames=1):
 
 
 # -----------------------------------------------------------------------------
+# Random traffic
+# -----------------------------------------------------------------------------
+
+# The testbench stretches the formal time base by eight
+TB_STRETCH = 8
+
+
+def traffic_entry(rng, channel, p, dense):
+    """A random entry, enabled four times in five, dense in the first and last slots."""
+    if dense:
+        subband = slot_of(int(rng.choice([0, p.SLOTS - 1])), p)
+    else:
+        subband = int(rng.integers(0, p.SUBBANDS))
+    return replace(random_entry(rng, channel, p, subband), enable=bool(rng.random() < 0.8))
+
+
+def traffic(script, rng, p, dense, rounds=24):
+    """One seed: a random plan, then rounds of writes, commits, RUN toggles and reads.
+
+    Every commit's outcome comes from the model, so a plan that the load check
+    rejects is expected to be rejected with its reason and channel.
+    """
+    slot = p.SLOT_CLOCKS * (TB_STRETCH if p.TIME_SCALED else 1)
+    frame = p.SLOTS * slot
+    script.reset()
+    for channel in range(p.CHANNELS):
+        script.write(traffic_entry(rng, channel, p, dense))
+    script.commit()
+    script.run(1)
+    for _ in range(rounds):
+        script.engine(int(rng.integers(slot // 4, 2 * slot + 1)))
+        script.ready(int(rng.integers(30, 101)))
+        script.clocks(int(rng.integers(1, 3 * frame + 1)))
+        choice = int(rng.integers(0, 5))
+        if choice < 2:
+            for _ in range(int(rng.integers(1, 4))):
+                script.write(traffic_entry(rng, int(rng.integers(0, p.CHANNELS)), p, dense))
+            script.commit(busy=bool(rng.random() < 0.5))
+        elif choice == 2:
+            script.run(0)
+            script.clocks(int(rng.integers(1, frame + 1)))
+            if rng.random() < 0.5:
+                script.write(traffic_entry(rng, int(rng.integers(0, p.CHANNELS)), p, dense))
+                script.commit()
+            script.run(1)
+        elif choice == 3:
+            script.status()
+        else:
+            script.check()
+    script.drain()
+
+
+def traffic_test(seeds, dense=False):
+    def make(p, rng):
+        script = Script(p)
+        for seed in seeds:
+            script.seed(seed)
+            traffic(script, np.random.default_rng(seed), p, dense)
+        return script
+    return make
+
+
+RANDOM_SEEDS = 4
+DENSE_SEEDS = 3
+
+
+# -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
 
@@ -417,6 +504,12 @@ TESTS = {
     "formal": {
         "admission_fields": fields_test,
         "admission_running": running_test,
+        **{f"random_{number}": traffic_test(range(RANDOM_SEEDS * (number - 1) + 1,
+                                                  RANDOM_SEEDS * number + 1))
+           for number in range(1, 12)},
+        **{f"random_dense_{number}": traffic_test(range(100 + DENSE_SEEDS * (number - 1) + 1,
+                                                        100 + DENSE_SEEDS * number + 1), dense=True)
+           for number in range(1, 5)},
     },
     "formal_pool": {
         "admission_random_1": formal_random(20, 6, 0.0),

@@ -165,12 +165,6 @@ not fail CI.
   saturation arms are reached by no test, and the three package files get no
   coverage points (`make coverage`). The whole design, with the transmitter,
   is at 99.0% of lines and 98.9% of branches.
-- The random scheduler tests `random_3`, `random_6` and `random_11` fail in
-  the four-state simulator, whose random stream differs, and about one seed
-  in six fails in two-state: the load check rejects a random plan for load
-  under the shortened formal time base, which the random test does not
-  expect (`make test4`). The fixed two-state seeds pass. Whether each such
-  rejection agrees with the admission model was not checked.
 - At full size the bare netlist misses the clock by up to 291.8 ps, on the
   Gardner term of the timing loop, and in six other instances on datapath
   operands with large fan-out, while the estimate of the layout meets it with
