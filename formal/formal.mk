@@ -12,6 +12,7 @@ FORMAL_RUNS ?= record_fifo:prove \
                output:prove \
                issue:bmc \
                issue:scenario \
+               issue:progress \
                issue:flight \
                scheduler:bmc \
                scheduler:flight \
@@ -20,7 +21,8 @@ FORMAL_RUNS ?= record_fifo:prove \
 
 # Deeper bounded runs, too slow for every merge and kept out of make formal
 FORMAL_DEEP_RUNS    ?= scheduler:admitted_deep \
-                       scheduler:scenario
+                       scheduler:scenario \
+                       scheduler:progress
 FORMAL_DEEP_TIMEOUT ?= 3600
 
 FORMAL_TARGETS      := $(foreach run,$(FORMAL_RUNS),formal-$(subst :,-,$(run)))
