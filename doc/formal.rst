@@ -315,17 +315,26 @@ fails the run when the cover task finds no such trace, when its depth differs
 from that of the run, or when its result line cannot be read. A run that
 times out (``FORMAL_TIMEOUT``, 1,500 s by default) fails.
 
-Three kinds of bounded run are used in the issue and scheduler sets:
+Four kinds of bounded run are used in the issue and scheduler sets:
 
 * A free run (bmc) leaves every input of section 2 free and checks every
   assertion except the ``a_inv_*`` assertions, which the flight runs prove.
 * The admitted run (admitted) takes the register script of section 2.4 with
   free entries and checks ``a_no_overrun``.
 * A scenario run (scenario) follows one scripted trace, the trace of its own
-  cover task, and checks every assertion along it. It shows the assertions on
-  the jobs, switches and restarts of that trace only, not on every trace.
-  The restart run of the scheduler set follows the same trace and checks the
-  ``a_restart_*`` assertions only, which is fast enough for ``make formal``.
+  cover task, and checks the assertions along it. It shows the assertions on
+  the jobs, switches and restarts of that trace only, not on every trace. The
+  issue set's scenario run checks every assertion. The scheduler set shares
+  its trace among three runs, because one run with every assertion did not
+  finish reliably within the deep timeout. Its scenario run checks the
+  assertions other than ``a_restart_*`` and the progress assertions, and its
+  restart run checks ``a_restart_*`` only.
+* A progress run (progress) follows the trace of the scenario run of its set
+  and checks only the progress assertions (``a_owed_served``,
+  ``a_plan_released_*``, ``a_forward_issue`` and ``a_commit_progress``), to a
+  depth at which each of them can fail. The depth is at least the limit of
+  each assertion past the clock at which the trace first owes it something
+  (section 6).
 
 The assertions on descriptors and owed jobs are in the free runs and the
 scenario runs only. Every environment tried slows to minutes per clock from
@@ -340,7 +349,9 @@ The runs of ``make formal`` are listed below with their depth in clocks and
 in frames of 88 clocks, counted from reset, and the wall time of the run and
 its cover task. The times were taken with ``make -j2 formal`` beside a
 deeper run and the jobs of other users, on a machine loaded about twice over.
-The depth given for a k-induction run is that of its induction step. The base
+The runs added last (issue-progress and scheduler-progress) also give their
+CPU time, which on that machine was about a quarter of the wall time. The
+depth given for a k-induction run is that of its induction step. The base
 case is checked to the same depth, and the proof holds for every depth.
 
 ==================  ============  ===========  ================================================
@@ -353,6 +364,9 @@ issue-bmc           abc bmc3      48 (0.5)     No failure, in 247 s, covers met 
                                                in 24 s
 issue-scenario      abc bmc3      150 (1.7)    No failure along the scripted trace, in
                                                602 s, covers met by clock 148 in 52 s
+issue-progress      abc bmc3      260 (3.0)    No failure of the progress assertions along
+                                               the scripted trace, in 382 s (100 s of CPU
+                                               time), covers met by clock 148 in 66 s
 issue-flight        smtbmc        8            ``a_one_in_flight`` and ``a_inv_*`` proved,
                     bitwuzla                   unbounded, in 55 s
 scheduler-bmc       abc bmc3      72 (0.8)     No failure, in 408 s, covers met by clock 70
@@ -373,17 +387,24 @@ The longest run is scheduler-admitted, 851 s with its cover task, so ``make
 every merge and are not part of ``make formal``. Its timeout is
 ``FORMAL_DEEP_TIMEOUT`` (3,600 s by default), and it writes
 ``build/results/formal-deep.txt``. Its runs are listed below, with the wall
-time of each on the same machine. scheduler-scenario took 94% of the
-timeout there, so a more heavily loaded machine can time it out.
+time of each on the same machine.
 
 =======================  ========  ===========  ================================================
 Run                      Engine    Depth        Result
 =======================  ========  ===========  ================================================
 scheduler-admitted_deep  smtbmc    226 (2.6)    No failure of ``a_no_overrun``, in 1,258 s,
                          yices                  covers met by clock 180 in 58 s
-scheduler-scenario       abc bmc3  280 (3.2)    No failure along the scripted trace, in
-                                                3,367 s, covers met by clock 257 in 82 s
+scheduler-scenario       abc bmc3  280 (3.2)    Time-out at 3,600 s with clock 230 reached,
+                                                no failure up to it
+scheduler-progress       abc bmc3  380 (4.3)    No failure of the progress assertions along
+                                                the scripted trace, in 2,463 s (696 s of CPU
+                                                time), covers met by clock 257 in 326 s
 =======================  ========  ===========  ================================================
+
+With every assertion, scheduler-scenario once passed in 3,367 s. It now
+leaves the restart and progress assertions to scheduler-restart and
+scheduler-progress, and still slows to over a minute per clock past clock
+190. It is listed in the known issues with the clock that it reached.
 
 4.3 Tries Without a Result
 --------------------------
@@ -413,7 +434,38 @@ The same, ``a_no_overrun`` with             smtbmc        Depth 129 in 524 s
 and ``a_commit_progress``
 The same, ``a_no_overrun`` alone            smtbmc        Depth 162 in 467 s
                                             yices
+Issue set, free run, the descriptor         abc bmc3      Depth 48 in 104 s of CPU time,
+carrying only the two signature bits and                  against 110 s without the cut
+the plan read stages cleared in reset
+(1,528 latches against 2,016)
+Scheduler set, free run, the table reads    abc bmc3      Depth 72 in 157 s of CPU time
+keeping only ``ENABLE``, ``SUBBAND`` and                  (569 s wall). The restart run took
+the signature (3,283 latches against                      90 s of CPU time
+4,907)
+Issue set, order, frame, list and room      abc pdr       2 of 37 assertion instances proved
+assertions with the ``a_inv_*``                           in 18 minutes, no decision on the
+assertions, descriptor cut as above                       others
+Issue set, ``a_owed_served`` alone, free    abc bmc3      Depth 148 in 31 s, then no decision
+inputs                                                    on clock 149, the first at which it
+                                                          can fail, in 11 minutes
+Issue set, ``a_job_owed``, ``a_job_frame``  smtbmc        Base case holds to 12. The induction
+and ``a_job_spectrum`` with the             yices,        step fails in 51 s at the list-stage
+``a_inv_*`` assertions and two new          depth 12      invariant, which needs invariants on
+invariants that tie the descriptor, the                   the walk in progress and the walk
+issue queue and the entry and list read                   queue in turn
+stages to the channel's oldest owed job
 ==========================================  ============  ====================================
+
+The last try writes the invariants named at the end of this section for the
+read stages only. The owed jobs of a channel are also bounded only by timing (a
+channel owed two jobs must be paid before its sub-band completes again), so
+that ``a_owed_room`` and with it the order assertions need timing invariants
+on the pool and the walk as well, which were not written.
+
+The cut of the entry fields made the models smaller but no run faster,
+because the engines drop the bits that no assertion reads on their own, and
+it was not kept. The scripted runs meet no conflict in the solver, so their
+time goes into the size of the unrolled model rather than into search.
 
 The tries below were made on the earlier time base (slots of 30 clocks,
 spectra of 32) and are kept for the engines and the assertions they show.
@@ -481,30 +533,36 @@ them are listed below.
 Cover                       Runs                   Clock  Event
 ==========================  =====================  =====  ==============================================
 ``c_job_paid``              issue-bmc              45     A descriptor pays an owed job
-``c_switch_owed``           issue-scenario         90     A plan switch at a frame boundary while the
-                                                          old plan still owes work
-``c_retry_in_flight``       issue-scenario         147    A channel passed over while its job of the
-                                                          old plan is in flight is retried
-``c_second_frame``          issue-scenario         148    Every channel enabled in the plan of the
-                                                          second frame has been paid a job of it
+``c_switch_owed``           issue-scenario,        90     A plan switch at a frame boundary while the
+                            issue-progress                old plan still owes work
+``c_retry_in_flight``       issue-scenario,        147    A channel passed over while its job of the
+                            issue-progress                old plan is in flight is retried
+``c_second_frame``          issue-scenario,        148    Every channel enabled in the plan of the
+                            issue-progress                second frame has been paid a job of it
 ``c_commit_applied``        scheduler-bmc          70     A commit is applied
 ``c_claim_full``            scheduler-admitted,    114    A claim under an admitted plan takes the last
                             scheduler-restart,            free buffer, so that all buffers are busy
-                            scheduler-scenario
+                            scheduler-scenario,
+                            scheduler-progress
 ``c_restart_taken``         scheduler-admitted,    122    A job takes an owed restart mark
                             scheduler-restart,
-                            scheduler-scenario
+                            scheduler-scenario,
+                            scheduler-progress
 ``c_switch_admitted``       scheduler-admitted,    168    The second admitted plan becomes active at a
                             scheduler-restart,            frame boundary while work is outstanding
-                            scheduler-scenario
+                            scheduler-scenario,
+                            scheduler-progress
 ``c_commit_in_flight``      scheduler-admitted,    168    A commit is applied with RUN at 1 and jobs in
                             scheduler-restart,            flight
-                            scheduler-scenario
+                            scheduler-scenario,
+                            scheduler-progress
 ``c_claim_after_switch``    scheduler-admitted,    180    A claim of the new plan after that switch
                             scheduler-restart,
-                            scheduler-scenario
+                            scheduler-scenario,
+                            scheduler-progress
 ``c_second_frame``          scheduler-restart,     257    Every channel enabled in the plan of the
-                            scheduler-scenario            second frame has been paid a job of it
+                            scheduler-scenario,           second frame has been paid a job of it
+                            scheduler-progress
 ==========================  =====================  =====  ==============================================
 
 A claim that finds all buffers busy is an overrun, which an admitted plan
@@ -526,13 +584,28 @@ hold to the first job of the first frame (issue-bmc, 48 clocks) and to the
 first commit applied with RUN at 0 (scheduler-bmc, 72 clocks), and no job,
 second frame, restart or plan switch is reached there. The jobs of the second
 frame, the retry of a channel in flight, the restart marks and the plan
-switch are checked along the scripted traces of the scenario runs only
-(issue-scenario in ``make formal``, scheduler-scenario in ``make
-formal-deep``), and in simulation. In ``make formal`` the scheduler's restart
-assertions are checked along its trace by scheduler-restart. ``a_owed_served`` (120 and 160 clocks),
-``a_plan_released_*`` (160 clocks), ``a_forward_issue`` (after 120 clocks of
-RUN) and ``a_commit_progress`` (264 clocks) cannot fail within the depths of
-the free runs, so they are shown along the scenario traces only.
+switch are checked along the scripted traces of the scenario and restart
+runs only (issue-scenario and scheduler-restart in ``make formal``,
+scheduler-scenario in ``make formal-deep``), and in simulation. Two tries
+to go further over every trace are listed in section 4.3. Cutting the entry
+fields that no property reads out of the cone removed a quarter to a third
+of the latches but did not make the free runs faster, and an inductive
+proof still lacks the invariants that tie each owed job to the walk queue,
+the walk in progress and the plan buffer, and the timing invariants that
+bound how many jobs a channel is owed.
+
+The progress assertions cannot fail within the depths of the free runs, and
+``a_owed_served`` alone gave no decision on clock 149 of the issue set, the
+first at which it can fail. They are checked along the scripted traces by
+the progress runs, to depths at which each of them can fail. In the issue
+trace the first job is owed at clock 29 and the first inactive plan
+buffer is busy from clock 91, so ``a_owed_served`` (120 clocks) and
+``a_plan_released_*`` (160 clocks) can fail within the 260 clocks of
+issue-progress. In the scheduler trace RUN rises at clock 78, the first
+job is owed at clock 106 and the second commit is requested at clock
+84 with RUN at 1, so ``a_forward_issue`` (after 120 clocks of RUN),
+``a_owed_served`` (160 clocks) and ``a_commit_progress`` (264 clocks) can
+fail within the 380 clocks of scheduler-progress.
 
 ``a_no_overrun`` is checked over every admitted plan pair of the admitted
 run, with 2 buffers, to 182 clocks in ``make formal``. That depth reaches

@@ -115,7 +115,7 @@ duplicated from the symbol engine's record port to the output stream, and
 that no channel has two jobs in flight. The other scheduler properties are
 checked by bounded runs whose cover tasks must reach a job, a restart, a
 retry and a plan switch within their depth (see the known issues). `make
-formal-deep` runs two deeper bounded runs. `make mutants` runs 45 planted
+formal-deep` runs three deeper bounded runs. `make mutants` runs 45 planted
 faults, 30 in the receiver (20 killed by their tests, 8 proved equivalent, 2
 waived) and 15 in the transmitter (12 killed, 3 proved equivalent).
 
@@ -145,15 +145,25 @@ not fail CI.
   over every trace only to 48 clocks in the issue set and 72 clocks in the
   scheduler set (0.5 and 0.8 formal frames, `make formal`). Past that they
   are checked along one scripted trace each, to 150 and 280 clocks (1.7 and
-  3.2 frames). Unbounded proofs would need invariants that tie each owed job
-  to the walk queue, the walk in progress and the plan buffer.
+  3.2 frames). Cutting the entry fields that no assertion reads out of the
+  cone did not make the free runs faster, `abc pdr` decided 2 of 37
+  issue-set assertion instances in 18 minutes, and k-induction with
+  invariants on the read stages fails at the walk. Unbounded proofs would
+  need invariants that tie each owed job to the walk queue, the walk in
+  progress and the plan buffer, and that bound how many jobs a channel is
+  owed.
+- The progress assertions are checked at depths at which they can fail only
+  along the scripted traces, to 260 clocks in the issue set
+  (`make formal-issue-progress`) and 380 clocks in the scheduler set
+  (`make formal-scheduler-progress`, in `make formal-deep`, 2,463 s).
 - No pool overrun under an admitted plan is checked over every admitted plan
   pair to 182 clocks (2.1 frames, `make formal`), which reaches a plan switch
   under load, and to 226 clocks in `make formal-deep`.
-- The scripted scheduler scenario of `make formal-deep` (280 clocks) passed
-  in 3,367 s of its 3,600 s limit in one run, and in the last run, beside a
-  CI run on the same machine, it had reached about 210 clocks after 43
-  minutes and was set to time out, so it does not finish reliably.
+- The scripted scheduler scenario of `make formal-deep` (280 clocks) does not
+  finish reliably within its 3,600 s limit. With every assertion it once
+  passed in 3,367 s. Without the restart and progress assertions, which other
+  runs check along the same trace, it reached clock 230 in the last run
+  (`make formal-scheduler-scenario`).
 - The credit-hold bound that the load check assumes is asserted at its
   specified value only in the top-level tests. The scheduler testbenches use
   a bound of 16 frames because their engine model holds credits longer, and
