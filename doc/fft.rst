@@ -10,9 +10,11 @@ The FFT engine ``gdc_fft`` is a streaming radix-2^2 transform with single-path
 delay feedback. It takes one complex point per clock and gives one per clock,
 so transforms can follow each other with no idle clock. The same module serves
 the 256-point inverse, the 1,024-point forward and the 128-point inverse
-instances of the chain. Its arithmetic is the one given in section 3 of the
-datapath arithmetic, bit for bit, including the stage order, the place of the
-trivial rotation, the twiddle exponents and every ``rq`` step.
+instances of the chain, and the three instances of the transmitter. Its
+arithmetic is the one given in section 3 of the datapath arithmetic, bit for
+bit, including the stage order, the place of the trivial rotation, the twiddle
+exponents and every ``rq`` step. A parameter selects the rounding of ties
+(section 1.4).
 
 1 Structure
 ===========
@@ -71,6 +73,32 @@ written into one of two reorder banks at its bin address and read out in bin
 order from the clock after its last write. The next transform is written into
 the other bank, so each bank serves one access per clock.
 
+1.4 Rounding
+------------
+
+With ``ROUND_EVEN`` at 0 every ``rq`` step rounds half up, as the datapath
+arithmetic defines it. With ``ROUND_EVEN`` at 1 every ``rq`` step of the
+engine, in the butterflies, the twiddle products and the output, rounds ties
+to even instead. For ``s > 0`` this is
+
+``rqe(v, s, w) = sat( floor((v + 2^(s-1) - 1 + v_s) / 2^s), w )``
+
+where ``v_s`` is bit ``s`` of ``v``. A value exactly halfway between two
+results goes to the even one, and every other value rounds as before. For
+``s = 0`` both modes leave ``v`` unchanged.
+
+Round half up adds a mean of a quarter LSB at every one-bit shift. In a
+transform this offset is the same for every block, so it leaves a fixed tone
+at the bins it reaches. Ties to even have no mean offset, which removes the
+tone, at no cost in clocks or latency.
+
+The butterfly takes ``v_1`` from the two low bits of its operands, which are
+ready ahead of the carry chain, and adds it as the carry-in in place of the
+constant. The twiddle multiplier adds ``2^(T-2) - 1`` in the low part. A tie
+then leaves the low ``T - 1`` bits all ones, and the carry into the high part
+gains one when the LSB that is kept would otherwise be odd. The output
+requantizer adds the kept LSB of its input to the constant.
+
 2 Parameters
 ============
 
@@ -88,10 +116,14 @@ Parameter          Meaning
 ``SHIFTS``         Shift mask, bit ``s`` for stage ``s``
 ``NATURAL_ORDER``  1 for bin order out, 0 for position order with the bin index
 ``TAG_W``          Width of the tag carried with each transform
+``ROUND_EVEN``     1 to round ties to even in every ``rq`` step, 0 (default) for
+                   round half up
 =================  ==============================================================
 
-The chain uses three parameter sets, given in the next table. Every width and
-mask is taken from ``gdc_pkg``.
+The receiver's chain uses three parameter sets, given in the next table, all
+with ``ROUND_EVEN`` at 0. Every width and mask is taken from ``gdc_pkg``. The
+transmitter's sets are given in the Transmitter Datapath Arithmetic, sections
+5, 7 and 10, and all three set ``ROUND_EVEN`` to 1.
 
 ===========  =========  ===========  ==============  ============  ===========  =============
 Instance     INVERSE    W_IN         W, SHIFTS       W_OUT         OUT_SHIFT    NATURAL_ORDER

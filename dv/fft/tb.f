@@ -1,4 +1,5 @@
 rtl/gdc_pkg.sv
+rtl/tx/gdc_tx_pkg.sv
 rtl/if/gdc_stream_if.sv
 rtl/ram/gdc_ram_sp.sv
 rtl/fft/gdc_fft_twiddle_rom.sv

@@ -5,6 +5,7 @@
 module tb_fft;
 
   import gdc_pkg::*;
+  import gdc_tx_pkg::*;
 
   localparam int WATCHDOG_CLOCKS = 2_000_000;
 
@@ -16,7 +17,7 @@ module tb_fft;
   logic        clk;
   logic        rst_n;
   logic        power_on_n;
-  logic [2:0]  reset_request;
+  logic [4:0]  reset_request;
   logic [63:0] cycle;
   string       test;
 
@@ -39,7 +40,8 @@ module tb_fft;
       $fatal(1, "no +test given");
     end
     if (test.substr(0, 6) != "fft256_" && test.substr(0, 7) != "fft1024_" &&
-        test.substr(0, 6) != "fft128_") begin
+        test.substr(0, 6) != "fft128_" && test.substr(0, 7) != "even256_" &&
+        test.substr(0, 8) != "even1024_") begin
       $fatal(1, "unknown test %s", test);
     end
   end
@@ -103,6 +105,46 @@ module tb_fft;
     .rst_n         (rst_n),
     .cycle         (cycle),
     .reset_request (reset_request[2])
+  );
+
+  // Ties to even, on the receiver's 256-point set for its output rounding
+  // and on the transmitter's 1,024-point set
+  tb_fft_harness #(
+    .PREFIX        ("even256"),
+    .POINTS        (FFT256_POINTS),
+    .INVERSE       (1'b1),
+    .W_IN          (FOLD_W),
+    .W             (FFT256_W),
+    .W_OUT         (SUB_W),
+    .OUT_SHIFT     (SUB_SHIFT),
+    .SHIFTS        (32'(FFT256_SHIFTS)),
+    .NATURAL_ORDER (1'b1),
+    .ROUND_EVEN    (1'b1),
+    .LATENCY       (LATENCY_256)
+  ) u_even256 (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cycle         (cycle),
+    .reset_request (reset_request[3])
+  );
+
+  tb_fft_harness #(
+    .PREFIX        ("even1024"),
+    .POINTS        (TX_SPEC_BINS),
+    .INVERSE       (1'b1),
+    .W_IN          (TX_POOL_W),
+    .W             (TX_FFT1024_W),
+    .W_OUT         (TX_SUB_W),
+    .OUT_SHIFT     (TX_SUB_SHIFT),
+    .SHIFTS        (32'(TX_FFT1024_SHIFTS)),
+    .NATURAL_ORDER (1'b0),
+    .ROUND_EVEN    (1'b1),
+    .LATENCY       (LATENCY_1024)
+  ) u_even1024 (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cycle         (cycle),
+    .reset_request (reset_request[4])
   );
 
 endmodule

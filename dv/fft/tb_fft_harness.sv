@@ -12,6 +12,7 @@ module tb_fft_harness #(
   parameter int          OUT_SHIFT     = 0,
   parameter logic [31:0] SHIFTS        = 32'h0000_00ff,
   parameter bit          NATURAL_ORDER = 1'b1,
+  parameter bit          ROUND_EVEN    = 1'b0,
   parameter int          LATENCY       = 540
 ) (
   input  logic        clk,
@@ -50,7 +51,8 @@ module tb_fft_harness #(
     .OUT_SHIFT     (OUT_SHIFT),
     .SHIFTS        (SHIFTS),
     .NATURAL_ORDER (NATURAL_ORDER),
-    .TAG_W         (TAG_W)
+    .TAG_W         (TAG_W),
+    .ROUND_EVEN    (ROUND_EVEN)
   ) u_dut (
     .clk   (clk),
     .rst_n (rst_n),

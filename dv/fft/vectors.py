@@ -13,17 +13,31 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from gdc_model import FULL  # noqa: E402
 from gdc_model import fft as model  # noqa: E402
+from gdc_model.tx_params import TX  # noqa: E402
 
 TAG_W = 8
 
+
+def even256(re, im):
+    return model.fft(re, im, FULL.FFT256_POINTS, True, FULL.FFT256_W, FULL.FFT256_SHIFTS,
+                     FULL.TWIDDLE_W, FULL.SUB_W, FULL.SUB_SHIFT, even=True)
+
+
+def even1024(re, im):
+    return model.fft(re, im, TX.TX_SPEC_BINS, True, TX.TX_FFT1024_W, TX.TX_FFT1024_SHIFTS,
+                     TX.TWIDDLE_W, TX.TX_SUB_W, TX.TX_SUB_SHIFT, even=True)
+
+
 # Instance, model function, input width, natural output order
 CONFIGS = {
-    "fft256":  (FULL.FFT256_POINTS, model.fft256, FULL.FOLD_W, True),
-    "fft1024": (FULL.FFT1024_POINTS, model.fft1024, FULL.SUB_W, False),
-    "fft128":  (FULL.FFT128_POINTS, model.fft128, FULL.WINDOW_W, True),
+    "fft256":   (FULL.FFT256_POINTS, model.fft256, FULL.FOLD_W, True),
+    "fft1024":  (FULL.FFT1024_POINTS, model.fft1024, FULL.SUB_W, False),
+    "fft128":   (FULL.FFT128_POINTS, model.fft128, FULL.WINDOW_W, True),
+    "even256":  (FULL.FFT256_POINTS, even256, FULL.FOLD_W, True),
+    "even1024": (TX.TX_SPEC_BINS, even1024, TX.TX_POOL_W, False),
 }
 
-SEEDS = {"fft256": 256, "fft1024": 1024, "fft128": 128}
+SEEDS = {"fft256": 256, "fft1024": 1024, "fft128": 128, "even256": 2560, "even1024": 10240}
 
 
 def full_scale(width):

@@ -11,7 +11,8 @@ module gdc_fft #(
   parameter int          OUT_SHIFT     = 0,
   parameter logic [31:0] SHIFTS        = 32'h0000_00ff,
   parameter bit          NATURAL_ORDER = 1'b1,
-  parameter int          TAG_W         = 1
+  parameter int          TAG_W         = 1,
+  parameter bit          ROUND_EVEN    = 1'b0
 ) (
   input logic          clk,
   input logic          rst_n,
@@ -124,12 +125,13 @@ module gdc_fft #(
     logic signed [W-1:0] butterfly_im;
 
     gdc_fft_stage #(
-      .SPAN    (SPAN),
-      .W       (W),
-      .SHIFT   (SHIFTS[stage]),
-      .ROTATE  (stage % 2 == 1),
-      .INVERSE (INVERSE),
-      .MACRO   ((SPAN / 2 <= 128) ? "128x64" : "256x32")
+      .SPAN       (SPAN),
+      .W          (W),
+      .SHIFT      (SHIFTS[stage]),
+      .ROTATE     (stage % 2 == 1),
+      .INVERSE    (INVERSE),
+      .ROUND_EVEN (ROUND_EVEN),
+      .MACRO      ((SPAN / 2 <= 128) ? "128x64" : "256x32")
     ) u_stage (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -145,10 +147,11 @@ module gdc_fft #(
 
     if (stage % 2 == 1 && stage < LEVELS - 1) begin : g_twiddle
       gdc_fft_twiddle #(
-        .POINTS  (POINTS),
-        .SPAN    (SPAN),
-        .W       (W),
-        .INVERSE (INVERSE)
+        .POINTS     (POINTS),
+        .SPAN       (SPAN),
+        .W          (W),
+        .INVERSE    (INVERSE),
+        .ROUND_EVEN (ROUND_EVEN)
       ) u_twiddle (
         .clk       (clk),
         .rst_n     (rst_n),
@@ -173,7 +176,13 @@ module gdc_fft #(
   // Output requantization
   // ===========================================================================
 
-  if (OUT_SHIFT > 0) begin : g_round
+  // Ties to even add one less than half, plus the LSB that is kept
+  if (OUT_SHIFT > 0 && ROUND_EVEN) begin : g_round_even
+    assign round_re = (W + 1)'(node_re[LEVELS]) + (W + 1)'((1 << (OUT_SHIFT - 1)) - 1)
+                    + (W + 1)'(node_re[LEVELS][OUT_SHIFT]);
+    assign round_im = (W + 1)'(node_im[LEVELS]) + (W + 1)'((1 << (OUT_SHIFT - 1)) - 1)
+                    + (W + 1)'(node_im[LEVELS][OUT_SHIFT]);
+  end else if (OUT_SHIFT > 0) begin : g_round
     assign round_re = (W + 1)'(node_re[LEVELS]) + (W + 1)'(1 << (OUT_SHIFT - 1));
     assign round_im = (W + 1)'(node_im[LEVELS]) + (W + 1)'(1 << (OUT_SHIFT - 1));
   end else begin : g_no_round

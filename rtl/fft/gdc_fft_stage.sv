@@ -3,12 +3,13 @@
 // =============================================================================
 
 module gdc_fft_stage #(
-  parameter int    SPAN    = 512,
-  parameter int    W       = 25,
-  parameter bit    SHIFT   = 1'b0,
-  parameter bit    ROTATE  = 1'b0,
-  parameter bit    INVERSE = 1'b0,
-  parameter string MACRO   = "2048x39"
+  parameter int    SPAN       = 512,
+  parameter int    W          = 25,
+  parameter bit    SHIFT      = 1'b0,
+  parameter bit    ROTATE     = 1'b0,
+  parameter bit    INVERSE    = 1'b0,
+  parameter bit    ROUND_EVEN = 1'b0,
+  parameter string MACRO      = "2048x39"
 ) (
   input  logic                clk,
   input  logic                rst_n,
@@ -32,7 +33,9 @@ module gdc_fft_stage #(
   localparam int DRAIN_W    = $clog2(SPAN + 1);
   localparam bit USE_RAM    = (SPAN * ENTRY_W) > RAM_FLOP_MAX_BITS;
 
-  localparam logic signed [SUM_W-1:0] ROUND = SUM_W'(SHIFT);
+  localparam bit EVEN = ROUND_EVEN && SHIFT;
+
+  localparam logic signed [SUM_W-1:0] ROUND = SUM_W'(SHIFT && !ROUND_EVEN);
 
   logic [POSITION_W-1:0]   position;
   logic                    restart;
@@ -60,6 +63,10 @@ module gdc_fft_stage #(
   logic signed [RAW_W-1:0] difference_im;
   logic signed [SUM_W-1:0] addend_re;
   logic signed [SUM_W-1:0] addend_im;
+  logic [1:0]              low_re;
+  logic [1:0]              low_im;
+  logic signed [SUM_W-1:0] round_re;
+  logic signed [SUM_W-1:0] round_im;
   logic signed [SUM_W-1:0] total_re;
   logic signed [SUM_W-1:0] total_im;
   logic signed [W-1:0]     result_re;
@@ -183,8 +190,16 @@ module gdc_fft_stage #(
     end
   end
 
-  assign total_re = SUM_W'(head_re) + addend_re + ROUND;
-  assign total_im = SUM_W'(head_im) + addend_im + ROUND;
+  // A tie rounds to even by adding bit 1 of the sum, which the two low bits
+  // of the operands give ahead of the carry chain
+  assign low_re = 2'(head_re) + 2'(addend_re);
+  assign low_im = 2'(head_im) + 2'(addend_im);
+
+  assign round_re = EVEN ? SUM_W'(low_re[1]) : ROUND;
+  assign round_im = EVEN ? SUM_W'(low_im[1]) : ROUND;
+
+  assign total_re = SUM_W'(head_re) + addend_re + round_re;
+  assign total_im = SUM_W'(head_im) + addend_im + round_im;
 
   gdc_fft_saturate #(
     .IN_W  (SUM_W),

@@ -3,10 +3,11 @@
 // =============================================================================
 
 module gdc_fft_twiddle #(
-  parameter int POINTS  = 1024,
-  parameter int SPAN    = 256,
-  parameter int W       = 25,
-  parameter bit INVERSE = 1'b0
+  parameter int POINTS     = 1024,
+  parameter int SPAN       = 256,
+  parameter int W          = 25,
+  parameter bit INVERSE    = 1'b0,
+  parameter bit ROUND_EVEN = 1'b0
 ) (
   input  logic                clk,
   input  logic                rst_n,
@@ -34,6 +35,7 @@ module gdc_fft_twiddle #(
   localparam int HIGH_W     = PRODUCT_W - FRACTION + 1;
   localparam int LOW_W      = FRACTION + 3;
   localparam int RESULT_W   = HIGH_W + 1;
+  localparam int ROUND      = ROUND_EVEN ? (1 << (FRACTION - 1)) - 1 : 1 << (FRACTION - 1);
 
   logic [POSITION_W-1:0]           position;
   logic                            restart;
@@ -82,6 +84,10 @@ module gdc_fft_twiddle #(
   logic signed [LOW_W-1:0]         low_re;
   logic signed [LOW_W-1:0]         low_im;
 
+  logic signed [2:0]               carry_re;
+  logic signed [2:0]               carry_im;
+  logic                            tie_re;
+  logic                            tie_im;
   logic signed [RESULT_W-1:0]      sum_re;
   logic signed [RESULT_W-1:0]      sum_im;
   logic signed [W-1:0]             result_re;
@@ -210,16 +216,31 @@ module gdc_fft_twiddle #(
       high_im <= HIGH_W'(product_ri >>> FRACTION) + HIGH_W'(product_ir >>> FRACTION);
       low_re  <= LOW_W'({1'b0, product_rr[FRACTION-1:0]})
                - LOW_W'({1'b0, product_ii[FRACTION-1:0]})
-               + LOW_W'(1 << (FRACTION - 1));
+               + LOW_W'(ROUND);
       low_im  <= LOW_W'({1'b0, product_ri[FRACTION-1:0]})
                + LOW_W'({1'b0, product_ir[FRACTION-1:0]})
-               + LOW_W'(1 << (FRACTION - 1));
+               + LOW_W'(ROUND);
     end
   end
 
   // Carry in and saturate
-  assign sum_re = RESULT_W'(high_re) + RESULT_W'(low_re >>> FRACTION);
-  assign sum_im = RESULT_W'(high_im) + RESULT_W'(low_im >>> FRACTION);
+  assign carry_re = 3'(low_re >>> FRACTION);
+  assign carry_im = 3'(low_im >>> FRACTION);
+
+  // With ties to even the constant is one short of half, so a tie leaves the
+  // low bits all ones and needs one more when the kept LSB would be odd
+  if (ROUND_EVEN) begin : g_tie
+    assign tie_re = &low_re[FRACTION-1:0];
+    assign tie_im = &low_im[FRACTION-1:0];
+  end else begin : g_no_tie
+    assign tie_re = 1'b0;
+    assign tie_im = 1'b0;
+  end
+
+  assign sum_re = RESULT_W'(high_re) + RESULT_W'(carry_re)
+                + RESULT_W'(tie_re && (high_re[0] ^ carry_re[0]));
+  assign sum_im = RESULT_W'(high_im) + RESULT_W'(carry_im)
+                + RESULT_W'(tie_im && (high_im[0] ^ carry_im[0]));
 
   gdc_fft_saturate #(
     .IN_W  (RESULT_W),

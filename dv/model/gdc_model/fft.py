@@ -59,8 +59,8 @@ def fft(re, im, points, inverse, width, shifts, twiddle_w=FULL.TWIDDLE_W,
     """Bit-exact transform of the engine on the last axis of re and im.
 
     Leading axes are independent transforms. shifts is the mask (bit s for
-    stage s) or a list of per-stage shifts. even=True rounds ties to even,
-    which is not the engine's rounding.
+    stage s) or a list of per-stage shifts. even=True rounds ties to even in
+    every step, as the engine does with ROUND_EVEN set.
     """
     stages = points.bit_length() - 1
     assert 1 << stages == points

@@ -19,7 +19,8 @@ def rq(value, shift, width, even=False):
     """Round half up by 2^shift, then saturate to width bits.
 
     A negative shift scales up, and even=True rounds ties to even. Only the
-    word-length study uses either.
+    word-length studies scale up, and ties to even serve the transmitter's
+    transforms and the studies.
     """
     value = as_int(value)
     if shift > 0 and even:
