@@ -52,7 +52,9 @@ Testbench              Cases
 ``dv/fft``             Impulses, a tone in every bin, full-scale and low-level
                        random, back-to-back transforms, random input gaps and the
                        flush after the last transform, for the 256-point inverse,
-                       1,024-point forward and 128-point inverse instances
+                       1,024-point forward and 128-point inverse instances, and
+                       the value tests with ties to even on the receiver's
+                       256-point set and the transmitter's 1,024-point set
 ``dv/pfb``             Folds against the model with 7 and 8 clock input cadence,
                        MAC budget, input overflow burst, overload detection, RUN
                        stop and restart, coefficient write refused while running
