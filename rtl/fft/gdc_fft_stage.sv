@@ -63,8 +63,8 @@ module gdc_fft_stage #(
   logic signed [RAW_W-1:0] difference_im;
   logic signed [SUM_W-1:0] addend_re;
   logic signed [SUM_W-1:0] addend_im;
-  logic [1:0]              low_re;
-  logic [1:0]              low_im;
+  logic                    kept_lsb_re;
+  logic                    kept_lsb_im;
   logic signed [SUM_W-1:0] round_re;
   logic signed [SUM_W-1:0] round_im;
   logic signed [SUM_W-1:0] total_re;
@@ -192,11 +192,11 @@ module gdc_fft_stage #(
 
   // A tie rounds to even by adding bit 1 of the sum, which the two low bits
   // of the operands give ahead of the carry chain
-  assign low_re = 2'(head_re) + 2'(addend_re);
-  assign low_im = 2'(head_im) + 2'(addend_im);
+  assign kept_lsb_re = head_re[1] ^ addend_re[1] ^ (head_re[0] & addend_re[0]);
+  assign kept_lsb_im = head_im[1] ^ addend_im[1] ^ (head_im[0] & addend_im[0]);
 
-  assign round_re = EVEN ? SUM_W'(low_re[1]) : ROUND;
-  assign round_im = EVEN ? SUM_W'(low_im[1]) : ROUND;
+  assign round_re = EVEN ? SUM_W'(kept_lsb_re) : ROUND;
+  assign round_im = EVEN ? SUM_W'(kept_lsb_im) : ROUND;
 
   assign total_re = SUM_W'(head_re) + addend_re + round_re;
   assign total_im = SUM_W'(head_im) + addend_im + round_im;
