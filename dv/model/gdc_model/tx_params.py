@@ -56,6 +56,7 @@ STRUCTURE = dict(
     TX_BLOCK_SYMBOLS    = 16,
     TX_WINDOW_BLOCKS    = 8,
     TX_FETCH_BLOCKS     = 4,
+    TX_REQUEST_FIFO     = 512,
     TX_LEAD             = 4,
     TX_PULSE_PHASES     = 64,
     TX_PULSE_SPAN       = 8,

@@ -36,15 +36,18 @@ class Request:
 
 @dataclass
 class JobRecord:
-    channel:  int
-    frame:    int
-    subband:  int
-    restart:  bool
-    base:     int
-    present:  tuple
-    advance:  int
-    events:   list
-    underruns: int
+    channel:    int
+    frame:      int
+    subband:    int
+    restart:    bool
+    base:       int
+    present:    tuple
+    advance:    int
+    events:     list
+    underruns:  int
+    generation: int = 0
+    level:      int = 0
+    pfb_frame:  int = 0
 
 
 @dataclass
@@ -65,13 +68,27 @@ class Host:
     blocks maps a channel to {sequence: Block}. A block requested at the end
     of a channel's job J is in the queue from job J + delay on. late maps
     (channel, sequence) to extra jobs of delay, or None for a block that is
-    never sent.
+    never sent. release maps (channel, sequence) to the PFB frame from which
+    jobs that issue see the block, for a record that the host holds back.
+
+    stall = (end, answer) is a host that takes no request before PFB frame
+    end, so at most TX_REQUEST_FIFO requests wait and the rest wait for the
+    channel's next job. A request posted before end is seen from PFB frame
+    answer on.
     """
 
-    def __init__(self, blocks, delay=1, late=None):
+    def __init__(self, blocks, delay=1, late=None, release=None, stall=None):
         self.blocks = blocks
         self.delay = delay
         self.late = late or {}
+        self.release = dict(release or {})
+        self.stall = stall
+
+    def stalled(self, pfb):
+        return self.stall is not None and pfb < self.stall[0]
+
+    def visible(self, channel, sequence, pfb):
+        return pfb >= self.release.get((channel, sequence), pfb)
 
     def arrival(self, channel, sequence, job):
         if sequence not in self.blocks.get(channel, {}):
@@ -132,6 +149,7 @@ class Transmitter:
         self.host = host
         self.scale = scale
         self.dropped = set(dropped)
+        self.waiting = 0
 
     def plan_of(self, frame):
         active = None
@@ -237,35 +255,52 @@ class Transmitter:
         blocks = []
         for index in range(p.TX_FETCH_BLOCKS):
             sequence = unit.base + index
-            arrival = unit.arrivals.get(sequence)
-            present = arrival is not None and arrival <= unit.jobs
+            present = self._present(unit, channel, sequence, pfb)
             blocks.append(self.host.blocks[channel][sequence % modulus] if present else None)
 
         desc = Descriptor(entry.mod, entry.rate_step, entry.gain, entry.fine_freq, restart,
                           frame % (1 << p.FRAME_NUMBER_W))
         job = self.modulate(state, desc, unit.base % modulus, blocks)
         states[channel] = job.state
-        result.jobs.append(JobRecord(channel, frame, entry.subband, restart, unit.base % modulus,
-                                     tuple(b is not None for b in blocks), job.advance,
-                                     list(job.events), job.underruns))
+        record = JobRecord(channel, frame, entry.subband, restart, unit.base % modulus,
+                           tuple(b is not None for b in blocks), job.advance, list(job.events),
+                           job.underruns, unit.generation, 0, pfb)
+        result.jobs.append(record)
         for event in job.events:
             result.events.append((pfb, event, channel, frame))
 
-        # Window and requests
+        # Window
         unit.base += job.advance
         unit.next_request = max(unit.next_request, unit.base)
         unit.arrivals = {q: t for q, t in unit.arrivals.items() if q >= unit.base}
-        while unit.next_request <= unit.base + p.TX_WINDOW_BLOCKS - 1:
+        record.level = sum(self._present(unit, channel, q, pfb)
+                           for q in range(unit.base, unit.base + p.TX_WINDOW_BLOCKS))
+
+        # Requests, as many as the FIFO has room for
+        stalled = self.host.stalled(pfb)
+        if not stalled:
+            self.waiting = 0
+        while (unit.next_request <= unit.base + p.TX_WINDOW_BLOCKS - 1
+               and self.waiting < p.TX_REQUEST_FIFO):
             sequence = unit.next_request
             result.requests.append(Request(channel, unit.generation, sequence % modulus,
                                            frame, pfb))
             arrival = self.host.arrival(channel, sequence % modulus, unit.jobs)
             if arrival is not None:
                 unit.arrivals[sequence] = arrival
+            if stalled:
+                self.waiting += 1
+                key = (channel, sequence % modulus)
+                self.host.release[key] = max(self.host.release.get(key, 0), self.host.stall[1])
             unit.next_request += 1
         unit.jobs += 1
 
         self.accumulate(spectrum, job, entry, frame)
+
+    def _present(self, unit, channel, sequence, pfb):
+        arrival = unit.arrivals.get(sequence)
+        return (arrival is not None and arrival <= unit.jobs
+                and self.host.visible(channel, sequence % (1 << self.p.TX_SEQUENCE_W), pfb))
 
     def subband_stream(self, blocks, pfb_frames):
         """Sub-band samples of PFB frames 0 .. pfb_frames-1 with the odd rotation."""
@@ -285,12 +320,12 @@ class Transmitter:
 
 
 def simulate(plan, profiles, pulse, prototype, blocks, pfb_frames, scale=UNITY_SCALE,
-             delay=1, late=None, changes=(), dropped=(), p=TX):
+             delay=1, late=None, changes=(), dropped=(), release=None, stall=None, p=TX):
     """Output of the first pfb_frames PFB frames for a plan committed before RUN.
 
     changes lists (issue frame, entries) of later plans.
     """
     epochs = [Epoch(0, list(plan))] + [Epoch(frame, list(entries)) for frame, entries in changes]
-    host = Host(blocks, delay, late)
+    host = Host(blocks, delay, late, release, stall)
     model = Transmitter(epochs, profiles, pulse, prototype, host, scale, dropped, p)
     return model.run(pfb_frames)

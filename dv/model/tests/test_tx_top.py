@@ -305,3 +305,39 @@ def test_full_subband_matches_the_twin_per_channel():
     for entry in entries:
         edge = tx_twin.pulse_edge(entry.rate_step)
         assert tx_twin.band_error_db(x, y, tx_twin.channel_frequency(entry), edge) >= 55, entry
+
+
+# -----------------------------------------------------------------------------
+# Host scripts
+# -----------------------------------------------------------------------------
+
+def test_held_block_is_seen_from_its_release_frame():
+    entry = TxEntry(channel=6, subband=12, rate_step=rate_step(25000))
+    free = run([entry], 4 * FRAME)
+    release = issue_pfb_frame(2, subband_slot(12)) - 4
+    held = run([entry], 4 * FRAME, release={(6, 0): release})
+    jobs = jobs_of(held, 6)
+    assert jobs[1].present[0] is False and jobs_of(free, 6)[1].present[0] is True
+    assert jobs[1].events == [] and jobs[2].events == [EVENT_BURST_START]
+
+
+def test_level_counts_the_blocks_present_after_the_job():
+    entry = TxEntry(channel=6, subband=12, rate_step=rate_step(25000))
+    result = run([entry], 4 * FRAME, late={(6, 9): None})
+    jobs = jobs_of(result, 6)
+    assert [job.generation for job in jobs] == [1, 1, 1, 1]
+    assert [job.level for job in jobs] == [0, 7, 6, 5]
+
+
+def test_stalled_host_fills_the_request_fifo_and_the_rest_wait():
+    entries = [TxEntry(channel=c, subband=s, bin_offset=64 * k - 256, rate_step=rate_step(6250))
+               for s in (8, 16, 24, 40, 48, 56, 72, 80, 88) for k, c in enumerate(range(8 * s, 8 * s + 8))]
+    stall = (120, 180)
+    result = run(entries, 3 * FRAME, stall=stall)
+    first = [r for r in result.requests if r.frame == 0]
+    assert len(first) == TX.TX_REQUEST_FIFO
+    late = {r.channel for r in result.requests if r.frame == 1 and r.sequence < 8}
+    assert len(late) == 1 + (len(entries) * 8 - TX.TX_REQUEST_FIFO - 1) // 8
+    starts = {job.channel: job.frame for job in result.jobs if EVENT_BURST_START in job.events}
+    assert all(starts[c] == 2 for c in late)
+    assert all(starts[e.channel] == 1 for e in entries if e.channel not in late)
