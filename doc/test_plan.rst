@@ -207,6 +207,16 @@ Profile access held off by a window  spectrum select checker
 ADC overload burst, AGC recovery     top-level testbench (``overload``)
 Record FIFO full                     output checker
 Event queue full                     output checker
+Request FIFO full, then taken        transmitter top-level testbench (``bursts``)
+End-of-burst record                  transmitter top-level testbench (``bursts``)
+Held record taken                    transmitter top-level testbench (``bursts``,
+                                     ``commits``)
+Transmit event queue full while      transmitter top-level testbench (``bursts``)
+running
+Commit rejected while running        transmitter top-level testbench (``commits``)
+Clipped output sample                transmitter top-level testbench (``clip``)
+Pull with the output FIFO empty      transmitter top-level testbench (``clip``)
+under traffic
 ===================================  ===========================================
 
 6 Second-Review Cases
@@ -463,7 +473,15 @@ Testbench                Cases
 ``dv/tx_top``            Bit-exact output for a plan of every modulation and several
                          rates, odd sub-bands, odd bin offsets and wrapping windows,
                          with nominal and jittered consumers, registers, and reset in
-                         mid-traffic
+                         mid-traffic with random initial memories. Burst end with a
+                         silent job and a new burst, a withheld block, records held
+                         two frames and across a restart and then dropped, a request
+                         FIFO filled with ``m_req_tready`` low, a full event queue.
+                         Commits under traffic: moves both ways completing in the last
+                         ``TX_LEAD`` slots, a move of a channel in flight, a retune, a
+                         modulation change, disable and enable of a sub-band's only
+                         channel, and a load rejection. Clipping and underflow under
+                         traffic
 ``dv/tx_top_load``       Throughput of 2,048 channels, spectral purity at 64
                          positions and accuracy from -50 to -6 dBFS (Transmitter
                          Design, section 5)

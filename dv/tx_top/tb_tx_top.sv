@@ -70,10 +70,10 @@ module tb_tx_top;
   // ===========================================================================
 
   string           test_name;
-  int              seed;
-  longint unsigned cycles;
+  int              seed = 0;
+  longint unsigned cycles = 0;
   longint unsigned cycle_limit = 64'd20_000_000;
-  int              errors;
+  int              errors = 0;
   int              shown_errors = 40;
 
   always @(posedge clk) begin
@@ -143,6 +143,19 @@ module tb_tx_top;
   int unsigned expected_status[int][2];
   int unsigned probe_status[int][2];
 
+  // Mid-run commits, held records and end-of-burst blocks
+  typedef struct {
+    int          sample;
+    int unsigned result;
+    int unsigned status;
+    int unsigned event_word;
+    entry_t      writes[$];
+  } commit_t;
+
+  commit_t     commits[$];
+  int          hold_release[int][int];
+  bit          end_of_burst[int][int];
+
   task automatic read_phase(int phase);
     int          fd;
     int unsigned word;
@@ -202,6 +215,45 @@ module tb_tx_top;
       probe_status[channel][1] = word1;
     end
     $fclose(fd);
+
+    commits.delete();
+    fd = open_vector($sformatf("commits_%0d.txt", phase));
+    begin
+      commit_t commit;
+      int      count;
+      while ($fscanf(fd, "%d %d %h %h %d", commit.sample, commit.result, commit.status, commit.event_word,
+                     count) == 5) begin
+        commit.writes.delete();
+        repeat (count) begin
+          void'($fscanf(fd, "%d %d %d %d %d %d %d %d %d", item.channel, item.enable, item.modulation,
+                        item.subband, item.bin_offset, item.fine_freq, item.profile, item.gain,
+                        item.rate_step));
+          commit.writes.push_back(item);
+        end
+        commits.push_back(commit);
+      end
+    end
+    $fclose(fd);
+    if (commits.size() != cfg($sformatf("commits_%0d", phase)))
+      $fatal(1, "commits_%0d.txt holds %0d commits", phase, commits.size());
+
+    hold_release.delete();
+    fd = open_vector($sformatf("holds_%0d.txt", phase));
+    begin
+      int sequence_number;
+      int release_sample;
+      while ($fscanf(fd, "%d %d %d", channel, sequence_number, release_sample) == 3)
+        hold_release[channel][sequence_number] = release_sample;
+    end
+    $fclose(fd);
+
+    end_of_burst.delete();
+    fd = open_vector($sformatf("eob_%0d.txt", phase));
+    begin
+      int sequence_number;
+      while ($fscanf(fd, "%d %d", channel, sequence_number) == 2) end_of_burst[channel][sequence_number] = 1'b1;
+    end
+    $fclose(fd);
   endtask
 
   // ===========================================================================
@@ -213,19 +265,24 @@ module tb_tx_top;
     int              generation;
     int              sequence_number;
     longint unsigned due;
+    int              release_sample;
   } pending_t;
 
-  bit              host_on;
-  bit              requests_allowed;
+  int              samples_received = 0;
+  bit              host_on = 0;
+  bit              requests_allowed = 0;
+  int              request_stall = 0;
+  int              records_held = 0;
   int              request_ready_percent = 100;
-  int              record_gap_percent;
-  int              host_delay;
-  int unsigned     symbol_seed;
+  int              record_gap_percent = 0;
+  int              host_delay = 0;
+  int unsigned     symbol_seed = 0;
   pending_t        pending[$];
-  bit              record_taken;
-  int              requests_taken;
-  int              records_offered;
-  int              records_taken;
+  bit              held_offered = 0;
+  bit              record_taken = 0;
+  int              requests_taken = 0;
+  int              records_offered = 0;
+  int              records_taken = 0;
 
   function automatic void take_request(logic [31:0] word);
     int       channel = request_channel(word);
@@ -253,7 +310,19 @@ module tb_tx_top;
     entry.generation      = request_generation(word);
     entry.sequence_number = request_sequence(word);
     entry.due             = cycles + 64'($urandom_range(host_delay));
+    entry.release_sample  = 0;
+
+    // A held record goes out at its sample, or never
+    if (hold_release.exists(channel) && hold_release[channel].exists(entry.sequence_number)) begin
+      records_held++;
+      entry.release_sample = hold_release[channel][entry.sequence_number];
+      if (entry.release_sample < 0) return;
+    end
     pending.push_back(entry);
+  endfunction
+
+  function automatic bit record_end(int channel, int sequence_number);
+    return end_of_burst.exists(channel) && end_of_burst[channel].exists(sequence_number);
   endfunction
 
   always @(posedge clk) begin
@@ -268,7 +337,7 @@ module tb_tx_top;
   // A record goes out once its random delay has passed, oldest due first.
   always @(negedge clk) begin
     if (host_on) begin
-      m_req_tready <= $urandom_range(99) < request_ready_percent;
+      m_req_tready <= $urandom_range(99) < request_ready_percent && samples_received >= request_stall;
       if (!s_axis_tvalid || record_taken) begin
         int pick;
         pick = -1;
@@ -276,7 +345,8 @@ module tb_tx_top;
         s_axis_tvalid <= 1'b0;
         if ($urandom_range(99) >= record_gap_percent) begin
           foreach (pending[i]) begin
-            if (pending[i].due <= cycles && (pick < 0 || pending[i].due < pending[pick].due)) pick = i;
+            if (pending[i].due <= cycles && samples_received >= pending[i].release_sample
+                && (pick < 0 || pending[i].due < pending[pick].due)) pick = i;
           end
         end
         if (pick >= 0) begin
@@ -284,7 +354,9 @@ module tb_tx_top;
           s_axis_tdata  <= record_word(pending[pick].channel, pending[pick].generation,
                                        pending[pick].sequence_number,
                                        block_symbols(symbol_seed, pending[pick].channel,
-                                                     pending[pick].sequence_number), 1'b0);
+                                                     pending[pick].sequence_number),
+                                       record_end(pending[pick].channel, pending[pick].sequence_number));
+          held_offered = pending[pick].release_sample > 0;
           pending.delete(pick);
           records_offered++;
         end
@@ -293,10 +365,10 @@ module tb_tx_top;
   end
 
   // Record ready may drop for at most 8 clocks in a row and 16 in any 128
-  int               ready_low_run;
-  logic [127:0]     ready_low_history;
-  int               ready_low_window;
-  bit               ready_checks_on;
+  int               ready_low_run = 0;
+  logic [127:0]     ready_low_history = '0;
+  int               ready_low_window = 0;
+  bit               ready_checks_on = 0;
 
   always @(posedge clk) begin
     if (!rst_n || !ready_checks_on) begin
@@ -318,18 +390,18 @@ module tb_tx_top;
   // DAC model and output check
   // ===========================================================================
 
-  bit          dac_on;
-  bit          dac_jitter;
-  bit          samples_allowed;
-  int          dac_gap;
-  bit          dac_long;
-  int          dac_excess;
-  int          samples_wanted;
-  int          samples_received;
-  int          sample_errors;
-  int          missed_pulls;
-  longint unsigned first_sample_clock;
-  longint unsigned last_sample_clock;
+  bit          dac_on = 0;
+  bit          dac_jitter = 0;
+  bit          samples_allowed = 0;
+  bit          samples_unchecked = 0;
+  int          dac_gap = 0;
+  bit          dac_long = 0;
+  int          dac_excess = 0;
+  int          samples_wanted = 0;
+  int          sample_errors = 0;
+  int          missed_pulls = 0;
+  longint unsigned first_sample_clock = 0;
+  longint unsigned last_sample_clock = 0;
 
   // One pull every 7 or 8 clocks in turn, or a random gap of 5 to 10 clocks
   // that keeps the sum within 16 clocks of the nominal 7.5 per sample
@@ -379,7 +451,9 @@ module tb_tx_top;
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n && m_axis_tvalid && m_axis_tready) begin
+    if (rst_n && m_axis_tvalid && m_axis_tready && samples_unchecked) begin
+      samples_received++;
+    end else if (rst_n && m_axis_tvalid && m_axis_tready) begin
       if (!samples_allowed) fail($sformatf("sample 0x%08h with no run in progress", m_axis_tdata));
       else check_sample(m_axis_tdata, m_axis_tuser[0]);
     end else if (rst_n && dac_on && m_axis_tready && samples_received > 0) begin
@@ -419,9 +493,9 @@ module tb_tx_top;
     #(PERIOD / 8);
   endtask
 
-  bit random_prot;
-  bit irq_allowed;
-  int apb_waits;
+  bit random_prot = 0;
+  bit irq_allowed = 0;
+  int apb_waits = 0;
 
   task automatic apb_strobed(input bit write, input int unsigned address, input int unsigned data,
                              input bit [3:0] strobes, output int unsigned rdata, output bit error);
@@ -609,6 +683,8 @@ module tb_tx_top;
     requests_taken   = 0;
     records_offered  = 0;
     records_taken    = 0;
+    records_held     = 0;
+    request_stall    = cfg($sformatf("stall_%0d", phase));
     requests_allowed = 1'b1;
     host_on          = 1'b1;
     ready_checks_on  = 1'b1;
@@ -644,6 +720,7 @@ module tb_tx_top;
         EVENT_BURST_START, EVENT_BURST_END: wanted_irq |= 1 << IRQ_BURST;
         EVENT_UNDERRUN:                     wanted_irq |= 1 << IRQ_UNDERRUN;
         EVENT_OVERRUN:                      wanted_irq |= 1 << IRQ_SUBBAND_OVERRUN;
+        EVENT_RECORD_DROP:                  wanted_irq |= 1 << IRQ_RECORD_DROP;
         default: ;
       endcase
     end
@@ -672,6 +749,8 @@ module tb_tx_top;
     expect_reg(EVENT_DATA, 0);
   endtask
 
+  bit events_lost_seen = 0;
+
   // STATUS, interrupt status and events in mid-run, where no job is near
   task automatic probe_phase(int phase);
     int          probe = cfg($sformatf("probe_%0d", phase));
@@ -682,15 +761,88 @@ module tb_tx_top;
     check_status(probe_status);
     foreach (expected_events[i]) if (event_issue[i] < probe) wanted.push_back(expected_events[i]);
     check_events(wanted, 0, cfg($sformatf("clips_high_%0d", phase)));
+    if (wanted.size() > EVENT_DEPTH) begin
+      events_lost_seen = 1'b1;
+      write_reg(EVENT_STATUS, EVENT_LOST);
+      events_lost_seen = 1'b0;
+    end
     write_reg(IRQ_STATUS, IRQ_ALL);
     $display("mid-run probe at PFB frame %0d: %0d channels, %0d events", probe, probe_status.size(),
              wanted.size());
+  endtask
+
+  // Entries go in a few PFB frames ahead of the COMMIT write, and about 12
+  // clocks earlier for each, so that the write lands at its sample and the
+  // model knows the issue frame it applies from
+  task automatic run_commits();
+    foreach (commits[i]) begin
+      int unsigned     result;
+      longint unsigned start;
+      wait (samples_received >= commits[i].sample - 3 * PFB_FRAME_SAMPLES - 2 * commits[i].writes.size());
+      tick();
+      foreach (commits[i].writes[k]) begin
+        write_reg(CHAN_INDEX, commits[i].writes[k].channel);
+        for (int word = 0; word < 3; word++) write_reg(CHAN_DATA0 + 4 * word, chan_word(commits[i].writes[k], word));
+      end
+      wait (samples_received >= commits[i].sample);
+      tick();
+      start = cycles;
+      commit_wait(result);
+      $display("commit %0d written at sample %0d, %0s at sample %0d after %0d clocks", i, commits[i].sample,
+               result == COMMIT_APPLIED ? "applied" : "rejected", samples_received, cycles - start);
+      if (result == COMMIT_REJECTED) begin
+        rejected_running = 1'b1;
+        tick();
+        rejected_running = 1'b0;
+      end
+      if (result != commits[i].result)
+        fail($sformatf("commit %0d: COMMIT 0x%08h, expected 0x%08h", i, result, commits[i].result));
+      expect_reg(COMMIT_STATUS, commits[i].status);
+    end
+  endtask
+
+  bit rejected_running = 0;
+
+  // A consumer that pulls on every clock runs the FIFO dry under traffic
+  task automatic greedy_consumer(int clips_expected);
+    int unsigned data;
+    samples_unchecked = 1'b1;
+    repeat (3 * PFB_FRAME_CLOCKS) begin
+      @(negedge clk);
+      m_axis_tready = 1'b1;
+    end
+    @(negedge clk);
+    m_axis_tready = 1'b0;
+    samples_unchecked = 1'b0;
+    read_reg(UNDERFLOW_COUNT, data);
+    $display("greedy consumer: %0d underflow clocks", data);
+    if (data == 0) fail("no underflow counted for a consumer ready on every clock");
+    expect_reg(IRQ_STATUS, 1 << IRQ_UNDERFLOW | 1 << IRQ_EVENT_PENDING, 1 << IRQ_UNDERFLOW | 1 << IRQ_EVENT_PENDING);
+
+    // The clip flag was cleared at the end check, so a clipping plan posts
+    // its clip event again beside the one underflow event
+    begin
+      int unsigned count;
+      int          underflows = 0;
+      read_reg(EVENT_STATUS, count);
+      repeat (count & EVENT_COUNT_MASK) begin
+        read_reg(EVENT_DATA, data);
+        if (data == event_word(EVENT_UNDERFLOW, 0)) underflows++;
+        else if (data != event_word(EVENT_CLIP, 0) || clips_expected == 0)
+          fail($sformatf("event 0x%08h during the greedy pulls", data));
+      end
+      if (underflows != 1) fail($sformatf("%0d underflow events, expected 1", underflows));
+    end
+    write_reg(UNDERFLOW_COUNT, 0);
+    write_reg(IRQ_STATUS, 1 << IRQ_UNDERFLOW);
+    expect_reg(IRQ_STATUS, 0, 1 << IRQ_UNDERFLOW);
   endtask
 
   task automatic end_phase(int phase);
     int unsigned data;
 
     probe_phase(phase);
+    run_commits();
     wait (samples_received >= samples_wanted);
     dac_stop();
     repeat (QUIET_CLOCKS) tick();
@@ -713,10 +865,13 @@ module tb_tx_top;
     end
     if (pending.size() != 0 || s_axis_tvalid)
       fail($sformatf("%0d records not taken at the end", pending.size() + int'(s_axis_tvalid)));
-    $display("requests %0d, records offered %0d, taken %0d", requests_taken, records_offered, records_taken);
+    $display("requests %0d, records offered %0d, taken %0d, held %0d", requests_taken, records_offered,
+             records_taken, records_held);
+    if (records_held != cfg($sformatf("holds_%0d", phase)))
+      fail($sformatf("%0d records held, expected %0d", records_held, cfg($sformatf("holds_%0d", phase))));
 
     // Counters
-    expect_reg(RECORD_DROP_COUNT, 0);
+    expect_reg(RECORD_DROP_COUNT, cfg($sformatf("drops_%0d", phase)));
     expect_reg(UNDERRUN_COUNT, cfg($sformatf("underruns_%0d", phase)));
     expect_reg(SUBBAND_OVERRUN_COUNT, 0);
     expect_reg(UNDERFLOW_COUNT, 0);
@@ -748,6 +903,8 @@ module tb_tx_top;
     if (irq) fail("irq high with IRQ_STATUS clear");
     write_reg(IRQ_ENABLE, 0);
     irq_allowed = 1'b0;
+
+    if (cfg($sformatf("underflow_%0d", phase)) != 0) greedy_consumer(cfg($sformatf("clips_high_%0d", phase)));
   endtask
 
   // ===========================================================================
@@ -1247,6 +1404,33 @@ module tb_tx_top;
   assert property (known_sample) else fail($sformatf("unknown sample at clock %0d", cycles));
   assert property (known_request) else fail($sformatf("unknown request at clock %0d", cycles));
   assert property (known_read_data) else fail($sformatf("unknown prdata at clock %0d", cycles));
+
+  // ===========================================================================
+  // Scenario cover points
+  // ===========================================================================
+
+  // Requests taken on consecutive clocks, which reach the request FIFO's
+  // depth only after a stall with the FIFO full
+  localparam int REQUEST_FIFO = 512;
+  int request_run = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || !(m_req_tvalid && m_req_tready)) request_run <= 0;
+    else request_run <= request_run + 1;
+  end
+
+  c_tx_request_backlog : cover property (@(posedge clk) disable iff (!rst_n) request_run == REQUEST_FIFO - 1
+                                         && m_req_tvalid && m_req_tready);
+  c_tx_end_of_burst_record : cover property (@(posedge clk) disable iff (!rst_n)
+                                             s_axis_tvalid && s_axis_tready && s_axis_tdata[48]);
+  c_tx_held_record : cover property (@(posedge clk) disable iff (!rst_n)
+                                     s_axis_tvalid && s_axis_tready && held_offered);
+  c_tx_clipped_sample : cover property (@(posedge clk) disable iff (!rst_n)
+                                        m_axis_tvalid && m_axis_tready && m_axis_tuser[0]);
+  c_tx_underflow_pull : cover property (@(posedge clk) disable iff (!rst_n)
+                                        samples_unchecked && m_axis_tready && !m_axis_tvalid);
+  c_tx_rejected_running : cover property (@(posedge clk) rejected_running && rst_n);
+  c_tx_events_lost_running : cover property (@(posedge clk) events_lost_seen && rst_n);
 
   // ===========================================================================
   // Test sequence

@@ -5,7 +5,7 @@
 
 import argparse
 import sys
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 from pathlib import Path
 
 import numpy as np
@@ -13,7 +13,7 @@ import numpy as np
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
-from gdc_model import tx_filters, tx_params, tx_spectrum, tx_top  # noqa: E402
+from gdc_model import tx_admission, tx_filters, tx_params, tx_spectrum, tx_top  # noqa: E402
 from gdc_model.tx_modulator import Block  # noqa: E402
 from gdc_model.tx_params import (MOD_8PSK, MOD_BPSK, MOD_DQPSK, MOD_PI4QPSK,  # noqa: E402
                                  MOD_QPSK, UNITY_GAIN, UNITY_SCALE, TxEntry, rate_step)
@@ -24,7 +24,9 @@ PFB_FRAME_CLOCKS = 960
 FRAME_CLOCKS     = 512 * PFB_FRAME_CLOCKS
 HOST_DELAY       = FRAME_CLOCKS // 10
 
-# Extra PFB frames written after the checked ones, for the bank's run-ahead
+# Extra PFB frames written after the checked ones, for the bank's run-ahead.
+# The model runs the issue lead further, so that it holds the requests of
+# every job that issues before the end.
 RUN_AHEAD = 5
 
 # No job may issue in this many PFB frames either side of the end of a phase
@@ -34,6 +36,21 @@ QUIET_AFTER  = 8
 # A STATUS and event read in mid-run sees no job within this many PFB frames,
 # which covers the bank's run-ahead and a job's latency
 PROBE_GUARD = 10
+
+# The bank runs 3 to 5 PFB frames ahead of the consumer once its FIFO has
+# filled. Host actions are placed by consumer PFB frame and take effect for
+# the model from a bank PFB frame with no job of the channel near either.
+BANK_AHEAD    = 4
+RELEASE_AFTER = 8
+RELEASE_GUARD = (-2, 10)
+
+# A commit's build, which holds the load check, at most 8,512 clocks
+COMMIT_PFB_FRAMES = 8.9
+COMMIT_MARGIN     = 2
+
+# The host answers requests within 52 PFB frames, and a stalled host takes
+# its waiting requests within one PFB frame of ready rising
+STALL_ANSWER = 62
 
 
 # -----------------------------------------------------------------------------
@@ -77,6 +94,10 @@ def rev(subband, p):
     return tx_spectrum.subband_slot(subband, p)
 
 
+def subband_of_slot(slot, p):
+    return next(s for s in range(p.SUBBANDS) if rev(s, p) == slot)
+
+
 def test_profiles(p):
     """Eight different profiles, so that a channel that reads the wrong one
     shows. Profile 0 is flat at unity, 1 to 6 taper towards the band edges
@@ -96,11 +117,26 @@ def test_profiles(p):
 # -----------------------------------------------------------------------------
 
 @dataclass
+class Commit:
+    pfb: int                  # consumer PFB frame of the COMMIT write
+    writes: list              # channel entries written before it
+
+
+@dataclass
 class Phase:
     entries: list
     seed: int
     blocks_after_start: int = 2
     reset_sample: int = -1
+    commits: list = field(default_factory=list)
+    hold: dict = field(default_factory=dict)       # (channel, sequence): release PFB frame or None
+    hold_jobs: list = field(default_factory=list)  # (channel, frame, release PFB frame)
+    eob: set = field(default_factory=set)
+    stall: int = -1                                # m_req_tready low until this PFB frame
+    end: int = -1                                  # last checked PFB frame, at the least
+    clip: bool = False
+    underflow: bool = False
+    probe: bool = True
 
 
 @dataclass
@@ -159,7 +195,84 @@ def tests(p):
         Test("reset_mid", [Phase(basic, seed=0x4004, reset_sample=reset_sample),
                            Phase(basic, seed=0x4005, blocks_after_start=2)]),
         Test("registers", []),
+        Test("random_ram", [Phase(basic, seed=0x4006, reset_sample=reset_sample),
+                            Phase(basic, seed=0x4007, blocks_after_start=2)]),
+        Test("bursts", [bursts_phase(p)], host_delay=HOST_DELAY),
+        Test("commits", [commits_phase(p)]),
+        Test("clip", [Phase(clip_plan(p), seed=0x6006, clip=True, underflow=True, probe=False)],
+             out_scale=0xC000),
+        Test("pool_wait", [Phase(pool_wait_plan(p), seed=0x6116, blocks_after_start=1)]),
     ]
+
+
+# -----------------------------------------------------------------------------
+# Scenario phases
+# -----------------------------------------------------------------------------
+
+# Burst end with silence and a new burst, a withheld block, a host that
+# stalls on one channel for two frames, and a request FIFO that fills while
+# m_req_tready is low from RUN
+def bursts_phase(p):
+    items = [
+        entry(p, 5, 40, 0, 25000, MOD_QPSK),
+        entry(p, 40, 104, -200, 25000, MOD_QPSK, fine_freq=-0x0100),
+        entry(p, 201, 24, 36, 25000, MOD_8PSK, gain=0x3000),
+    ]
+    filler = sorted((s for s in range(p.SUBBANDS) if 26 <= rev(s, p) <= 34), key=lambda s: rev(s, p))
+    for number, subband in enumerate(filler):
+        for k in range(8):
+            items.append(entry(p, 1200 + 8 * number + k, subband, 112 * k - 392, 6250, MOD_BPSK,
+                               profile=k % 8, gain=0x1800))
+    return Phase(items, seed=0x5005, eob={(5, 1)}, hold={(5, 2): 1800, (201, 4): 2000,
+                                                         (201, 5): 2000, (40, 4): None},
+                 stall=110, end=4 * 512 + 250)
+
+
+def commits_phase(p):
+    moved_late = entry(p, 300, 95, 40, 25000, MOD_QPSK)
+    moved_early = entry(p, 301, 128, -60, 25000, MOD_PI4QPSK, fine_freq=0x0080)
+    alone = entry(p, 201, 96, 36, 25000, MOD_QPSK, gain=0x3000)
+    busy = [entry(p, 1000 + k, 255, 60 * k - 330, 12500, MOD_QPSK, gain=0x1800) for k in range(12)]
+    items = [
+        entry(p, 5, 32, 0, 25000, MOD_QPSK),
+        entry(p, 6, 32, 100, 25000, MOD_QPSK, fine_freq=0x0040),
+        entry(p, 40, 16, -200, 25000, MOD_QPSK, fine_freq=-0x0100),
+        moved_late, moved_early, alone,
+    ] + busy
+
+    # Moves both ways across the frame boundary, completing in the last slots
+    first = [replace(moved_late, subband=128), replace(moved_early, subband=95)]
+
+    # Overload: 36 channels in each of slots 0 to 8
+    overload = [entry(p, 1500 + 36 * u + k, subband_of_slot(u, p), 14 * k - 250, 6250, MOD_BPSK)
+                for u in range(9) for k in range(36)]
+
+    # Disable a sub-band's only channel, change a gain, retune a bin offset
+    # and fine frequency, change a modulation with records on the way, and
+    # move a channel of slot 255 while its job is in flight
+    second = [replace(alone, enable=False), replace(items[0], gain=0x2400),
+              replace(items[1], fine_freq=0x0200, bin_offset=130), replace(items[2], mod=MOD_DQPSK),
+              replace(busy[-1], subband=0, bin_offset=-20)]
+    second += [replace(item, enable=False) for item in overload]
+
+    # Re-enable the sub-band's channel
+    third = [alone]
+    return Phase(items, seed=0x5115, commits=[Commit(483, first), Commit(1040, overload),
+                                              Commit(1100, second), Commit(1560, third)],
+                 hold_jobs=[(40, 2, 1580)], end=4 * 512 + 20, probe=False)
+
+
+# 51 channels in slot 0 and one in each of slots 1 to 4, whose walks wait for
+# a spectrum while slot 0's block holds one
+def pool_wait_plan(p):
+    items = [entry(p, 100 + k, subband_of_slot(0, p), 20 * k - 500, 6250, MOD_BPSK, profile=k % 8,
+                   gain=0x0C00) for k in range(51)]
+    items += [entry(p, 10 + u, subband_of_slot(u, p), 16 * u, 25000, MOD_QPSK) for u in range(1, 5)]
+    return items
+
+
+def clip_plan(p):
+    return [replace(item, gain=0xFFFF) for item in basic_plan(p)]
 
 
 # -----------------------------------------------------------------------------
@@ -169,7 +282,8 @@ def tests(p):
 # Blocks that the host holds for each channel, far more than a run requests
 HOST_BLOCKS = 64
 
-EVENT_CODES = {"burst_start": 1, "underrun": 4, "burst_end": 5, "subband_overrun": 7}
+EVENT_CODES = {"burst_start": 1, "commit_applied": 2, "commit_rejected": 3, "underrun": 4,
+               "burst_end": 5, "record_drop": 6, "subband_overrun": 7, "clip": 8}
 
 
 @dataclass
@@ -180,6 +294,11 @@ class Run:
     events: list
     jobs: list
     underruns: int
+    drops: list
+    commits: list
+    holds: list
+    changes: list
+    final_plan: dict
 
 
 def first_frame(subband, p):
@@ -191,94 +310,193 @@ def issue_frame(subband, n, p):
     return tx_top.issue_pfb_frame(n, rev(subband, p), p)
 
 
-def checked_frames(phase, p):
+def checked_frames(phase, issues, p):
     """PFB frames that cover the wanted blocks after every burst start, and end
     where no job issues."""
-    last = 0
+    last = phase.end
     for item in phase.entries:
         start = first_frame(item.subband, p) + 1
         end = start + phase.blocks_after_start
         last = max(last, tx_top.first_read(item.subband, end, p))
-    issues = sorted({issue_frame(item.subband, n, p) for item in phase.entries
-                     for n in range(0, last // p.TX_FRAME_PFB_FRAMES + 3)})
     frames = last
     while any(frames - QUIET_BEFORE <= issue <= frames + QUIET_AFTER for issue in issues):
         frames += 1
     return frames
 
 
-def probe_frame(phase, frames, p):
-    """A PFB frame in frame 2 at which no job is near, or -1."""
-    issues = {issue_frame(item.subband, n, p) for item in phase.entries
-              for n in range(0, frames // p.TX_FRAME_PFB_FRAMES + 2)}
+def probe_frame(busy, frames, p):
+    """A PFB frame in frame 2 at which no job or host action is near, or -1."""
     for frame in range(2 * p.TX_FRAME_PFB_FRAMES + 64, frames - 4 * PROBE_GUARD):
-        if not any(frame - PROBE_GUARD <= issue <= frame + PROBE_GUARD for issue in issues):
+        if not any(frame - PROBE_GUARD <= issue <= frame + PROBE_GUARD for issue in busy):
             return frame
     return -1
 
 
-def event_word(kind, channel_or_subband, frame):
+def event_word(kind, number, frame):
     code = EVENT_CODES[kind]
-    if kind == "underrun":
-        return code << 28 | channel_or_subband
+    if kind in ("underrun", "record_drop", "commit_rejected", "clip"):
+        return code << 28 | number
+    if kind == "commit_applied":
+        return code << 28 | (frame & 0xFF)
     if kind == "subband_overrun":
-        return code << 28 | (frame & 0xFF) << 8 | channel_or_subband
-    return code << 28 | (frame & 0xFF) << 16 | channel_or_subband
+        return code << 28 | (frame & 0xFF) << 8 | number
+    return code << 28 | (frame & 0xFF) << 16 | number
 
 
-def status_words(jobs, p, before):
+def status_words(jobs, drops, p, before, enabled):
     """STATUS of each channel after its last job that issues before a PFB frame.
 
-    A block requested by a job is in the queue from the channel's next job on,
-    as the model's host has it, so the level after a job counts the blocks of
-    the new window that were requested before it.
+    Channels not enabled in the plan of that time read 0. The level is the
+    model's count of blocks present after the job, and the drop count holds
+    the drops between the channel's last restart and the job, because the
+    status is stored when a job ends.
     """
     status = {}
     state = {}
-    for pfb, job in jobs:
-        if pfb >= before:
+    for job in sorted(jobs, key=lambda job: job.pfb_frame):
+        if job.pfb_frame >= before:
             continue
-        ch = state.setdefault(job.channel, dict(generation=0, running=False, start=0, underruns=0,
-                                                requested=0, base=0))
+        ch = state.setdefault(job.channel, dict(running=False, start=0, underruns=0, restart=0))
         if job.restart:
-            ch.update(generation=(ch["generation"] + 1) % 16, running=False, start=0, underruns=0,
-                      base=ch["requested"])
+            ch.update(running=False, start=0, underruns=0, restart=job.pfb_frame)
         for kind in job.events:
             if kind == "burst_start":
                 ch.update(running=True, start=job.frame & 0xFF)
             elif kind == "burst_end":
                 ch["running"] = False
         ch["underruns"] = min(ch["underruns"] + job.underruns, 0xFFFF)
-        ch["base"] += job.advance
-        level = min(max(ch["requested"] - ch["base"], 0), p.TX_WINDOW_BLOCKS)
-        ch["requested"] = ch["base"] + p.TX_WINDOW_BLOCKS
-        word0 = int(ch["running"]) | level << 8 | ch["underruns"] << 16
-        word1 = ch["start"] << 16 | ch["generation"] << 24
+        dropped = sum(1 for pfb, channel, _ in drops
+                      if channel == job.channel and ch["restart"] < pfb < job.pfb_frame)
+        word0 = int(ch["running"]) | job.level << 8 | ch["underruns"] << 16
+        word1 = min(dropped, 0xFFFF) | ch["start"] << 16 | job.generation << 24
         status[job.channel] = (word0, word1)
-    return status
+    return {channel: words if channel in enabled else (0, 0) for channel, words in status.items()}
+
+
+def plan_commits(phase, p):
+    """Outcome, event and issue frame of each commit, from the model's load check."""
+    shadow = {item.channel: item for item in phase.entries}
+    active = list(shadow.values())
+    _, carried = tx_admission.check(active)
+    commits, changes, events = [], [], []
+    for commit in phase.commits:
+        for item in commit.writes:
+            shadow[item.channel] = item
+        plan = list(shadow.values())
+        outcome, state = tx_admission.check(plan, active, carried, running=True)
+        done = commit.pfb + BANK_AHEAD + COMMIT_PFB_FRAMES
+        if outcome.applied:
+            frame = 1
+            while tx_top.issue_pfb_frame(frame, 0, p) < done:
+                frame += 1
+            boundary = tx_top.issue_pfb_frame(frame - 1, 0, p)
+            assert done - boundary >= COMMIT_MARGIN and \
+                tx_top.issue_pfb_frame(frame, 0, p) - done >= COMMIT_MARGIN, \
+                f"commit at PFB frame {commit.pfb} ends too near an issue slot 0"
+            changes.append((frame, [item for item in plan if item.enable]))
+            active, carried = plan, state
+            word = event_word("commit_applied", 0, frame)
+            events.append((tx_top.issue_pfb_frame(frame, 0, p), word))
+            result, status = 2, 0
+        else:
+            word = event_word("commit_rejected", outcome.reason | outcome.channel << 4, 0)
+            events.append((int(done), word))
+            result, status = 4, outcome.reason | outcome.channel << 16
+        commits.append((commit.pfb, result, status, word, commit.writes))
+    return commits, changes, events, {item.channel: item for item in active if item.enable}
+
+
+def held_records(phase, result, p):
+    """(channel, generation, sequence, release PFB frame) of every held record."""
+    holds = dict(phase.hold)
+    for channel, frame, release in phase.hold_jobs:
+        for request in result.requests:
+            if request.channel == channel and request.frame == frame:
+                holds[(channel, request.sequence)] = release
+    generation = {(r.channel, r.sequence): r.generation for r in result.requests}
+    return [(channel, generation.get((channel, sequence), -1), sequence, release)
+            for (channel, sequence), release in sorted(holds.items())]
+
+
+def drop_reason(channel, generation, sequence, pfb, jobs, p):
+    """Reason a record taken at a bank PFB frame is dropped, or -1 when it is written."""
+    before = [job for job in jobs if job.channel == channel and job.pfb_frame < pfb]
+    if not before:
+        return 0
+    last = before[-1]
+    base = (last.base + last.advance) % (1 << p.TX_SEQUENCE_W)
+    if generation != last.generation:
+        return 1
+    if (sequence - base) % (1 << p.TX_SEQUENCE_W) >= p.TX_WINDOW_BLOCKS:
+        return 2
+    return -1
 
 
 def transmit(phase, pulse, profiles, prototype, scale, frames, p):
-    """Output samples, requests, events and final status of a run from CTRL.RUN.
+    """Output samples, requests, events and jobs of a run from CTRL.RUN.
 
     The host answers every request before the channel's next job, which a
-    delay of a tenth of a frame always meets.
+    delay of a tenth of a frame always meets, except for the records that the
+    phase holds and a host that stalls.
     """
-    blocks = {item.channel: {q: Block.from_word(block_symbols(phase.seed, item.channel, q))
-                             for q in range(HOST_BLOCKS)} for item in phase.entries}
-    result = tx_top.simulate(phase.entries, profiles, pulse, prototype, blocks, frames + RUN_AHEAD,
-                             scale, delay=1, p=p)
-    samples = (result.im & 0xFFFF) << 16 | (result.re & 0xFFFF)
+    blocks = {}
+    channels = {item.channel for item in phase.entries}
+    for commit in phase.commits:
+        channels |= {item.channel for item in commit.writes}
+    for channel in channels:
+        blocks[channel] = {q: Block.from_word(block_symbols(phase.seed, channel, q),
+                                              (channel, q) in phase.eob) for q in range(HOST_BLOCKS)}
+    commits, changes, commit_events, final_plan = plan_commits(phase, p)
+    stall = None
+    if phase.stall >= 0:
+        stall = (phase.stall + BANK_AHEAD, phase.stall + STALL_ANSWER)
 
+    def run(release, late):
+        return tx_top.simulate(phase.entries, profiles, pulse, prototype, blocks,
+                               frames + RUN_AHEAD + 2 * p.TX_LEAD, scale, delay=1, late=late,
+                               changes=changes,
+                               release=release, stall=stall, p=p)
+
+    # Held records are seen from a bank PFB frame with no job of the channel near
+    result = run({}, {})
+    holds = held_records(phase, result, p)
+    release = {(c, q): r + RELEASE_AFTER for c, _, q, r in holds if r is not None}
+    late = {(c, q): None for c, _, q, r in holds if r is None}
+    result = run(release, late)
+    for channel, _, _, pfb in holds:
+        if pfb is not None:
+            near = [job.pfb_frame for job in result.jobs if job.channel == channel and
+                    pfb + RELEASE_GUARD[0] <= job.pfb_frame <= pfb + RELEASE_GUARD[1]]
+            assert not near, f"a job of channel {channel} issues near the release at {pfb}"
+    if stall is not None:
+        near = [job.pfb_frame for job in result.jobs
+                if phase.stall - 2 <= job.pfb_frame <= stall[1] + 4]
+        assert not near, f"jobs issue while the stalled requests are answered: {near[:4]}"
+
+    samples = (result.im & 0xFFFF) << 16 | (result.re & 0xFFFF)
     requests = [(r.pfb_frame, r.channel, r.generation, r.sequence) for r in result.requests]
     assert all(r.sequence < HOST_BLOCKS for r in result.requests)
     events = [(pfb, event_word(kind, number, frame)) for pfb, kind, number, frame in result.events]
+    events += commit_events
 
-    # Issue PFB frame of each job, from the jobs' sub-band and frame
-    jobs = [(issue_frame(job.subband, job.frame, p), job) for job in result.jobs]
-    underruns = sum(job.underruns for job in result.jobs
-                    if issue_frame(job.subband, job.frame, p) < frames)
-    return Run(samples, np.asarray(result.clip, dtype=bool), requests, events, jobs, underruns)
+    # Drops of held records, from the window state of the last job before them
+    drops = []
+    for channel, generation, sequence, pfb in holds:
+        if pfb is None:
+            continue
+        reason = drop_reason(channel, generation, sequence, pfb + BANK_AHEAD, result.jobs, p)
+        if reason >= 0:
+            drops.append((pfb + BANK_AHEAD, channel, reason))
+            events.append((pfb + BANK_AHEAD, event_word("record_drop", channel | reason << 12, 0)))
+
+    # One clip event, when the flag first rises
+    clipped = np.flatnonzero(result.clip[:frames * p.TX_PFB_FRAME])
+    if len(clipped):
+        events.append((int(clipped[0]) // p.TX_PFB_FRAME, event_word("clip", 0, 0)))
+
+    underruns = sum(job.underruns for job in result.jobs if job.pfb_frame < frames)
+    return Run(samples, np.asarray(result.clip, dtype=bool), requests, events, result.jobs,
+               underruns, drops, commits, holds, changes, final_plan)
 
 
 # -----------------------------------------------------------------------------
@@ -287,6 +505,11 @@ def transmit(phase, pulse, profiles, prototype, scale, frames, p):
 
 def write_list(path, values, form="{}"):
     path.write_text("".join(form.format(int(value)) + "\n" for value in values))
+
+
+def entry_line(item):
+    return (f"{item.channel} {int(item.enable)} {item.mod} {item.subband} {item.bin_offset} "
+            f"{signed16(item.fine_freq)} {item.profile} {item.gain} {item.rate_step}\n")
 
 
 def write_test(test, folder, tables, p):
@@ -300,7 +523,10 @@ def write_test(test, folder, tables, p):
     write_list(folder / "coef.txt", prototype)
 
     for number, phase in enumerate(test.phases):
-        frames = checked_frames(phase, p)
+        # A first pass finds the jobs, a second one runs to the quiet end
+        draft = transmit(phase, pulse, profiles, prototype, test.out_scale,
+                         max(phase.end, 0) + 3 * p.TX_FRAME_PFB_FRAMES, p)
+        frames = checked_frames(phase, [job.pfb_frame for job in draft.jobs], p)
         run = transmit(phase, pulse, profiles, prototype, test.out_scale, frames, p)
         checked = frames * p.TX_PFB_FRAME
         if phase.reset_sample >= 0:
@@ -310,22 +536,45 @@ def write_test(test, folder, tables, p):
         config[f"reset_sample_{number}"] = phase.reset_sample
         config[f"clips_low_{number}"] = int(np.count_nonzero(run.clips[:frames * p.TX_PFB_FRAME]))
         config[f"clips_high_{number}"] = int(np.count_nonzero(run.clips))
+        config[f"stall_{number}"] = phase.stall * p.TX_PFB_FRAME if phase.stall >= 0 else -1
+        config[f"drops_{number}"] = len(run.drops)
+        config[f"commits_{number}"] = len(run.commits)
+        config[f"holds_{number}"] = len(run.holds)
+        config[f"underflow_{number}"] = int(phase.underflow)
 
-        # The testbench expects the model's events, which hold no clip event
-        if np.any(run.clips):
+        # The event checks hold no clip event unless the phase clips on purpose
+        if np.any(run.clips) and not phase.clip:
             raise SystemExit(f"{test.name}: phase {number} clips, which the event checks do not cover")
+        if phase.clip and not np.any(run.clips[:frames * p.TX_PFB_FRAME]):
+            raise SystemExit(f"{test.name}: phase {number} does not clip")
         config[f"underruns_{number}"] = run.underruns
-        probe = probe_frame(phase, frames, p) if phase.reset_sample < 0 else -1
+        busy = [job.pfb_frame for job in run.jobs]
+        busy += [pfb for pfb, _, _, _, _ in run.commits]
+        busy += [pfb for _, _, _, pfb in run.holds if pfb is not None]
+        probe = probe_frame(busy, frames, p) if phase.reset_sample < 0 and phase.probe else -1
         config[f"probe_{number}"] = probe
 
         with open(folder / f"channels_{number}.txt", "w") as handle:
             for item in phase.entries:
-                handle.write(f"{item.channel} {int(item.enable)} {item.mod} {item.subband} "
-                             f"{item.bin_offset} {signed16(item.fine_freq)} {item.profile} "
-                             f"{item.gain} {item.rate_step}\n")
+                handle.write(entry_line(item))
         with open(folder / f"samples_{number}.txt", "w") as handle:
             for word, clip in zip(run.samples[:checked], run.clips[:checked]):
                 handle.write(f"{int(word):08x} {int(clip)}\n")
+
+        # Commits: the PFB frame, COMMIT, COMMIT_STATUS and event, then the writes
+        with open(folder / f"commits_{number}.txt", "w") as handle:
+            for pfb, result, status, word, writes in run.commits:
+                handle.write(f"{pfb * p.TX_PFB_FRAME} {result} {status:08x} {word:08x} {len(writes)}\n")
+                for item in writes:
+                    handle.write(entry_line(item))
+
+        # Held records: channel, sequence and the sample at which they go, -1 never
+        with open(folder / f"holds_{number}.txt", "w") as handle:
+            for channel, _, sequence, pfb in run.holds:
+                handle.write(f"{channel} {sequence} {-1 if pfb is None else pfb * p.TX_PFB_FRAME}\n")
+        with open(folder / f"eob_{number}.txt", "w") as handle:
+            for channel, sequence in sorted(phase.eob):
+                handle.write(f"{channel} {sequence}\n")
 
         # Requests, events and status of jobs that issue before the end of the phase
         with open(folder / f"requests_{number}.txt", "w") as handle:
@@ -333,15 +582,24 @@ def write_test(test, folder, tables, p):
                 if issue < frames:
                     handle.write(f"{channel} {generation} {sequence} {issue}\n")
         with open(folder / f"events_{number}.txt", "w") as handle:
-            for issue, word in run.events:
+            for issue, word in sorted(run.events):
                 if issue < frames:
                     handle.write(f"{word:08x} {issue}\n")
+        everyone = {item.channel for item in phase.entries}
+        for commit in phase.commits:
+            everyone |= {item.channel for item in commit.writes}
+        final = set(run.final_plan)
         with open(folder / f"status_{number}.txt", "w") as handle:
-            for channel, (word0, word1) in sorted(status_words(run.jobs, p, frames).items()):
+            words = status_words(run.jobs, run.drops, p, frames, final)
+            for channel in sorted(everyone):
+                word0, word1 = words.get(channel, (0, 0))
                 handle.write(f"{channel} {word0:08x} {word1:08x}\n")
         with open(folder / f"probe_status_{number}.txt", "w") as handle:
-            for channel, (word0, word1) in sorted(status_words(run.jobs, p, max(probe, 0)).items()):
-                handle.write(f"{channel} {word0:08x} {word1:08x}\n")
+            if probe >= 0:
+                words = status_words(run.jobs, run.drops, p, probe,
+                                     {item.channel for item in phase.entries if item.enable})
+                for channel, (word0, word1) in sorted(words.items()):
+                    handle.write(f"{channel} {word0:08x} {word1:08x}\n")
 
     with open(folder / "config.txt", "w") as handle:
         for key, value in config.items():
