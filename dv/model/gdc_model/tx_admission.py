@@ -12,9 +12,11 @@ from .tx_spectrum import subband_slot
 # Queue constants of the full build
 # -----------------------------------------------------------------------------
 
+# TS and TD take the consumer's fastest sustained pace of 958 clocks per PFB
+# frame, with a lead of 32 PFB frames less 2,935 and 32 clocks
 LOAD = SimpleNamespace(
-    TS = 1536,
-    TD = 6112,
+    TS = 1916,
+    TD = 27689,
     TR = 32,
     TJ = 130,
     TW = 0,
@@ -66,8 +68,12 @@ def field_reason(entry, p=TX):
     return 0
 
 
-def load_laps(counts, state, load=LOAD, p=TX):
-    """Step of the first missed deadline, or -1, and the state after each lap."""
+def load_laps(counts, state, active=(), load=LOAD, p=TX):
+    """Step of the first missed deadline, or -1, and the state after each lap.
+
+    active holds the sub-bands with channels in the active plan, whose empty
+    steps of the first lap charge an empty inverse job for their tail.
+    """
     engine, inverse, releases = state.engine, state.inverse, list(state.releases)
     laps = []
     for step in range(2 * p.TX_SLOTS):
@@ -83,7 +89,7 @@ def load_laps(counts, state, load=LOAD, p=TX):
             releases = releases[1:] + [inverse]
             if inverse + load.TO > t + load.TD:
                 return step, subband, laps
-        else:
+        elif step < p.TX_SLOTS and subband in active:
             inverse = max(t + load.TR, inverse) + load.TI
         if step % p.TX_SLOTS == p.TX_SLOTS - 1:
             laps.append((engine, inverse, list(releases)))
@@ -110,11 +116,13 @@ def check(plan, active=None, state=None, running=False, load=LOAD, p=TX):
         counts[entry.subband] = counts.get(entry.subband, 0) + 1
     start = State() if not running or state is None else State(state.engine, state.inverse,
                                                                 list(state.releases))
+    subbands = set()
     if running and active is not None:
         before = {e.channel: e.subband for e in active if e.enable}
+        subbands = set(before.values())
         if any(e.channel in before and before[e.channel] != e.subband for e in enabled):
             start.engine += load.H * load.TJ
-    step, subband, laps = load_laps(counts, start, load, p)
+    step, subband, laps = load_laps(counts, start, subbands, load, p)
     if step >= 0:
         channel = min(e.channel for e in enabled if e.subband == subband)
         return Outcome(False, REASON_LOAD, channel, step), state

@@ -57,7 +57,7 @@ STRUCTURE = dict(
     TX_WINDOW_BLOCKS    = 8,
     TX_FETCH_BLOCKS     = 4,
     TX_REQUEST_FIFO     = 512,
-    TX_LEAD             = 4,
+    TX_LEAD             = 16,
     TX_PULSE_PHASES     = 64,
     TX_PULSE_SPAN       = 8,
     TX_PULSE_ENTRIES    = 512,
@@ -87,6 +87,10 @@ SHARED = dict(
 )
 
 
+# The lead is 32 PFB frames, and never less than 2 slots
+LEAD_PFB_FRAMES = 32
+
+
 def make(**overrides):
     """Constants with overrides. A build with fewer sub-bands has as many, longer slots."""
     values = {**WIDTHS, **STRUCTURE, **SHARED}
@@ -96,6 +100,8 @@ def make(**overrides):
     if "SUBBANDS" in overrides:
         values["TX_SLOTS"] = values["SUBBANDS"]
         values["TX_SLOT_PFB_FRAMES"] = values["TX_FRAME_PFB_FRAMES"] // values["SUBBANDS"]
+        if "TX_LEAD" not in overrides:
+            values["TX_LEAD"] = max(2, LEAD_PFB_FRAMES // values["TX_SLOT_PFB_FRAMES"])
     return SimpleNamespace(**values)
 
 
@@ -134,6 +140,11 @@ class TxEntry:
 
     def key(self):
         return replace(self, channel=0)
+
+    def restarts(self, old):
+        """A commit restarts the channel when it enables it or changes MOD or RATE_STEP."""
+        return self.enable and (old is None or not old.enable or old.mod != self.mod
+                                or old.rate_step != self.rate_step)
 
 
 def rate_step(symbol_rate, p=TX):

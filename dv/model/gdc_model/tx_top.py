@@ -135,8 +135,11 @@ class Transmitter:
 
     epochs lists the plans by the issue frame from which they apply. The plan
     of frame 0 is the one committed before RUN, and every channel enabled in
-    it restarts at its first job. dropped holds (sub-band, frame) of blocks
-    whose inverse job is taken as late.
+    it restarts at its first job. A later plan restarts a channel that it
+    enables or whose modulation or rate step it changes, and any other change
+    applies from the plan's first job with the queue and context kept.
+    dropped holds (sub-band, frame) of blocks whose inverse job is taken as
+    late.
     """
 
     def __init__(self, epochs, profiles, pulse, prototype, host, scale=UNITY_SCALE,
@@ -173,9 +176,8 @@ class Transmitter:
             if frame == 0:
                 pending |= set(plan)
             else:
-                for channel in set(plan) | set(previous_plan):
-                    old, new = previous_plan.get(channel), plan.get(channel)
-                    if new is not None and (old is None or old.key() != new.key()):
+                for channel in plan:
+                    if plan[channel].restarts(previous_plan.get(channel)):
                         pending.add(channel)
             previous_plan = plan
             lists = {}

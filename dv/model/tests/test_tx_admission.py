@@ -27,11 +27,17 @@ def in_slots(slots, count, first=0):
 @pytest.mark.parametrize("entries, step", [
     (plan([(s, 8) for s in range(256)]), -1),
     (plan([(s, 16) for s in range(64, 192)]), -1),
-    (plan([(s, 32) for s in range(64, 128)]), 2),
-    (plan([(s, 11) for s in range(256)]), -1),
-    (in_slots([0], 26), -1),
-    (in_slots([0], 27), 0),
-    (in_slots(range(60, 64), 40), 60),
+    (plan([(s, 32) for s in range(64, 128)]), -1),
+    (plan([(s, 32) for s in range(32, 96)]), -1),
+    (plan([(s, 36) for s in range(0, 56)]), -1),
+    (in_slots(range(5), 36), -1),
+    (in_slots(range(8), 36), -1),
+    (in_slots(range(9), 36), 8),
+    (in_slots([0], 36) + in_slots(range(1, 5), 1, first=100), -1),
+    (in_slots([0], 51) + in_slots(range(1, 5), 1, first=100), -1),
+    (in_slots(range(5), 51), 4),
+    (plan([(5, 64)]), -1),
+    (in_slots(range(60, 64), 64), 63),
 ])
 def test_worked_budgets(entries, step):
     outcome, _ = tx_admission.check(entries)
@@ -41,17 +47,15 @@ def test_worked_budgets(entries, step):
         assert outcome.reason == tx_admission.REASON_LOAD
 
 
-def test_switch_carries_the_queue_and_a_move_adds_the_margin():
-    plan_a = in_slots(range(252, 256), 13)
+def test_switch_carries_the_queue_and_a_move_is_admitted():
+    plan_a = in_slots(range(252, 256), 32) + in_slots([4], 1, first=200)
     outcome, state = tx_admission.check(plan_a)
     assert outcome.applied
-    assert (state.engine, state.inverse, state.releases) == (648, 2248, [0, 0, 558, 2248])
-    plan_b = in_slots(range(0, 4), 13, first=100)
+    assert (state.engine, state.inverse, state.releases) == (9008, 10608, [0, 2288, 6448, 10608])
+    plan_b = in_slots(range(0, 4), 32, first=300) + in_slots([4], 1, first=200)
     assert tx_admission.check(plan_b, plan_a, state, running=True)[0].applied
     moved = plan_b + [TxEntry(channel=0, subband=SUBBAND_OF_SLOT[0], rate_step=1 << 18)]
-    rest = [e for e in plan_a if e.channel != 0]
-    outcome, _ = tx_admission.check(moved + rest, plan_a, state, running=True)
-    assert not outcome.applied and outcome.step == 2
+    assert tx_admission.check(moved, plan_a, state, running=True)[0].applied
 
 
 def test_field_reasons_come_in_channel_then_field_order():

@@ -2,6 +2,8 @@
 # test_tx_top.py : whole-transmitter model and its double-precision twin
 # =============================================================================
 
+from dataclasses import replace
+
 import numpy as np
 import pytest
 
@@ -127,15 +129,28 @@ def test_dropped_block_reads_zero_and_invalidates_the_tail():
     assert np.array_equal(normal.blocks[(20, 3)][0], dropped.blocks[(20, 3)][0])
 
 
-def test_moved_channel_gets_one_job_per_frame_and_one_restart():
+def test_moved_channel_gets_one_job_per_frame_and_keeps_its_queue():
     entry = TxEntry(channel=9, subband=1, rate_step=rate_step(12500))
     moved = TxEntry(channel=9, subband=2, rate_step=rate_step(12500))
     result = run([entry], 4 * FRAME, changes=[(2, [moved])])
     jobs = jobs_of(result, 9)
     assert [job.frame for job in jobs] == [0, 1, 2, 3]
     assert [job.subband for job in jobs] == [1, 1, 2, 2]
-    assert [job.restart for job in jobs] == [True, False, True, False]
+    assert [job.restart for job in jobs] == [True, False, False, False]
+    assert jobs[2].base == jobs[1].base + jobs[1].advance
     assert (1, 2) in result.blocks
+
+
+def test_only_enable_modulation_and_rate_step_restart():
+    entry = TxEntry(channel=4, subband=9, rate_step=rate_step(25000))
+    changes = [(2, [replace(entry, gain=0x2000, fine_freq=0x100, bin_offset=40, profile=3)]),
+               (3, [replace(entry, mod=MOD_BPSK)]), (4, [replace(entry, mod=MOD_BPSK,
+                                                                 rate_step=rate_step(12500))])]
+    result = run([entry], 6 * FRAME, changes=changes)
+    jobs = jobs_of(result, 4)
+    assert [job.restart for job in jobs] == [True, False, False, True, True, False]
+    assert [job.generation for job in jobs] == [1, 1, 1, 2, 3, 3]
+    assert jobs[2].events == [] and jobs[2].underruns == 0
 
 
 def test_unchanged_channel_runs_on_through_a_commit():
@@ -331,7 +346,8 @@ def test_level_counts_the_blocks_present_after_the_job():
 
 def test_stalled_host_fills_the_request_fifo_and_the_rest_wait():
     entries = [TxEntry(channel=c, subband=s, bin_offset=64 * k - 256, rate_step=rate_step(6250))
-               for s in (8, 16, 24, 40, 48, 56, 72, 80, 88) for k, c in enumerate(range(8 * s, 8 * s + 8))]
+               for s in (8, 136, 72, 200, 40, 168, 104, 232, 24)
+               for k, c in enumerate(range(8 * s, 8 * s + 8))]
     stall = (120, 180)
     result = run(entries, 3 * FRAME, stall=stall)
     first = [r for r in result.requests if r.frame == 0]
