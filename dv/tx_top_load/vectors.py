@@ -30,8 +30,8 @@ HOST_DELAY      = FRAME_CLOCKS
 HOST_DELAY_FILL = FRAME_CLOCKS // 10
 
 # PFB frames after the last checked one that the model still makes, for the
-# bank's run-ahead (4 PFB frames of FIFO) and the issue lead (8 PFB frames)
-RUN_AHEAD = 24
+# bank's run-ahead (4 PFB frames of FIFO) and the issue lead (32 PFB frames)
+RUN_AHEAD = 40
 
 # Throughput: four frames after every burst has started
 LOAD_FIRST_FRAME = 3
@@ -117,6 +117,8 @@ class Test:
     phases: list
     consumer: int = 0
     record_gap: int = 25
+    load_first: int = LOAD_FIRST_FRAME
+    load_frames: int = LOAD_FRAMES
 
 
 def entry(p, channel, subband, bin_offset, mod, baud=25000, fine_freq=0, profile=0, gain=UNITY_GAIN):
@@ -139,6 +141,19 @@ def load_plan(p):
         fine = int(rng.integers(-64, 65)) if channel % 3 == 0 else 0
         plan.append(entry(p, channel, subband, offset, MODULATIONS[channel % 5], fine_freq=fine,
                           profile=channel % 5, gain=gain))
+    return plan
+
+
+def raster_plan(p):
+    """The 6.25 kHz raster: 32 channels of 6.25 kbaud in each of sub-bands 64 to
+    127, 16 bins apart, every modulation and gains of -16 to -10 dB."""
+    rng = np.random.default_rng(0x6250)
+    plan = []
+    for channel in range(p.CHANNELS):
+        subband, position = divmod(channel, 32)
+        gain = int(rng.integers(0x0A00, 0x1400))
+        plan.append(entry(p, channel, 64 + subband % 64, 16 * position - 248,
+                          MODULATIONS[channel % 5], baud=6250, profile=2, gain=gain))
     return plan
 
 
@@ -203,6 +218,8 @@ def tests(p, tables_):
     return [
         Test("throughput", "load", [Phase(plan, seed=0x7001, out_scale=0x0600)]),
         Test("throughput_jitter", "load", [Phase(plan, seed=0x7002, out_scale=0x0600)], consumer=1),
+        Test("raster", "load", [Phase(raster_plan(p), seed=0x7003, out_scale=0x0600)],
+             load_first=2, load_frames=2),
         Test("purity", "purity", purity_phases(p)),
         Test("accuracy", "accuracy", lambda: accuracy_phases(p, tables_)),
     ]
@@ -250,13 +267,13 @@ def measured(x, p):
     return x[first:first + MEASURE_FRAMES * p.TX_PFB_FRAME]
 
 
-def symbols_sent(result, p):
-    """Symbols each channel sent in the jobs of issue frames LOAD_FIRST_FRAME
-    on, for LOAD_FRAMES frames: the due symbols, less the underruns."""
+def symbols_sent(result, first, frames, p):
+    """Symbols each channel sent in the jobs of issue frames first on, for
+    frames frames: the due symbols, less the underruns."""
     one = 1 << p.TX_TIMING_FRAC_W
     sent = {}
     for job, (before, after, running) in zip(result.jobs, result.timings):
-        if not LOAD_FIRST_FRAME <= job.frame < LOAD_FIRST_FRAME + LOAD_FRAMES:
+        if not first <= job.frame < first + frames:
             continue
         if before is None or not running:
             sent[job.channel] = None
@@ -283,7 +300,7 @@ def signed16(value):
 def write_phase(test, number, phase, folder, tables_, config, p):
     pulse, profiles, prototype = tables_
     if test.kind == "load":
-        checked = (LOAD_FIRST_FRAME + LOAD_FRAMES) * p.TX_FRAME_PFB_FRAMES
+        checked = (test.load_first + test.load_frames) * p.TX_FRAME_PFB_FRAMES
     else:
         checked = MEASURE_FIRST + MEASURE_FRAMES
     began = time.monotonic()
@@ -317,14 +334,14 @@ def write_phase(test, number, phase, folder, tables_, config, p):
             handle.write(f"{request.channel} {request.generation} {request.sequence} {request.pfb_frame}\n")
 
     if test.kind == "load":
-        sent = symbols_sent(run, p)
-        expected = {item.channel: LOAD_FRAMES * p.TX_JOB_SAMPLES * item.rate_step / (1 << p.TX_TIMING_FRAC_W)
+        sent = symbols_sent(run, test.load_first, test.load_frames, p)
+        expected = {item.channel: test.load_frames * p.TX_JOB_SAMPLES * item.rate_step / (1 << p.TX_TIMING_FRAC_W)
                     for item in phase.entries}
         missing = [channel for channel in expected if sent.get(channel) is None]
         errors = {channel: abs(sent[channel] - expected[channel]) for channel in expected
                   if sent.get(channel) is not None}
         worst = max(errors, key=errors.get) if errors else -1
-        config[f"load_first_{number}"] = LOAD_FIRST_FRAME * p.TX_FRAME_PFB_FRAMES * p.TX_PFB_FRAME
+        config[f"load_first_{number}"] = test.load_first * p.TX_FRAME_PFB_FRAMES * p.TX_PFB_FRAME
         config[f"load_last_{number}"] = count
         config[f"load_blocks_{number}"] = round(max(expected.values()) / p.TX_BLOCK_SYMBOLS)
         config[f"symbols_missing_{number}"] = len(missing)
