@@ -60,19 +60,90 @@ through the FIFO, and the bank runs ahead of the consumer by the FIFO level,
 which changes with the consumer's timing. Deadlines are checked against the
 bank's read position, never against clocks or consumed samples.
 
-The jobs of block ``n`` of sub-band ``s`` issue ``TX_LEAD`` = 4 slots (8 PFB
-frames) ahead of the bank's first read of the block. From the first channel
-job to the last completed sample, a block takes about 3,400 clocks at full
-load (8 channel jobs, the 128-point transform and placement, then the inverse
-job's 1,024 inputs and its bit-reversed output). The bank starts PFB frames at
-least ``TX_PFB_FRAME_CLOCKS`` = 768 clocks apart, and it keeps that pace for
-about 20 PFB frames after a start at the nominal consumer rate, because its
-FIFO fills by only 25.6 samples per PFB frame. Eight PFB frames can therefore
-take as little as ``8 * 768 = 6,144`` clocks. A lead of 2 slots would leave
-3,072 clocks, short of the block latency, and 3 slots would leave 4,608 clocks
-with little room for a retried channel or a backlog, so the lead is 4. The
-admission section of the scheduler chapter shows that the densest admitted
-plan meets it.
+2.1 Bank Pace
+-------------
+
+The bank starts a PFB frame only when the MAC lanes are free, at least
+``TX_PFB_FRAME_CLOCKS`` = 768 clocks after the previous start, and when the
+output FIFO level is at most 384. The consumer must take no more than
+``T / 7.485 + 8`` samples in any ``T`` clocks, which is the nominal rate 0.2%
+fast with bursts of up to 8 samples. Any two ticks ``D`` PFB frames apart are
+then at least ``768 D`` clocks apart and at least ``958 D - 2,935`` clocks
+apart, because the consumer must take ``128 D - 384`` samples between them.
+The first bound is reached only for about 20 PFB frames after a start at the
+nominal rate, while the FIFO fills by 25.6 samples per PFB frame, and the
+second one limits every longer span. The load check of the scheduler chapter
+takes its slot and its deadlines from the second bound. A consumer that pulls
+faster than this can make a block late, and the block is then dropped with an
+overrun event (section 9 of the datapath arithmetic).
+
+2.2 Lead
+--------
+
+The jobs of block ``n`` of sub-band ``s`` issue ``TX_LEAD`` slots ahead of the
+bank's first read of the block. The lead is 32 PFB frames in every build with
+a bank of full length, which is 16 slots in the full build and 2 slots in the
+reduced build. The formal build has a lead of 2 slots.
+
+======================  ========  =============  =========
+Build                   Slots     PFB frames     Deadline
+======================  ========  =============  =========
+Full                    16        32             27,689
+Reduced (32 sub-bands)  2         32             27,689
+Formal (4 sub-bands)    2         256            2,784
+======================  ========  =============  =========
+
+The deadline is the time in clocks that the load check allows from a slot's
+start to the last completed sample of its block (section 4.3 of the scheduler
+chapter). The lead is set by the receiver's plans. Every plan that the
+receiver's load check admits with at most 36 channels in each sub-band, from
+idle or as a switch from the active plan, must be admitted here, and the
+densest of them keep the channel-job engine busy for many slots. A block of
+36 channels alone completes 7,400 clocks after its slot starts, and the
+receiver admits 36 channels in each of five consecutive slots, whose last
+block completes after 18,456 clocks. Blocks of up to 36 channels spread over
+many slots let the receiver's backlog reach about four blocks, and the lead of
+16 slots keeps these within the deadline with room for the retry margin and
+the carried state of a switch. The random test of the scheduler chapter checks
+this on bounded plans and switches near the receiver's limit.
+
+The completed half-blocks are double-buffered. Block ``n + 1`` of a sub-band
+writes the half that block ``n - 1`` occupied, and its first write comes after
+the bank has finished reading block ``n - 1`` for any lead below one frame
+less a slot, so the lead needs no more memory.
+
+2.3 Latency and Plan Boundary
+-----------------------------
+
+The lead sets three figures that the host sees. The full-load plan alone
+would need a lead of 4 slots, and the table compares the two.
+
+=================================================  ============  ===========
+Quantity                                           Lead of 16    Added by 12
+                                                                 slots
+=================================================  ============  ===========
+Issue slot start to the block's first bank read    32 PFB        24 PFB
+                                                   frames        frames
+Same, in output samples at 51.2 Msample/s          4,096         3,072
+                                                   (80 us)       (60 us)
+Plan boundary before the bank's frame boundary     16 slots      12 slots
+A block's request before its first sample          3 frames      60 us
+leaves, 25 kbaud                                   and 80 us
+=================================================  ============  ===========
+
+A channel job fetches its blocks when it issues, and its samples leave the
+bank from the first read of its block onwards. The latency from a record's
+block to the DAC is therefore the lead, plus the time from the record's
+arrival to the job that fetches it, plus the output FIFO level of at most 4
+PFB frames. A plan applies from issue frame ``n`` when its build and check end
+before issue slot 0 of that frame, which starts with bank slot
+``SUBBANDS - TX_LEAD`` of frame ``n - 1`` (bank slot 240 in the full build).
+A request is posted at the end of a channel job, and at 25 kbaud the block it
+asks for is first read by the channel's third job after it. Each job runs the
+lead ahead of the bank, so the host is asked for every block about three
+frames and 80 us before its first symbol leaves on ``m_axis``, and earlier at
+lower symbol rates. The host bound of one frame in the ports and registers
+section 3.3 does not change.
 
 3 Job Flow
 ==========
@@ -82,14 +153,15 @@ plan meets it.
 
 At each issue slot the scheduler walks the job list of the sub-band whose
 block starts ``TX_LEAD`` slots later, claims a spectrum of the pool for the
-block, and issues one channel job per channel (``gdc_tx_job_if``). A channel
+block before its first channel job, waiting while every spectrum is held, and
+issues one channel job per channel (``gdc_tx_job_if``). A channel
 has at most one job in flight, from its issue to its done report, and a
 channel whose previous job is still in flight is passed over and retried after
 the rest of the list. After the last channel job the scheduler issues the
 block's inverse job (``gdc_tx_inverse_if``) with the number of channel jobs
 issued into the spectrum.
 
-``gdc_tx_input`` takes the job, applies a restart (section 4.3 of the ports and
+``gdc_tx_input`` takes the job, applies a restart (section 2.3 of the ports and
 registers), reads the channel's window state and the four blocks from the
 window base, and hands the job with the blocks to the modulator
 (``gdc_tx_fetch_if``).

@@ -109,10 +109,10 @@ generation and next-request number are 0. The modulator's jobs move the base
 (section 2.6 of the transmitter datapath arithmetic), and blocks that leave the
 window are freed.
 
-A restart job of a channel (the first job after the channel is enabled or
-changed by a commit, and the first job after ``CTRL.RUN`` goes to 1) empties the
-queue without counting the discarded blocks, advances the generation by one
-modulo 16, sets the base to the next-request number, so that the window lies
+A restart job of a channel (the first job after a commit enables the channel
+or changes its ``MOD`` or ``RATE_STEP``, and the first job after ``CTRL.RUN``
+goes to 1) empties the queue without counting the discarded blocks, advances
+the generation by one modulo 16, sets the base to the next-request number, so that the window lies
 past every sequence number already requested, and makes all 8 blocks of the new
 window due for request. A record of the old generation that arrives after the
 restart is dropped (reason 1), so no symbol from before a restart is ever sent.
@@ -158,7 +158,13 @@ honours ``m_req_tready``.
 A host that takes every request as it is offered and answers it within one
 frame (491,520 clocks) of its transfer never causes an underrun, at any symbol
 rate of the range. The queue of 8 blocks is the reason: the block that a job's
-request asks for is first read by the channel's third job after it.
+request asks for is first read by the channel's third job after it at 25
+kbaud, and later at lower rates. Each job issues ``TX_LEAD`` slots (32 PFB
+frames, 80 us at the nominal rate) before its samples start to leave the bank,
+so a request is posted about three frames and 80 us before the first symbol of
+its block leaves on ``m_axis`` at 25 kbaud. A channel that a commit moves to an
+earlier slot has its next job less than a frame after the previous one, which
+the bound allows for.
 
 4 Output Stream
 ===============
@@ -171,7 +177,12 @@ Samples leave in order, one per transfer, from an output FIFO of 512 samples
 two's complement, and ``m_axis_tuser[0]`` is 1 for a clipped sample. The bank
 makes a PFB frame of 128 samples whenever ``CTRL.RUN`` is 1 and the FIFO has
 room for it, so the consumer's pulls pace the whole transmitter. The nominal
-rate is one sample per 7.5 clocks.
+rate is one sample per 7.5 clocks. The load check assumes that the consumer
+takes at most ``T / 7.485 + 8`` samples in any ``T`` clocks (the nominal rate
+0.2% fast, with bursts of 8), and every admitted plan meets its deadlines while
+it does. A consumer that pulls faster makes the bank run ahead of the
+deadlines, and a block that is then late is dropped and counted as a sub-band
+overrun (section 12).
 
 4.2 Underflow and Clipping
 --------------------------
@@ -331,8 +342,9 @@ takes a snapshot of both words as stored at the end of one job of the channel
 and returns word 0, and ``STATUS_DATA1`` returns word 1 of the latest snapshot,
 as in the receiver (Ports and Registers, section 7.2). The snapshot is 0 after
 reset. A channel that is disabled in the active plan reads 0 in both words,
-and a channel reads 0 after a commit changes it until its first job under the
-new plan has ended.
+and a channel reads 0 after a commit restarts it (section 10) until its first
+job under the new plan has ended. A commit that changes a channel without a
+restart leaves its STATUS as it was.
 
 =========  =======  ==============  ============================================
 Word       Bits     Field           Meaning
@@ -398,12 +410,40 @@ in the receiver (Scheduler, sections on plans and commit), with the plan
 boundary on the issue timeline (section 1 of the transmitter datapath
 arithmetic). A commit whose build and check are complete before issue slot 0 of
 issue frame ``n``, which starts with bank slot ``SUBBANDS - TX_LEAD`` of frame
-``n - 1``, applies from issue frame ``n`` on, and otherwise from ``n + 1``. The
-restart-pending bits of the changed channels are set at that point, every job
-of issue frame ``n`` reads the new plan, and the commit-applied event carries
-``n``. A commit is applied or rejected within three frames while ``CTRL.RUN``
-is 1. While ``CTRL.RUN`` is 0 and no job is in flight, a commit that passes
-admission is applied as soon as its build completes.
+``n - 1`` (bank slot 240 in the full build, 16 slots or about 80 us before the
+bank's frame boundary), applies from issue frame ``n`` on, and otherwise from
+``n + 1``. The restart-pending bits of the restarted channels are set at that
+point, every job of issue frame ``n`` reads the new plan, and the
+commit-applied event carries ``n``. A commit is applied or rejected within
+three frames while ``CTRL.RUN`` is 1. While ``CTRL.RUN`` is 0 and no job is in
+flight, a commit that passes admission is applied as soon as its build
+completes.
+
+The load check admits every plan that the receiver's load check admits with at
+most 36 enabled channels in each sub-band, from idle and as a switch from the
+active plan, including the 6.25 kHz raster (32 channels in each of 64
+consecutive sub-bands). Its model, constants and examples are given in the
+transmit scheduler chapter, section 4.3. Plans with more channels in a
+sub-band can be rejected although the receiver admits them, for example 51
+channels in each of five consecutive slots.
+
+A commit restarts a channel when it enables it or changes its ``MOD`` or
+``RATE_STEP``, and the change then takes effect with an empty queue and a new
+generation (section 2.3). A commit that changes only ``GAIN``, ``FINE_FREQ``,
+``BIN_OFFSET``, ``PROFILE`` or ``SUBBAND`` of an enabled channel restarts
+nothing. The channel's first job of issue frame ``n`` uses the new fields, and
+its queue, window, generation, burst state, symbol timing, carrier phase,
+differential state and counts carry on, so every queued symbol is sent once.
+A gain, fine-frequency, bin-offset or profile change is seamless at the
+boundary. A sub-band change keeps the symbols in order but moves the
+channel's samples in time, because a sub-band's block is read from its own
+slot. A channel moved from sub-band ``a`` to sub-band ``b`` sends its block of
+frame ``n`` ``2 (rev(b) - rev(a))`` PFB frames later than it would have in
+``a``, so its output has a gap of that length when ``rev(b)`` is larger, and
+the start of the new block overlaps the end of the old one by the same amount
+when it is smaller, up to 510 PFB frames (about 1.3 ms) either way. A channel
+that must retune without this shift keeps its sub-band and changes its bin
+offset and fine frequency.
 
 A channel that a commit moves between sub-bands gets exactly one job in every
 issue frame, so its old sub-band's block of frame ``n - 1`` and its new
@@ -456,4 +496,6 @@ Request FIFO full at the end of a job                 The job's remaining reques
 Underflow or clip counted as a write clears it        The counter reads 1 afterwards
 Inverse job late for its block                        The block is dropped (transmitter datapath
                                                       arithmetic, section 9)
+Commit that changes ``GAIN`` and ``MOD`` of one       The channel restarts, because ``MOD``
+channel                                               changed (section 10)
 ====================================================  =========================================

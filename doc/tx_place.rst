@@ -223,8 +223,8 @@ Port                Direction  Function
 
 Block ``n`` of sub-band ``s`` is written into half ``n mod 2``. The bank reads
 it from PFB frame ``512 n + TX_SLOT_PFB_FRAMES * rev(s)`` for 512 PFB frames,
-while block ``n + 1`` is written into the other half. The issue lead is a few
-PFB frames, so the two never share a half.
+while block ``n + 1`` is written into the other half. The issue lead is shorter
+than a frame less a slot, so the two never share a half.
 
 Each half of each sub-band has a ready flag and keeps bit 1 of the block's
 frame. The flag is cleared when the first sample of a block for that half

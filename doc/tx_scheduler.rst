@@ -93,7 +93,10 @@ Plan buffers, the build steps and the compare with the active plan are those
 of the receiver's Channel Scheduler, sections 4.1 and 4.2. The build takes
 ``2 * CHANNELS + SUBBANDS + 16 * SLOTS`` clocks plus at most 64 clocks of read
 latency and pipeline (8,448 to 8,512 clocks in the full build), and longer
-only when CHAN reads or block walks take the memories it shares.
+only when CHAN reads or block walks take the memories it shares. The compare
+marks the channels that the commit restarts (section 7) rather than every
+changed channel, and the builder's list of sub-bands with channels is kept at
+activation for the load check (section 4.3.2).
 
 4.2 Range Check
 ---------------
@@ -127,9 +130,10 @@ they were.
 
 The load check runs the block queue of the new plan twice around the frame,
 against the channel-job engine, the pool of ``P`` spectra, the inverse engine
-and the inverse deadlines. It sees the plan only as the count ``n(b)`` of
-enabled channels in each sub-band ``b``. Times are whole clocks, counted from
-the start of issue slot 0 of the activation frame.
+and the inverse deadlines. It sees the plan as the count ``n(b)`` of enabled
+channels in each sub-band ``b``, and the active plan only as the set of
+sub-bands that hold channels in it. Times are whole clocks, counted from the
+start of issue slot 0 of the activation frame.
 
 The state is the channel engine free time ``g``, the inverse engine free time
 ``h`` and the release times ``r[0] <= ... <= r[P-1]`` of the ``P`` most recent
@@ -137,8 +141,9 @@ spectra, newest last. Step ``k`` (``k = 0`` to ``2 * SLOTS - 1``) stands for
 issue slot ``u = k mod SLOTS``, which starts at ``t = k * TS``, and for
 sub-band ``b = rev(u)``. A step with ``n = n(b) > 0`` does the following:
 
-1. The walk starts at ``w = max(t + TR, g, r[0])``, once the engine is free
-   and the spectrum claimed ``P`` blocks before has been released.
+1. The walk claims a spectrum before the first job and waits while all ``P``
+   are held. It starts at ``w = max(t + TR, g, r[0])``, once the engine is
+   free and the spectrum claimed ``P`` blocks before has been released.
 2. The channel jobs end at ``c = w + n * TJ + TW``, and ``g`` becomes ``c``.
 3. The inverse job starts at ``v = max(c + TP, h)`` and its input ends at
    ``e = v + TI``, which is the release of the spectrum and the new ``h``.
@@ -146,24 +151,40 @@ sub-band ``b = rev(u)``. A step with ``n = n(b) > 0`` does the following:
 4. The block is complete at ``e + TO``. If that is later than ``t + TD``, the
    block misses its deadline and the check stops with a rejection.
 
-A step with ``n(b) = 0`` charges the inverse engine for an empty inverse job,
-``h = max(t + TR, h) + TI``, because any sub-band that the active plan leaves
-can need one. Walks and inverse jobs are served first come, first served, so
-release times never decrease.
+A step with ``n(b) = 0`` in the first lap of a check that starts from the
+carried state, whose sub-band holds channels in the active plan, charges the
+inverse engine for the empty inverse job that sends the sub-band's tail,
+``h = max(t + TR, h) + TI``. Every other step with ``n(b) = 0`` leaves the
+state as it is, because its sub-band had no block in the frame before.
+Walks and inverse jobs are served first come, first served, so release times
+never decrease. An empty inverse job needs no deadline of its own, because it
+follows a block that met its deadline by at least a slot and takes ``TI``,
+less than ``TS``.
+
+The wait for a spectrum matters after a large block. With 51 channels in slot
+0 and one channel in each of slots 1 to 4, the jobs of slots 0 to 3 end at
+7,052 clocks, and the walk of slot 4 waits from 7,696 to 8,262 clocks for the
+release of slot 0's spectrum. Slot 4's block then completes at 13,446 clocks,
+5,782 clocks after its slot starts, and the plan is admitted. A model that
+rejected a step whenever all spectra were held at its start would reject this
+plan, although every deadline holds.
 
 4.3.2 Start State, Result and Carried State
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With ``run`` at 0 the check starts idle (every time 0). Otherwise it starts
-from the carried state ``q`` of the active plan, with ``g`` raised by
-``H * TJ`` when the commit moves a channel between sub-bands. The margin
-covers the retry of a moved channel whose job of the old sub-band is still in
-flight when the walk of its new sub-band reaches it (section 6.2).
+With ``run`` at 0 the check starts idle (every time 0, no empty inverse job
+charged). Otherwise it starts from the carried state ``q`` of the active plan,
+with ``g`` raised by ``H * TJ`` when the commit moves a channel between
+sub-bands. The margin covers the retry of a moved channel whose job of the old
+sub-band is still in flight when the walk of its new sub-band reaches it
+(section 6.2). The set of sub-bands with channels in the active plan is
+captured at each activation and is empty after reset and while no plan is
+active.
 
 The plan is admitted when no step misses its deadline. The first failing step
 rejects the commit with reason 5, and the offending channel is the
 lowest-numbered channel enabled in the new plan with that step's sub-band.
-When the plan is admitted, each carried value becomes
+When the plan is admitted, each of the ``P + 2`` carried values becomes
 ``max(0, x1 - SLOTS * TS, x2 - 2 * SLOTS * TS)``, where ``x1`` and ``x2`` are
 the value after the first and the second lap. A rejected commit leaves the
 carried state as it is.
@@ -178,9 +199,13 @@ The constants are local to ``gdc_tx_scheduler_admit`` and are derived from
 =====  ================================================  ======  ========  ========
 Name   Meaning                                           Full    Reduced   Formal
 =====  ================================================  ======  ========  ========
-TS     Slot with the bank at its fastest,                1,536   12,288    1,408
-       ``TX_SLOT_PFB_FRAMES * TX_PFB_FRAME_CLOCKS``
-TD     Deadline, bank time of ``TX_LEAD`` slots less 32  6,112   49,120    2,784
+TS     Slot at the consumer's fastest rate,              1,916   15,328    1,408
+       ``TX_SLOT_PFB_FRAMES * 958`` (formal:
+       ``TX_SLOT_PFB_FRAMES * TX_PFB_FRAME_CLOCKS``)
+TD     Deadline, the lead of ``TX_LEAD *                 27,689  27,689    2,784
+       TX_SLOT_PFB_FRAMES`` PFB frames at 958 clocks
+       less 2,967 (formal: at the bank's fastest
+       less 32)
 TR     From the slot tick to the first job of an idle    32      32        32
        engine
 TJ     Channel job, ``TX_CHANNEL_JOB_CLOCKS + 2``        130     130       12
@@ -196,16 +221,21 @@ H      Retry margin in jobs                              6       6         6
 
 The reasons are the following.
 
-* ``TS`` assumes the bank makes every PFB frame in ``TX_PFB_FRAME_CLOCKS``
-  (768). Slots never come closer, so the queue is never longer than the model's.
-* ``TD`` is the shortest time the bank can take for the ``2 * TX_LEAD`` PFB
-  frames between the issue slot and the first read of the block. The bank
-  makes PFB frames ``TX_PFB_FRAME_CLOCKS`` (768) apart for about 20 PFB frames
-  after a start, because its FIFO fills by only 25.6 samples per PFB frame at
-  the nominal consumer rate, so every PFB frame of the lead is taken at 768
-  clocks. In the full build that is ``8 * 768 = 6,144`` clocks, and 32 clocks
-  are kept for the tick register, the slot decision and the sub-band buffer's
-  last write.
+* ``TS`` is two PFB frames at the fastest rate that the consumer can sustain,
+  958 clocks for 128 samples at 7.485 clocks (transmitter design, section
+  2.1), rounded down. Real slots can come as close as 1,536 clocks after a
+  start or a consumer burst, and ``TD`` takes that crowding into account.
+* ``TD`` follows from the bound ``958 D - 2,935`` on ``D`` PFB frames of the
+  transmitter design, section 2.1. A block of slot ``k`` meets its deadline
+  when the work from any earlier slot ``j`` to its last sample fits between
+  the tick of slot ``j`` and the tick of the block's first read, which are
+  ``TX_SLOT_PFB_FRAMES * (k - j + TX_LEAD)`` PFB frames apart. Every time of
+  the model is a maximum of sums of slot starts and constants, so a check with
+  slots ``TS`` apart and ``TD = 958 * TX_SLOT_PFB_FRAMES * TX_LEAD - 2,935 -
+  32`` covers every pair at once.
+  The 32 clocks are kept for the tick register, the slot decision and the
+  sub-band buffer's last write. The formal build's bank stub has no consumer,
+  so its slots and deadline are taken at the fastest bank.
 * ``TR`` covers the tick register, the slot queue, the index, list and entry
   reads (4 clocks each) and the pool claim, 18 clocks in all.
 * ``TJ`` is the issue pacing with two clocks for a job sink that takes a job
@@ -229,40 +259,57 @@ The reasons are the following.
 
 The full-load plan (8 channels in every sub-band) has, at every step,
 ``w = t + 32``, ``c = t + 1,072``, ``v = t + 1,648`` and completion at
-``t + 3,760``, against a deadline of ``t + 6,112``. Its spectrum is released
-at ``t + 2,480``, so at most two spectra are held. The 12.5 kHz raster (16
-channels in each of 128 consecutive sub-bands) fills every second slot, with
-jobs ending at ``t + 2,112`` and completion at ``t + 4,800``, and the empty
-steps between them leave the inverse engine idle before the next block. One
-slot alone takes at most 26 channels (completion at ``t + 6,100``).
+``t + 3,760``, against a deadline of ``t + 27,689``. Its spectrum is released
+at ``t + 2,672``, so at most two spectra are held. The 12.5 kHz raster (16
+channels in each of sub-bands 64 to 191) fills two slots in every four, and
+the second block of each pair completes at ``t + 4,964``. The 6.25 kHz raster
+(32 channels in each of sub-bands 64 to 127) fills every fourth slot, and a
+block of 32 channels needs ``32 * 130 + 2,720 = 6,880`` clocks from its slot
+start to its last completed sample. In sub-bands 32 to 95 the same raster puts
+blocks two slots apart and completes at ``t + 7,208``. Consecutive slots of 36
+channels add 2,764 clocks of backlog per slot, so 36 channels in each of slots
+0 to 7 complete at ``t + 26,748`` and one more slot is rejected.
 
 The table gives examples in the full build, from an idle start unless stated.
+Every plan of the receiver's own examples (Channel Scheduler, section 4.4.3)
+that holds at most 36 channels in each sub-band is among them.
 
 ==================================================================  =============================
 Plan                                                                Result
 ==================================================================  =============================
 8 channels in every sub-band (2,048 channels)                       Admitted
 16 channels in each of sub-bands 64 to 191 (12.5 kHz raster)        Admitted
-32 channels in each of sub-bands 64 to 127 (6.25 kHz raster)        Rejected at step 2
-11 channels in every sub-band                                       Admitted
-12 channels in every sub-band                                       Rejected at step 77
-26 channels in slot 0                                               Admitted
-27 channels in slot 0                                               Rejected at step 0
-64 channels in one sub-band                                         Rejected at its slot
-40 channels in each of slots 60 to 63                               Rejected at step 60
-13 channels in each of slots 252 to 255 (plan A)                    Admitted
-13 channels in each of slots 0 to 3 (plan B)                        Admitted
+32 channels in each of sub-bands 64 to 127 (6.25 kHz raster)        Admitted
+32 channels in each of sub-bands 32 to 95                           Admitted
+36 channels in each of sub-bands 0 to 55                            Admitted
+36 channels in each of slots 0 to 4                                 Admitted
+36 channels in each of slots 0 to 7                                 Admitted
+36 channels in each of slots 0 to 8                                 Rejected at step 8,
+                                                                    sub-band 16
+36 channels in slot 0 and 1 in each of slots 1 to 4                 Admitted
+51 channels in slot 0 and 1 in each of slots 1 to 4                 Admitted
+51 channels in each of slots 0 to 4                                 Rejected at step 4,
+                                                                    sub-band 32
+64 channels in one sub-band                                         Admitted
+64 channels in each of slots 60 to 63                               Rejected at step 63,
+                                                                    sub-band 252
+32 channels in each of slots 252 to 255 and 1 in slot 4 (plan A)    Admitted
+32 channels in each of slots 0 to 3 and 1 in slot 4 (plan B)        Admitted
 Plan B committed while plan A is active, ``run`` at 1               Admitted
-Plan B with one moved channel, committed while plan A is active     Rejected at step 2,
-                                                                    sub-band 64
+Plan B with one moved channel, committed while plan A is active     Admitted
 ==================================================================  =============================
 
-Plan A carries ``q = (0, 0, 558, 2,248)`` for the pool, ``g = 648`` and
-``h = 2,248``. Plan B is admitted from it, and rejected when it also moves a
-channel, because of the margin. A block of 32 channels needs
-``32 * 130 + 2,720 = 6,880`` clocks from its slot tick to its last completed
-sample, more than the lead of 6,112, so the 6.25 kHz raster is rejected. A
-lead of 5 slots would admit it.
+Plan A carries ``q = (0, 2,288, 6,448, 10,608)`` for the pool, ``g = 9,008``
+and ``h = 10,608``. Plan B completes slot 3's block at ``t + 22,588`` from it,
+and at ``t + 23,368`` with the margin of a moved channel. The receiver
+rejects plan B in both cases.
+
+No plan or switch within the bound of 36 channels per sub-band is known that
+the receiver admits and this check rejects, and the random test of section 14
+fails on any that it finds. Outside the bound the receiver admits plans that
+are rejected here, for example 51 channels in each of slots 0 to 4 (slot 4's
+block would complete at ``t + 28,206``) and 64 channels in each of slots 60 to
+63 (``t + 30,252``).
 
 4.3.5 Duration and Commit Bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -270,10 +317,15 @@ lead of 5 slots would admit it.
 A step takes eight clocks (two for the count and one for each compare or add),
 so the check takes ``16 * SLOTS + 4`` clocks: 4,100 in the full build, 516 in
 the reduced build and 68 in the formal build. A commit while ``run`` is 1
-waits at most for the release of the previous plan buffer, which comes less
-than a frame after that plan's boundary because the backlog is shorter than a
-frame, then builds in at most 8,512 clocks, and is applied at the next issue
-slot 0. It therefore ends within two frames and 9,000 clocks.
+waits at most for the release of the previous plan buffer. The last channel
+job of issue frame ``n - 1`` belongs to issue slot ``SLOTS - 1``, whose block
+is first read at bank slot ``SLOTS - 1`` of frame ``n - 1``, so under an
+admitted plan it has ended before the bank's frame boundary, ``TX_LEAD`` slots
+after the plan boundary of frame ``n``. The build then takes at most 8,512
+clocks, and the plan is applied at the next issue slot 0, at most a frame
+later. A commit therefore ends within a frame, ``TX_LEAD`` slots and 9,000
+clocks, which is less than 1.1 frames in the full build and well inside the
+bound of three frames.
 
 5 Issue Timeline and Plan Boundary
 ==================================
@@ -281,8 +333,10 @@ slot 0. It therefore ends within two frames and 9,000 clocks.
 5.1 Timeline
 ------------
 
-The scheduler follows the bank's ticks. A tick whose ``pfb_frame`` is a
-multiple of ``TX_SLOT_PFB_FRAMES`` starts bank slot
+The scheduler follows the bank's ticks, ``TX_LEAD`` slots ahead (16 in the
+full build, 2 in the reduced and formal builds, as the transmitter design,
+section 2.2, gives). A tick whose ``pfb_frame`` is a multiple of
+``TX_SLOT_PFB_FRAMES`` starts bank slot
 ``b = pfb_frame / TX_SLOT_PFB_FRAMES`` of ``frame``, and with it issue slot
 ``u = (b + TX_LEAD) mod SLOTS`` of issue frame ``frame + 1`` when
 ``b + TX_LEAD`` reaches ``SLOTS``, and of ``frame`` otherwise. The first tick
@@ -324,8 +378,12 @@ waits for the release.
 --------------
 
 Every issue slot start while ``run`` is 1 and a plan is active is queued with
-its sub-band ``rev(u)``, issue frame and plan buffer in a queue of 8 entries.
+its sub-band ``rev(u)``, issue frame and plan buffer in a queue of 32 entries.
 Slots are walked one at a time in order. A fall of ``run`` empties the queue.
+Under an admitted plan a walk starts at most ``TD - TP - TI - TO - TJ``
+(24,871) clocks after its slot in the load check's time, which is at most
+27,806 clocks in the bank's time, so with slots crowded to 1,536 clocks fewer
+than 20 of them are queued.
 
 6.2 Walk and Retry
 ------------------
@@ -368,8 +426,10 @@ channel), except for a retried channel.
 
 When the walk has issued every channel of the list and the last job has been
 taken, it queues the block's inverse job with the spectrum and the number of
-channel jobs. Inverse jobs wait in a queue of 4 entries and leave in order on
-``inverse``. A sub-band whose previous walked block had channel jobs and whose
+channel jobs. Inverse jobs wait in a queue of 32 entries and leave in order on
+``inverse``. Each queued job belongs to a slot that started less than ``TD``
+clocks before, so the queue never fills under an admitted plan and a walk
+never waits to queue an inverse job, which the load check assumes. A sub-band whose previous walked block had channel jobs and whose
 current block has none gets an empty inverse job (``empty`` set, spectrum 0,
 ``jobs`` 0) without a claim. A sub-band with no channel jobs in either gets
 nothing. A rise of ``run`` forgets the previous blocks, because the sub-band
@@ -386,9 +446,19 @@ When ``run`` rises, every channel enabled in the active plan owes a restart.
 7 Restart
 =========
 
+A commit restarts a channel that is enabled in the new plan and was disabled
+in the active plan, or whose ``mod`` or ``rate_step`` differs from the active
+plan. With no active plan every enabled channel restarts. A change of
+``gain``, ``fine_freq``, ``bin_offset``, ``profile`` or ``subband`` alone
+restarts nothing. The channel's first job of the new plan carries the new
+fields with ``restart`` at 0, and the input unit and the modulator keep the
+queue, window, generation, burst state, phases and counts. A change that
+includes ``mod`` or ``rate_step`` restarts the channel, whatever else it
+changes.
+
 Each channel has two restart marks, as in the receiver's Channel Scheduler,
-section 7. The new mark is set at activation for every changed channel and is
-taken only by a job of the active plan. The old mark is taken by any job, and
+section 7. The new mark is set at activation for every channel that the
+commit restarts and is taken only by a job of the active plan. The old mark is taken by any job, and
 a new mark not yet taken turns into an old mark at the next activation. A job
 carries ``restart`` = 1 when it takes a mark, and the marks are cleared when
 it is loaded. A rise of ``run`` sets the old mark of every channel enabled in
@@ -415,8 +485,8 @@ snapshot without a memory access. Both words of a snapshot therefore come
 from one job, whether the read meets a store or not. Writes end with an error.
 
 A read returns zero while the channel is disabled in the active plan, and from
-the activation of a plan that changed the channel until the first job of the
-new entry has ended. The channel is armed by the load of a job of the active
+the activation of a plan that restarts the channel until the first job of the
+new entry has ended. A change that restarts nothing leaves STATUS as it is. The channel is armed by the load of a job of the active
 plan and cleared by the done report that follows, which is that job's, because
 a channel has one job in flight at most. After reset every read returns zero.
 
@@ -501,7 +571,8 @@ Property                      Statement
                               when its frame is at or after the activation frame
 ``a_active_plan_only``        Otherwise every job reads the active plan
 ``a_restart_once``            A change or RUN rise restarts a channel at most once
-``a_restart_of_change``       The first job of the active plan after a change restarts
+``a_restart_of_change``       The first job of the active plan after a restarting change
+                              restarts
 ``a_build_buffer_free``       The buffer under construction holds no outstanding work
 ``a_enabled_stable``          ``channel_enabled`` changes only at an activation
 ============================  ============================================================
@@ -510,12 +581,15 @@ Property                      Statement
 ===============
 
 The testbench ``tb_tx_scheduler`` runs the full build with the checker bound.
-Its bank stub ticks every 768 to 816 clocks while ``run`` is 1, and its job
-stub takes jobs with random ready, reports each done after a programmable
-delay with a status word that names the job in both words, and releases a
-spectrum a fixed time after its inverse job, checking that the count matches
-the jobs accumulated. The driver writes CHAN and STATUS through the access
-ports and pulses ``commit_request``.
+Its bank stub keeps the output FIFO level of section 2.1 of the transmitter
+design for a consumer that takes one sample every 7.5 clocks, with random
+jitter that keeps its total within 16 clocks of the nominal, and ticks
+whenever ``run`` is 1, 768 clocks have passed since the last tick and the
+level is at most 384. Its job stub takes jobs with random ready, reports each
+done after a programmable delay with a status word that names the job in both
+words, and releases a spectrum a fixed time after its inverse job, checking
+that the count matches the jobs accumulated. The driver writes CHAN and
+STATUS through the access ports and pulses ``commit_request``.
 
 The script of each test and its expected results come from ``vectors.py``,
 which holds its own model of the range and load checks (section 4), of the
@@ -527,10 +601,17 @@ the blank rule. A block may differ from the list order only by moving
 channels to the end, and each moved channel must have been in flight at the
 start of its issue slot. While the stubs report done within 384 clocks and
 release a spectrum within 1,400 clocks, the last job of every checked block
-must be taken within 4,256 clocks of its issue slot's tick, which is the
-deadline ``TD`` less ``TP``, ``TI``, ``TO`` and one job, so that every plan the
-check admits is seen to keep the part of the deadline that the scheduler
-controls.
+must be taken at least 2,816 clocks (``TP + TI + TO`` and one job) before the
+tick of the block's first read, so that every plan the check admits is seen to
+keep the part of the deadline that the scheduler controls.
+
+The random test ``random_bounded`` draws plans and switches with at most 36
+channels in each sub-band near the receiver's limit and runs each through the
+receiver's admission model of the transaction model. Every plan or switch
+that the receiver admits must be admitted by ``vectors.py``, or the test
+fails. It commits 200 of the plans from idle and a series of switches under
+traffic to the RTL, whose outcome must match, and checks 400 further switches
+in ``vectors.py`` alone.
 
 The tests are listed in the table.
 
@@ -548,14 +629,24 @@ Test                   Case
                        enable again with restarts
 ``run_toggle``         RUN falls and rises twice, every enabled channel restarts once,
                        and a change made while stopped
-``overload_reject``    64 channels in one sub-band, then 40 in each of four slots,
-                       rejected while the active plan runs on
+``overload_reject``    64 channels in each of slots 60 to 63, then 36 in each of slots 0
+                       to 8, rejected while the active plan runs on
+``rx_examples``        The receiver's admission examples within the bound (full load,
+                       both rasters, plans A and B), each run for two frames, then plan B
+                       committed while plan A runs, all admitted
+``t7_pool_wait``       51 channels in slot 0 and one in each of slots 1 to 4, two frames,
+                       one job per channel in time, with the walk of slot 4 waiting for
+                       a spectrum
+``restart_rule``       Gain, fine frequency, bin offset, profile and sub-band changes
+                       under traffic carry no restart and keep STATUS, while modulation
+                       and rate-step changes and a re-enable restart once and blank it
 ``range_reject``       Reasons 4 and 6 in channel and field order, disabled entries
                        ignored
 ``status_snapshot``    STATUS of enabled, disabled and changed channels, and back-to-back
                        snapshots while the channel's jobs store
 ``reset_mid_traffic``  Reset with jobs in flight, CHAN and STATUS reads in the first
                        clock after it, recommit and restart of every channel
+``random_bounded``     Plans and switches near the receiver's limit (section 14)
 ``random_1`` to ``6``  Random plans derived from the active one (moves, changes,
                        removals, additions, dense clusters near the load limit, bad
                        modulations), commits at random slots under traffic with ready
@@ -564,5 +655,4 @@ Test                   Case
                        done after 400 to 2,700 clocks
 =====================  ==================================================================
 
-All sixteen tests passed in their last run. The reduced and formal builds are
-linted but have no testbench of their own.
+The reduced and formal builds are linted but have no testbench of their own.
