@@ -368,3 +368,133 @@ so.
        clock, ``dv/tx_modulator`` (every job accepted 128 clocks after the
        last), and the full-size synthesis of the transmitter
        (``make synth-tx``).
+
+5 Transmit Lead and Restart
+===========================
+
+The receiver admits plans that the first transmit scheduler rejected, and a
+review of its restart rule found that power control broke bursts. The lead,
+the load check and the restart rule were changed, and the changed chapters
+were reviewed by one reviewer with no part in the change, who worked concrete
+cases through them. Rows T6 to T8 are the cases that started the change, and
+rows T9 to T16 are the reviewer's.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T6
+     - The receiver admits the 6.25 kHz raster (32 channels in each of
+       sub-bands 64 to 127). With a lead of 4 slots a block of 32 channels
+       needs 32 x 130 + 2,720 = 6,880 clocks from its slot to its last
+       completed sample against a deadline of 6,112, so the transmitter
+       rejected it, and consecutive slots of 36 channels needed far more.
+     - High
+     - A lead of 16 slots (32 PFB frames), set from the receiver's densest
+       plans with at most 36 channels in a sub-band. The load check takes its
+       slot and deadline from a bound on the consumer's rate (1,916 and
+       27,689 clocks) and charges empty inverse jobs only where the active
+       plan leaves a sub-band.
+     - ``dv/tx_scheduler`` ``rx_examples`` (the receiver's examples within the
+       bound, and plan B while plan A runs), ``random_bounded`` (bounded plans
+       and switches that the receiver admits, against the reference and the
+       RTL) and ``dense_fast``. The raster at the top level is the top-level
+       testbench's.
+   * - T7
+     - 51 (or 36) channels in slot 0 and one channel in each of slots 1 to 4.
+       The pool model needed a fifth spectrum while slot 0's spectrum waited
+       for its inverse job, and rejected a plan whose deadlines all hold.
+     - High
+     - A sub-band's jobs claim a spectrum before the first of them issues,
+       and the walk waits while none is free. The load check models the wait
+       (slot 4's block completes 5,782 clocks after its slot).
+     - ``dv/tx_scheduler`` ``t7_pool_wait``, admitted with one job per channel
+       in time and the walk of slot 4 seen waiting for a spectrum.
+   * - T8
+     - A gain-only change of a channel mid-burst at 25 kbaud restarted it, so
+       128 queued symbols were dropped without a count and the burst gapped
+       for a frame.
+     - Medium
+     - Only enable, a modulation change or a rate-step change restarts a
+       channel. Gain, fine frequency, bin offset, profile and sub-band changes
+       apply at the plan boundary with queue and context kept. A sub-band
+       change shifts the channel's samples by the slot difference, which the
+       ports and registers section states.
+     - ``dv/tx_scheduler`` ``restart_rule`` and the checker's
+       ``a_restart_owed``. Gain and bin-offset changes mid-burst at the top
+       level are the top-level testbench's.
+   * - T9
+     - A commit made while stopped is checked from idle. RUN rose during its
+       build, so it was applied at an issue slot 0 behind the work of the
+       active plan, and with plan A before it, 36 channels in each of slots 0
+       to 7 missed the deadline at slot 5 (30,196 clocks).
+     - High
+     - A plan checked from idle is applied only while RUN is still 0.
+       Otherwise it is built again and checked from the carried state.
+     - ``dv/tx_scheduler`` ``run_during_build``.
+   * - T10
+     - RUN fell and rose 10 clocks later with four spectra held. The first
+       walk of the new run waited for them, a bounded plan missed its
+       deadline by 326 clocks, and the old inverse jobs wrote the sub-band
+       buffer after it had cleared its tails.
+     - High
+     - The scheduler grants a rise of RUN to the sub-band buffer, the bank and
+       itself only when the previous run has drained, plus 8,192 clocks for
+       the transform and the sub-band writes.
+     - ``dv/tx_scheduler`` ``run_quick_toggle``.
+   * - T11
+     - A restarting plan's job that a backlog loads after the next activation
+       took its restart correctly, but the two blank rules of STATUS
+       disagreed and ``a_restart_of_change`` failed on the correct trace.
+     - Medium
+     - The blank lasts until the first job whose issue frame is at or after
+       the restarting plan's activation frame has ended, and the assertion
+       accepts a restart taken by that job.
+     - ``dv/tx_scheduler`` ``random_1`` to ``random_6`` with the checker bound.
+       No directed test builds the backlog across two activations.
+   * - T12
+     - After a reset of the block alone the generations and sequence numbers
+       start again at the values of the run before, so a host's answer to a
+       request from before the reset passes every check.
+     - Medium
+     - The ports and registers section makes requests from before a reset
+       void, and the host must not answer them.
+     - None. It is a rule for the host, and no testbench plays a host that
+       breaks it.
+   * - T13
+     - No test drove the consumer at its bound, so a wrong deadline would have
+       passed every test with about 3,000 clocks to spare.
+     - Medium
+     - A fast mode of the testbench's consumer that takes samples as fast as
+       the bound allows.
+     - ``dv/tx_scheduler`` ``t7_pool_wait`` and ``dense_fast``.
+   * - T14
+     - The build time under traffic was open, while the commit bound and the
+       expected activation frame of the testbench used 8,512 clocks.
+     - Medium
+     - Each walk entry read delays the build by one clock, at most one per
+       128 clocks, so a build takes at most 8,580 clocks, and the testbench
+       predicts with 8,644.
+     - ``dv/tx_scheduler`` ``move_t2``, whose commits end clear of the
+       boundary for every build time from 8,448 to 8,644 clocks.
+   * - T15
+     - The three-frame commit bound had no time base, and a consumer that
+       holds ``m_axis_tready`` low stops the ticks and the commit.
+     - Low
+     - The bound is stated in frames of the bank's timeline.
+     - ``dv/tx_scheduler`` ``wait_commit`` limit of every test, counted on the
+       stub's timeline.
+   * - T16
+     - After a restart a host that keeps its bound still answers requests of
+       the old generation, which are dropped and counted, and a RUN rise with
+       many channels fills the event queue with them.
+     - Low
+     - Set aside as a change of the input unit. The ports and registers
+       section states the drops and how firmware tells them apart.
+     - ``dv/tx_input`` ``misbehave`` (late answers across a restart dropped
+       with reason 1).

@@ -58,7 +58,10 @@ one on the timeline (``gdc_tx_timeline_if``) with its number within the frame
 and the frame number. The consumer therefore paces the whole transmitter
 through the FIFO, and the bank runs ahead of the consumer by the FIFO level,
 which changes with the consumer's timing. Deadlines are checked against the
-bank's read position, never against clocks or consumed samples.
+bank's read position, never against clocks or consumed samples. A rise of
+``CTRL.RUN`` reaches the sub-band buffer, the bank and the scheduler only once
+the work of the previous run has drained (section 6.6 of the scheduler
+chapter).
 
 2.1 Bank Pace
 -------------

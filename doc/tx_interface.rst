@@ -116,6 +116,11 @@ the generation by one modulo 16, sets the base to the next-request number, so th
 past every sequence number already requested, and makes all 8 blocks of the new
 window due for request. A record of the old generation that arrives after the
 restart is dropped (reason 1), so no symbol from before a restart is ever sent.
+Such a record is counted and posts an event like any other drop, so a host that
+keeps its bound still adds drops after a restart, about two per 25 kbaud
+channel after a rise of ``CTRL.RUN`` with the host at its bound. Firmware tells
+these drops apart by their reason, and a rise of ``CTRL.RUN`` with many
+channels can fill the event queue with them.
 A record transferred while the restart job is taken may be checked against the
 old or the new state. The order is free, and an old-generation record is then
 either dropped and counted, or written and discarded by the restart.
@@ -248,8 +253,11 @@ Offset     Register                   Access  Reset         Function
 7.1 Control and Commit
 ----------------------
 
-``CTRL.RUN`` (bit 0) starts the transmitter. When it goes from 0 to 1 the bank
-clears its history valid bits, the sub-band buffer its tail-valid bits and
+``CTRL.RUN`` (bit 0) starts the transmitter. A rise takes effect once the work
+of the previous run has drained (transmit scheduler, section 6.6), at once when
+the transmitter has been stopped for more than about 16,000 clocks, and until
+then the transmitter stays stopped. When it takes effect the bank clears its
+history valid bits, the sub-band buffer its tail-valid bits and
 ready flags, the PFB frame count starts at 0, and every channel that is enabled
 in the active plan restarts at its next job. When it goes from 1 to 0 the bank
 finishes the PFB frame it has started and makes no more, the scheduler issues
@@ -415,7 +423,8 @@ bank's frame boundary), applies from issue frame ``n`` on, and otherwise from
 ``n + 1``. The restart-pending bits of the restarted channels are set at that
 point, every job of issue frame ``n`` reads the new plan, and the
 commit-applied event carries ``n``. A commit is applied or rejected within
-three frames while ``CTRL.RUN`` is 1. While ``CTRL.RUN`` is 0 and no job is in
+three frames of the bank's timeline (1,536 PFB frames made) while ``CTRL.RUN``
+is 1, so a consumer that stops pulling also holds a commit back. While ``CTRL.RUN`` is 0 and no job is in
 flight, a commit that passes admission is applied as soon as its build
 completes.
 
@@ -463,7 +472,11 @@ reset value, empties the event queue, the request FIFO and the output FIFO,
 cancels a pending commit, and clears the tail-valid bits, ready flags and
 history valid bits. After reset there is no active plan, ``CHAN_DATA`` reads
 every channel as disabled, ``STATUS_DATA`` reads 0, and every channel's window
-base, generation and next-request number are 0. No RAM is cleared, and nothing
+base, generation and next-request number are 0. Requests transferred before a
+reset are void, and the host must not answer them after the reset ends. The
+first requests after reset carry the same generations and sequence numbers as
+the first ones before it, so a record that answers an old request would be
+taken as valid. No RAM is cleared, and nothing
 read from a RAM reaches the output before it has been written.
 
 12 Requests that Meet

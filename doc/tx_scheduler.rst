@@ -66,6 +66,8 @@ Port                 Type                              Use
 ``reject_index``     output, 11 bits                   First offending channel of the last
                                                        rejection
 ``channel_enabled``  output, ``CHANNELS`` bits         Channel enabled in the active plan
+``running``          output                            ``run`` as granted to the transmitter
+                                                       (section 6.6)
 ``events``           ``gdc_event_if.source``           Commit applied, commit rejected
 ===================  ================================  ===========================================
 
@@ -92,8 +94,11 @@ timing are those of the receiver's Channel Scheduler, section 3.2.
 Plan buffers, the build steps and the compare with the active plan are those
 of the receiver's Channel Scheduler, sections 4.1 and 4.2. The build takes
 ``2 * CHANNELS + SUBBANDS + 16 * SLOTS`` clocks plus at most 64 clocks of read
-latency and pipeline (8,448 to 8,512 clocks in the full build), and longer
-only when CHAN reads or block walks take the memories it shares. The compare
+latency and pipeline (8,448 to 8,512 clocks in the full build). An entry read
+of a walk of the active plan delays the compare read of that clock by one
+clock, and walks load at most one job per 128 clocks, so under traffic the
+build takes at most 8,580 clocks. CHAN reads made by firmware during the build
+delay it further. The compare
 marks the channels that the commit restarts (section 7) rather than every
 changed channel, and the builder's list of sub-bands with channels is kept at
 activation for the load check (section 4.3.2).
@@ -173,7 +178,9 @@ plan, although every deadline holds.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 With ``run`` at 0 the check starts idle (every time 0, no empty inverse job
-charged). Otherwise it starts from the carried state ``q`` of the active plan,
+charged). Such a plan may only be applied while ``run`` is still 0 (section
+5.2). Otherwise the check starts from the carried state ``q`` of the active
+plan,
 with ``g`` raised by ``H * TJ`` when the commit moves a channel between
 sub-bands. The margin covers the retry of a moved channel whose job of the old
 sub-band is still in flight when the walk of its new sub-band reaches it
@@ -321,11 +328,14 @@ waits at most for the release of the previous plan buffer. The last channel
 job of issue frame ``n - 1`` belongs to issue slot ``SLOTS - 1``, whose block
 is first read at bank slot ``SLOTS - 1`` of frame ``n - 1``, so under an
 admitted plan it has ended before the bank's frame boundary, ``TX_LEAD`` slots
-after the plan boundary of frame ``n``. The build then takes at most 8,512
-clocks, and the plan is applied at the next issue slot 0, at most a frame
-later. A commit therefore ends within a frame, ``TX_LEAD`` slots and 9,000
-clocks, which is less than 1.1 frames in the full build and well inside the
-bound of three frames.
+after the plan boundary of frame ``n``. The build then takes at most 8,580
+clocks, or twice that when a rise of ``run`` makes it build again (section
+5.2), and the plan is applied at the next issue slot 0, at most a frame later.
+A commit therefore ends within a frame, ``TX_LEAD`` slots and 17,200 clocks.
+Frames here are frames of the bank's timeline, 512 ticks each, because a
+consumer that stops pulling stops the ticks and with them the issue slots. In
+the full build the bound is less than 1.1 frames of the timeline at the
+nominal rate, well inside the bound of three frames.
 
 5 Issue Timeline and Plan Boundary
 ==================================
@@ -358,6 +368,15 @@ than one that ends before them. While ``run`` is 0 and no work is outstanding
 flight), a built plan becomes active as soon as its build completes, and the
 event has bit 8 set and frame 0. Activation clears ``commit_pending``, sets
 ``commit_applied`` and updates ``channel_enabled``.
+
+A plan whose load check started with ``run`` at 0 was checked from idle, and
+it is valid only on a stopped timeline. If ``run`` rises before such a plan is
+applied, whether its build is still running or has ended and waits for
+outstanding work, the built plan is discarded when the build ends and the
+commit builds again, now checked from the carried state of the active plan.
+It is then applied at an issue slot 0 like any commit made while ``run`` is 1.
+A rejection of the first check stands, because the check from the carried
+state can only be later.
 
 5.3 Plan of a Job
 -----------------
@@ -440,8 +459,22 @@ buffer clears its tails then.
 
 When ``run`` falls, no further job is loaded. A walk that has issued jobs
 queues its inverse job with the count issued so far, so that its spectrum is
-released, and a job waiting in the job register stays until it is taken.
-When ``run`` rises, every channel enabled in the active plan owes a restart.
+released, a walk that waits for a spectrum or has issued nothing is dropped,
+and a job waiting in the job register stays until it is taken.
+
+The scheduler grants each rise of ``run`` to the whole transmitter through
+``running``, which the top level passes to the sub-band buffer, the bank and
+the scheduler itself in place of ``CTRL.RUN``. ``running`` falls with ``run``,
+and it rises with ``run`` only once the work of the previous run has drained:
+no slot queued, no walk, no channel job in flight, no inverse job queued or
+offered, every spectrum released, and then 8,192 clocks more for inverse jobs
+still in the transform and the sub-band buffer's writes. A rise that comes
+later than that, and the first one after reset, is granted in the next clock.
+A rise that comes sooner is held, at most about 16,000 clocks after the fall,
+so that nothing from the earlier run reaches the sub-band buffer after it has
+cleared its tails and no spectrum is held when the new run's first walk
+claims one. When ``running`` rises, every channel enabled in the active plan
+owes a restart. Elsewhere in this chapter ``run`` stands for ``running``.
 
 7 Restart
 =========
@@ -485,10 +518,13 @@ snapshot without a memory access. Both words of a snapshot therefore come
 from one job, whether the read meets a store or not. Writes end with an error.
 
 A read returns zero while the channel is disabled in the active plan, and from
-the activation of a plan that restarts the channel until the first job of the
-new entry has ended. A change that restarts nothing leaves STATUS as it is. The channel is armed by the load of a job of the active
-plan and cleared by the done report that follows, which is that job's, because
-a channel has one job in flight at most. After reset every read returns zero.
+the activation of a plan that restarts the channel until the done report of
+the channel's first job whose issue frame is at or after that plan's
+activation frame. That job carries the restart. When a backlog makes it load
+after a later activation, it still ends the blank. A change that restarts
+nothing leaves STATUS as it is. The blank is armed by the load of that job and
+cleared by the done report that follows, which is that job's, because a
+channel has one job in flight at most. After reset every read returns zero.
 
 9 Events
 ========
@@ -572,7 +608,10 @@ Property                      Statement
 ``a_active_plan_only``        Otherwise every job reads the active plan
 ``a_restart_once``            A change or RUN rise restarts a channel at most once
 ``a_restart_of_change``       The first job of the active plan after a restarting change
-                              restarts
+                              restarts, unless an earlier job of the channel took the
+                              restart
+``a_restart_owed``            A job restarts only after a restarting change or a rise of
+                              ``run``
 ``a_build_buffer_free``       The buffer under construction holds no outstanding work
 ``a_enabled_stable``          ``channel_enabled`` changes only at an activation
 ============================  ============================================================
@@ -582,10 +621,12 @@ Property                      Statement
 
 The testbench ``tb_tx_scheduler`` runs the full build with the checker bound.
 Its bank stub keeps the output FIFO level of section 2.1 of the transmitter
-design for a consumer that takes one sample every 7.5 clocks, with random
-jitter that keeps its total within 16 clocks of the nominal, and ticks
-whenever ``run`` is 1, 768 clocks have passed since the last tick and the
-level is at most 384. Its job stub takes jobs with random ready, reports each
+design and ticks whenever ``running`` is 1, 768 clocks have passed since the
+last tick and the level is at most 384. Its consumer takes one sample every
+7.5 clocks, with random jitter that keeps its total within 16 clocks of the
+nominal, or in the fast mode takes a sample whenever the bound of
+``T / 7.485 + 8`` samples allows it (a bucket of 8 samples refilled at one
+sample per 7.485 clocks). Its job stub takes jobs with random ready, reports each
 done after a programmable delay with a status word that names the job in both
 words, and releases a spectrum a fixed time after its inverse job, checking
 that the count matches the jobs accumulated. The driver writes CHAN and
@@ -609,9 +650,11 @@ The random test ``random_bounded`` draws plans and switches with at most 36
 channels in each sub-band near the receiver's limit and runs each through the
 receiver's admission model of the transaction model. Every plan or switch
 that the receiver admits must be admitted by ``vectors.py``, or the test
-fails. It commits 200 of the plans from idle and a series of switches under
-traffic to the RTL, whose outcome must match, and checks 400 further switches
-in ``vectors.py`` alone.
+fails. It commits 40 plans from idle and one switch under traffic to the RTL,
+whose outcomes must match, and checks 200 further plans with a switch from
+each in ``vectors.py`` alone. The test reports how many plans and switches
+the receiver admitted and the latest completion that the reference found among
+them.
 
 The tests are listed in the table.
 
@@ -634,9 +677,15 @@ Test                   Case
 ``rx_examples``        The receiver's admission examples within the bound (full load,
                        both rasters, plans A and B), each run for two frames, then plan B
                        committed while plan A runs, all admitted
-``t7_pool_wait``       51 channels in slot 0 and one in each of slots 1 to 4, two frames,
-                       one job per channel in time, with the walk of slot 4 waiting for
-                       a spectrum
+``t7_pool_wait``       51 channels in slot 0 and one in each of slots 1 to 4 with the fast
+                       consumer, one job per channel in time, with the walk of slot 4
+                       waiting for a spectrum
+``dense_fast``         36 channels in each of slots 0 to 7, the densest run of slots that
+                       the check admits, with the fast consumer
+``run_during_build``   A commit made while stopped, with ``run`` rising during its
+                       build, built again and applied at an issue slot 0
+``run_quick_toggle``   ``run`` falls and rises 10 clocks later while spectra are held,
+                       and ``running`` waits until the earlier run has drained
 ``restart_rule``       Gain, fine frequency, bin offset, profile and sub-band changes
                        under traffic carry no restart and keep STATUS, while modulation
                        and rate-step changes and a re-enable restart once and blank it
