@@ -9,7 +9,8 @@ module gdc_scheduler_builder
   parameter bit                     RATE_CHECK    = 1'b0,
   parameter logic [RATE_STEP_W-1:0] RATE_STEP_MIN = '0,
   parameter logic [RATE_STEP_W-1:0] RATE_STEP_MAX = '1,
-  parameter logic [3:0]             RATE_REASON   = 4'd6
+  parameter logic [3:0]             RATE_REASON   = 4'd6,
+  parameter bit                     MARK_RESTARTS = 1'b0
 ) (
   input  logic                  clk,
   input  logic                  rst_n,
@@ -96,6 +97,7 @@ module gdc_scheduler_builder
   logic [SUBBAND_W-1:0]         returned_subband;
   reject_reason_e               returned_reason;
   logic                         returned_moved;
+  logic                         returned_restarts;
 
   assign last_channel = (channel == CHANNEL_W'(CHANNELS - 1));
   assign busy         = (state != BUILD_IDLE);
@@ -145,6 +147,12 @@ module gdc_scheduler_builder
   assign returned_subband = SUBBAND_W'(returned.subband);
   assign returned_moved   = returned.enable && compared.enable
                          && (returned.subband != compared.subband);
+
+  // With MARK_RESTARTS set, changed marks only the channels that the commit
+  // restarts: newly enabled, or with a new modulation or rate step
+  assign returned_restarts = returned.enable
+                          && (!compared.enable || (returned.mod != compared.mod)
+                              || (returned.rate_step != compared.rate_step));
 
   // Range check, first failing field. The transmit entry has a rate-step
   // range in place of the half-band stages.
@@ -317,7 +325,8 @@ module gdc_scheduler_builder
 
       // Fill walk returns
       if (fill_return) begin
-        changed[read_tag[PLAN_READ_LATENCY-1]] <= normalize(returned) != normalize(compared);
+        changed[read_tag[PLAN_READ_LATENCY-1]] <= MARK_RESTARTS ? returned_restarts
+                                                                : (normalize(returned) != normalize(compared));
         enabled[read_tag[PLAN_READ_LATENCY-1]] <= returned.enable;
         if (returned.enable) begin
           count[returned_subband] <= count[returned_subband] + 1'b1;

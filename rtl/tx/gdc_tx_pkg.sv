@@ -35,12 +35,25 @@ package gdc_tx_pkg;
   localparam int TX_PFB_FRAME_W      = $clog2(TX_FRAME_PFB_FRAMES);
 
   // Issue lead in slots. Jobs of a sub-band's block issue this many slots
-  // ahead of the bank's first read of the block.
+  // ahead of the bank's first read of the block, 32 PFB frames in the full and
+  // reduced builds.
 `ifdef GDC_FORMAL
   localparam int TX_LEAD = 2;
 `else
-  localparam int TX_LEAD = 4;
+  localparam int TX_LEAD_PFB_FRAMES = 32;
+  localparam int TX_LEAD            = TX_LEAD_PFB_FRAMES / TX_SLOT_PFB_FRAMES;
 `endif
+
+  // Bank pace for the load check: a PFB frame at the consumer's fastest
+  // sustained rate (128 samples at 7.485 clocks), and how far earlier ticks
+  // can crowd together through the FIFO and the consumer's bursts
+  localparam int TX_CONSUMER_PFB_CLOCKS = 958;
+  localparam int TX_BANK_AHEAD_CLOCKS   = 2935;
+
+  // Slots waiting for their walk and inverse jobs waiting for the engine,
+  // enough for the backlog that the lead allows
+  localparam int TX_SLOT_QUEUE_DEPTH    = 32;
+  localparam int TX_INVERSE_QUEUE_DEPTH = 32;
 
   // Formal build time base: the bank makes a PFB frame in this many clocks
   // at the most, in place of the 768 of its MAC schedule

@@ -74,6 +74,7 @@ module gdc_tx_top
   // ===========================================================================
 
   logic                       run;
+  logic                       running;
   logic [TX_SCALE_W-1:0]      out_scale;
   logic                       commit_request;
   logic                       commit_pending;
@@ -182,7 +183,7 @@ module gdc_tx_top
   gdc_tx_subband u_subband (
     .clk           (clk),
     .rst_n         (rst_n),
-    .run           (run),
+    .run           (running),
     .block_in      (block_link),
     .timeline      (timeline_link),
     .samples_out   (subband_link),
@@ -193,7 +194,7 @@ module gdc_tx_top
   gdc_tx_pfb u_pfb (
     .clk             (clk),
     .rst_n           (rst_n),
-    .run             (run),
+    .run             (running),
     .out_scale       (out_scale),
     .stopped         (unused_bank_stopped),
     .timeline        (timeline_link),
@@ -233,6 +234,7 @@ module gdc_tx_top
     .reject_reason   (reject_reason),
     .reject_index    (reject_index),
     .channel_enabled (channel_enabled),
+    .running         (running),
     .events          (scheduler_event)
   );
 

@@ -28,6 +28,7 @@ module gdc_tx_scheduler
   output logic [CHANNEL_FIELD_W-1:0] reject_index,
 
   output logic [CHANNELS-1:0]        channel_enabled,
+  output logic                       running,
 
   gdc_event_if.source                events
 );
@@ -77,7 +78,7 @@ module gdc_tx_scheduler
   logic [SUBBAND_W-1:0]  index_subband;
   logic [CHANNEL_W-1:0]  index_start;
   logic [JOB_LIST_W-1:0] index_count;
-  logic [SUBBANDS-1:0]   unused_has_channels;
+  logic [SUBBANDS-1:0]   built_has_channels;
   logic [CHANNELS-1:0]   changed;
   logic [CHANNELS-1:0]   built_enabled;
 
@@ -90,6 +91,7 @@ module gdc_tx_scheduler
   logic [FRAME_NUMBER_W-1:0] activation_frame;
   logic                      activation_immediate;
   logic [CHANNELS-1:0]       active_enabled;
+  logic [SUBBANDS-1:0]       active_has_channels;
 
   gdc_scheduler_shadow #(
     .ENTRY_T   (tx_chan_entry_t),
@@ -111,7 +113,8 @@ module gdc_tx_scheduler
     .RATE_CHECK    (1'b1),
     .RATE_STEP_MIN (TX_RATE_STEP_MIN),
     .RATE_STEP_MAX (TX_RATE_STEP_MAX),
-    .RATE_REASON   (TX_REJECT_RATE)
+    .RATE_REASON   (TX_REJECT_RATE),
+    .MARK_RESTARTS (1'b1)
   ) u_builder (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -147,7 +150,7 @@ module gdc_tx_scheduler
     .index_subband   (index_subband),
     .index_start     (index_start),
     .index_count     (index_count),
-    .has_channels    (unused_has_channels),
+    .has_channels    (built_has_channels),
     .changed         (changed),
     .enabled         (built_enabled)
   );
@@ -156,16 +159,17 @@ module gdc_tx_scheduler
     .POOL   (ADMIT_POOL),
     .MARGIN (ADMIT_MARGIN)
   ) u_admit (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .run           (run),
-    .start         (admit_start),
-    .moved         (admit_moved),
-    .done          (admit_done),
-    .rejected      (admit_rejected),
-    .offending     (admit_offending),
-    .count_subband (admit_subband),
-    .count         (admit_count)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .run             (running),
+    .start           (admit_start),
+    .moved           (admit_moved),
+    .active_subbands (active_has_channels),
+    .done            (admit_done),
+    .rejected        (admit_rejected),
+    .offending       (admit_offending),
+    .count_subband   (admit_subband),
+    .count           (admit_count)
   );
 
   // ===========================================================================
@@ -225,6 +229,37 @@ module gdc_tx_scheduler
   );
 
   // ===========================================================================
+  // RUN grant
+  // ===========================================================================
+
+  // A rise of run reaches the transmitter only when the previous run has
+  // drained, and DRAIN_CLOCKS more for inverse jobs still in the transform
+  // and the sub-band buffer's writes, so that no late write lands after the
+  // tails are cleared and the first walk finds every spectrum free.
+  localparam int DRAIN_CLOCKS = 8192;
+  localparam int DRAIN_W      = $clog2(DRAIN_CLOCKS + 1);
+
+  logic               issue_idle;
+  logic [DRAIN_W-1:0] drain_count;
+  logic               drained;
+
+  assign drained = (drain_count == DRAIN_W'(DRAIN_CLOCKS));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_count <= DRAIN_W'(DRAIN_CLOCKS);
+      running     <= 1'b0;
+    end else begin
+      if (running || !issue_idle) begin
+        drain_count <= '0;
+      end else if (!drained) begin
+        drain_count <= drain_count + 1'b1;
+      end
+      running <= run && (running || drained);
+    end
+  end
+
+  // ===========================================================================
   // Issue timeline
   // ===========================================================================
 
@@ -247,14 +282,14 @@ module gdc_tx_scheduler
       tick_pfb_frame <= '0;
       tick_frame     <= '0;
     end else begin
-      run_seen       <= run;
-      tick_seen      <= timeline.tick && run;
+      run_seen       <= running;
+      tick_seen      <= timeline.tick && running;
       tick_pfb_frame <= timeline.pfb_frame;
       tick_frame     <= timeline.frame;
     end
   end
 
-  assign run_rise  = run && !run_seen;
+  assign run_rise  = running && !run_seen;
   assign lead_slot = (SUBBAND_W + 1)'(tick_pfb_frame >> SLOT_SHIFT) + (SUBBAND_W + 1)'(TX_LEAD);
 
   always_ff @(posedge clk) begin
@@ -263,7 +298,7 @@ module gdc_tx_scheduler
       issue_slot  <= '0;
       issue_frame <= '0;
     end else begin
-      issue_start <= tick_seen && run
+      issue_start <= tick_seen && running
                   && (tick_pfb_frame[SLOT_SHIFT-1:0] == '0);
       issue_slot  <= lead_slot[SUBBAND_W-1:0];
       issue_frame <= tick_frame + FRAME_NUMBER_W'(lead_slot[SUBBAND_W]);
@@ -283,15 +318,14 @@ module gdc_tx_scheduler
   logic                 issue_plan;
   logic                 issue_restart;
   logic [1:0]           plan_busy;
-  logic                 issue_idle;
 
-  assign slot_push = issue_start && run && (active_valid || activate);
+  assign slot_push = issue_start && running && (active_valid || activate);
   assign slot_plan = activate ? build_buffer : active_buffer;
 
   gdc_tx_scheduler_issue u_issue (
     .clk           (clk),
     .rst_n         (rst_n),
-    .run           (run),
+    .run           (running),
     .run_rise      (run_rise),
     .slot_push     (slot_push),
     .slot_plan     (slot_plan),
@@ -326,10 +360,16 @@ module gdc_tx_scheduler
   // ===========================================================================
 
   logic release_old;
+  logic idle_checked;
+  logic recheck;
 
+  // A plan checked from idle is valid only on a stopped timeline, so a rise
+  // of running before its activation builds and checks it again
   assign build_start          = build_requested && clear_done && !old_valid && !build_busy;
-  assign activate_at_boundary = issue_start && run && (issue_slot == '0);
-  assign activate             = built_valid && (activate_at_boundary || (!run && issue_idle));
+  assign activate_at_boundary = issue_start && running && (issue_slot == '0);
+  assign recheck              = built_valid && idle_checked && running;
+  assign activate             = built_valid && !recheck
+                             && (activate_at_boundary || (!running && issue_idle));
   assign release_old          = old_valid && !plan_busy[!active_buffer];
 
   always_ff @(posedge clk) begin
@@ -347,6 +387,8 @@ module gdc_tx_scheduler
       activation_frame     <= '0;
       activation_immediate <= 1'b0;
       active_enabled       <= '0;
+      active_has_channels  <= '0;
+      idle_checked         <= 1'b0;
     end else begin
       if (commit_request && !commit_pending) begin
         commit_pending  <= 1'b1;
@@ -355,6 +397,15 @@ module gdc_tx_scheduler
 
       if (build_start) begin
         build_requested <= 1'b0;
+      end
+
+      if (admit_start) begin
+        idle_checked <= !running;
+      end
+
+      if (recheck) begin
+        built_valid     <= 1'b0;
+        build_requested <= 1'b1;
       end
 
       if (build_done) begin
@@ -382,6 +433,7 @@ module gdc_tx_scheduler
         activation_frame     <= activate_at_boundary ? issue_frame : '0;
         activation_immediate <= !activate_at_boundary;
         active_enabled       <= built_enabled;
+        active_has_channels  <= built_has_channels;
       end else if (release_old) begin
         old_valid <= 1'b0;
       end
@@ -393,6 +445,10 @@ module gdc_tx_scheduler
   // ===========================================================================
   // Restart and status marks
   // ===========================================================================
+
+  // changed holds only the channels that the commit restarts, so a gain,
+  // frequency, offset, profile or sub-band change keeps the channel's burst
+  // and its STATUS
 
   // restart_new belongs to the latest activation and is taken only by a job
   // of the active plan, because a late walk of the old plan still issues the

@@ -14,6 +14,7 @@ module gdc_tx_scheduler_admit
   input  logic                  run,
   input  logic                  start,
   input  logic                  moved,
+  input  logic [SUBBANDS-1:0]   active_subbands,
   output logic                  done,
   output logic                  rejected,
   output logic [SUBBAND_W-1:0]  offending,
@@ -26,13 +27,17 @@ module gdc_tx_scheduler_admit
   // Model constants
   // ===========================================================================
 
-  // The bank can make every PFB frame of the lead at its fastest, because
-  // its FIFO fills by only 25.6 samples per PFB frame at the nominal rate
+  // Slots at the consumer's fastest rate, with the crowding of earlier ticks
+  // taken from the deadline. The formal bank stub has no consumer and runs at
+  // its fastest.
   localparam int LEAD_FRAMES     = TX_LEAD * TX_SLOT_PFB_FRAMES;
-  localparam int LEAD_CLOCKS     = LEAD_FRAMES * TX_PFB_FRAME_CLOCKS;
-
+`ifdef GDC_FORMAL
   localparam int STEP_CLOCKS     = TX_SLOT_PFB_FRAMES * TX_PFB_FRAME_CLOCKS;
-  localparam int DEADLINE_CLOCKS = LEAD_CLOCKS - 32;
+  localparam int DEADLINE_CLOCKS = LEAD_FRAMES * TX_PFB_FRAME_CLOCKS - 32;
+`else
+  localparam int STEP_CLOCKS     = TX_SLOT_PFB_FRAMES * TX_CONSUMER_PFB_CLOCKS;
+  localparam int DEADLINE_CLOCKS = LEAD_FRAMES * TX_CONSUMER_PFB_CLOCKS - TX_BANK_AHEAD_CLOCKS - 32;
+`endif
   localparam int READY_CLOCKS    = 32;
 `ifdef GDC_FORMAL
   localparam int JOB_CLOCKS      = 12;
@@ -89,6 +94,8 @@ module gdc_tx_scheduler_admit
   logic [STEP_W-1:0]   step;
   logic                last_step;
   logic                lap_end;
+  logic                from_carried;
+  logic [SUBBANDS-1:0] flush_subbands;
 
   // Queue state. Entries 0 to POOL-1 are the pool releases, newest last, then
   // the channel engine and the inverse engine free times.
@@ -101,6 +108,7 @@ module gdc_tx_scheduler_admit
 
   // Step values
   logic                step_active;
+  logic                step_flush;
   logic [WORK_W-1:0]   step_work;
   logic [TIME_W-1:0]   ready_time;
   logic [TIME_W-1:0]   deadline_time;
@@ -125,13 +133,16 @@ module gdc_tx_scheduler_admit
   // ===========================================================================
 
   // The count of a step's sub-band returns in phase 1 and its work is steady
-  // from phase 2 on
+  // from phase 2 on. An empty step charges an empty inverse job only in the
+  // first lap of a switch, for a sub-band that the active plan leaves.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       step_active <= 1'b0;
+      step_flush  <= 1'b0;
       step_work   <= '0;
     end else begin
       step_active <= (count != '0);
+      step_flush  <= (count == '0) && from_carried && !step[SUBBAND_W] && flush_subbands[count_subband];
       step_work   <= WORK_W'(count) * WORK_W'(JOB_CLOCKS) + WORK_W'(WALK_CLOCKS);
     end
   end
@@ -146,24 +157,26 @@ module gdc_tx_scheduler_admit
     end
     next_queue[POOL-1]  = step_active ? inverse_end : queue[POOL-1];
     next_queue[ENGINE]  = step_active ? jobs_end : queue[ENGINE];
-    next_queue[INVERSE] = inverse_end;
+    next_queue[INVERSE] = (step_active || step_flush) ? inverse_end : queue[INVERSE];
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state         <= ADMIT_IDLE;
-      phase         <= '0;
-      step          <= '0;
-      done          <= 1'b0;
-      rejected      <= 1'b0;
-      offending     <= '0;
-      ready_time    <= '0;
-      deadline_time <= '0;
-      engine_begin  <= '0;
-      walk_begin    <= '0;
-      jobs_end      <= '0;
-      inverse_ready <= '0;
-      inverse_begin <= '0;
+      state          <= ADMIT_IDLE;
+      phase          <= '0;
+      step           <= '0;
+      from_carried   <= 1'b0;
+      flush_subbands <= '0;
+      done           <= 1'b0;
+      rejected       <= 1'b0;
+      offending      <= '0;
+      ready_time     <= '0;
+      deadline_time  <= '0;
+      engine_begin   <= '0;
+      walk_begin     <= '0;
+      jobs_end       <= '0;
+      inverse_ready  <= '0;
+      inverse_begin  <= '0;
       for (int index = 0; index < CARRIED; index++) begin
         queue[index]      <= '0;
         carried[index]    <= '0;
@@ -177,13 +190,15 @@ module gdc_tx_scheduler_admit
       case (state)
         ADMIT_IDLE: begin
           if (start) begin
-            state         <= ADMIT_STEP;
-            phase         <= '0;
-            step          <= '0;
-            rejected      <= 1'b0;
-            offending     <= '0;
-            ready_time    <= TIME_W'(READY_CLOCKS);
-            deadline_time <= TIME_W'(DEADLINE_CLOCKS);
+            state          <= ADMIT_STEP;
+            phase          <= '0;
+            step           <= '0;
+            rejected       <= 1'b0;
+            offending      <= '0;
+            from_carried   <= run;
+            flush_subbands <= active_subbands;
+            ready_time     <= TIME_W'(READY_CLOCKS);
+            deadline_time  <= TIME_W'(DEADLINE_CLOCKS);
             for (int index = 0; index < CARRIED; index++) begin
               queue[index] <= run ? carried[index] : '0;
             end

@@ -5,7 +5,7 @@
 bind gdc_tx_scheduler gdc_tx_scheduler_checker u_checker (
   .clk              (clk),
   .rst_n            (rst_n),
-  .run              (run),
+  .run              (running),
   .run_rise         (run_rise),
   .job_valid        (job.valid),
   .job_ready        (job.ready),

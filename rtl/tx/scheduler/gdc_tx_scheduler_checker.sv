@@ -6,7 +6,7 @@ module gdc_tx_scheduler_checker
   import gdc_pkg::*;
   import gdc_tx_pkg::*;
 #(
-  parameter int SLOT_QUEUE_DEPTH = 8
+  parameter int SLOT_QUEUE_DEPTH = TX_SLOT_QUEUE_DEPTH
 ) (
   input logic                      clk,
   input logic                      rst_n,
@@ -70,6 +70,7 @@ module gdc_tx_scheduler_checker
   logic [FRAME_NUMBER_W-1:0] last_frame [CHANNELS];
   logic [CHANNELS-1:0]       restart_taken;
   logic [CHANNELS-1:0]       change_owed;
+  logic [CHANNELS-1:0]       run_owed;
   logic [JOB_LIST_W-1:0]     jobs_since_inverse;
   logic                      issue_active;
   logic signed [FRAME_NUMBER_W-1:0] frame_offset;
@@ -82,6 +83,7 @@ module gdc_tx_scheduler_checker
       issued_in_run      <= '0;
       restart_taken      <= '0;
       change_owed        <= '0;
+      run_owed           <= '0;
       jobs_since_inverse <= '0;
       for (int channel = 0; channel < CHANNELS; channel++) begin
         last_frame[channel] <= '0;
@@ -90,12 +92,14 @@ module gdc_tx_scheduler_checker
       if (run_rise) begin
         issued_in_run <= '0;
         restart_taken <= '0;
+        run_owed      <= active_enabled;
       end
       if (issue_load) begin
+        run_owed[issue_channel]      <= 1'b0;
         issued_in_run[issue_channel] <= 1'b1;
         last_frame[issue_channel]    <= issue_frame;
         restart_taken[issue_channel] <= restart_taken[issue_channel] || issue_restart;
-        if (issue_active) begin
+        if (issue_active || issue_restart) begin
           change_owed[issue_channel] <= 1'b0;
         end
       end
@@ -199,6 +203,11 @@ module gdc_tx_scheduler_checker
 
   a_restart_of_change : assert property (@(posedge clk) disable iff (!rst_n)
     issue_load && issue_active && change_owed[issue_channel] |-> issue_restart);
+
+  // A job restarts only for a restarting change or a RUN rise, so a gain,
+  // frequency, offset, profile or sub-band change keeps the burst
+  a_restart_owed : assert property (@(posedge clk) disable iff (!rst_n)
+    issue_load && issue_restart |-> change_owed[issue_channel] || run_owed[issue_channel]);
 
   a_build_buffer_free : assert property (@(posedge clk) disable iff (!rst_n)
     build_busy |-> !plan_busy[build_buffer]);

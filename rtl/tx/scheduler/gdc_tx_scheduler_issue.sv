@@ -6,8 +6,8 @@ module gdc_tx_scheduler_issue
   import gdc_pkg::*;
   import gdc_tx_pkg::*;
 #(
-  parameter int SLOT_QUEUE_DEPTH    = 8,
-  parameter int INVERSE_QUEUE_DEPTH = 4
+  parameter int SLOT_QUEUE_DEPTH    = TX_SLOT_QUEUE_DEPTH,
+  parameter int INVERSE_QUEUE_DEPTH = TX_INVERSE_QUEUE_DEPTH
 ) (
   input  logic                      clk,
   input  logic                      rst_n,
@@ -494,6 +494,7 @@ module gdc_tx_scheduler_issue
   end
 
   assign idle = (slot_count == '0) && !walking && (flight_count[0] == '0)
-             && (flight_count[1] == '0) && !job.valid && (inverse_count == '0) && !inverse.valid;
+             && (flight_count[1] == '0) && !job.valid && (inverse_count == '0) && !inverse.valid
+             && (pool_held == '0);
 
 endmodule
