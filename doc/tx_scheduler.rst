@@ -682,8 +682,9 @@ Test                   Case
                        waiting for a spectrum
 ``dense_fast``         36 channels in each of slots 0 to 7, the densest run of slots that
                        the check admits, with the fast consumer
-``run_during_build``   A commit made while stopped, with ``run`` rising during its
-                       build, built again and applied at an issue slot 0
+``run_during_build``   After plan A, 36 channels in each of slots 0 to 7 committed while
+                       stopped, with ``run`` rising during the build, built again and
+                       rejected from plan A's carried state
 ``run_quick_toggle``   ``run`` falls and rises 10 clocks later while spectra are held,
                        and ``running`` waits until the earlier run has drained
 ``restart_rule``       Gain, fine frequency, bin offset, profile and sub-band changes

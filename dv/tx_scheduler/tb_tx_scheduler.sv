@@ -14,12 +14,18 @@ module tb_tx_scheduler
   localparam int SLOT_SHIFT     = $clog2(TX_SLOT_PFB_FRAMES);
   localparam longint WATCHDOG   = 64'd40_000_000;
 
-  // Latest take of a block's last job that still meets the deadline of an
-  // admitted plan: deadline 6,880, less the placement (384), the inverse job
-  // (1,024), its output (1,088) and the job itself (128). It holds while the
-  // stubs report done within 384 clocks and release within 1,400.
-  localparam int LAST_JOB_BOUND = 6880 - 384 - 1024 - 1088 - 128;
-  localparam int DONE_BOUND     = 384;
+  // A block's last job must be taken this long before the bank's first read
+  // of the block: placement (576), the inverse job (1,024), its output (1,088)
+  // and the job itself (128). It holds while the stubs report done within 384
+  // clocks and release within 1,400.
+  localparam int DEADLINE_MARGIN = 576 + 1024 + 1088 + 128;
+  localparam int DONE_BOUND      = 384;
+
+  // Longest PFB frame of the bank stub, for the time limits of waits
+  localparam int PFB_CLOCKS_LIMIT = 1000;
+
+  // Output FIFO level at which the bank can start a PFB frame
+  localparam int LEVEL_FOR_TICK = TX_OUT_FIFO_DEPTH - TX_BANK_OUTPUTS;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -46,6 +52,7 @@ module tb_tx_scheduler
   logic [3:0]                 reject_reason;
   logic [CHANNEL_FIELD_W-1:0] reject_index;
   logic [CHANNELS-1:0]        channel_enabled;
+  logic                       running;
 
   gdc_tx_scheduler u_dut (
     .clk             (clk),
@@ -64,6 +71,7 @@ module tb_tx_scheduler
     .reject_reason   (reject_reason),
     .reject_index    (reject_index),
     .channel_enabled (channel_enabled),
+    .running         (running),
     .events          (events)
   );
 
@@ -79,7 +87,8 @@ module tb_tx_scheduler
 
   // Stub settings
   int tick_base;
-  int tick_jitter;
+  int consumer_jitter;
+  int consumer_fast;
   int done_delay;
   int done_jitter;
   int release_delay;
@@ -90,6 +99,8 @@ module tb_tx_scheduler
   int      issue_frame_now;
   int      issue_slot_now;
   longint  slot_clock [BLOCK_KEYS];
+  longint  read_clock [BLOCK_KEYS];
+  int      pool_waits;
 
   // Plans applied, keyed by epoch and first frame
   tx_chan_entry_t shadow     [CHANNELS];
@@ -143,8 +154,12 @@ module tb_tx_scheduler
     $display("[%0d] ERROR %s", cycle, message);
   endtask
 
-  function automatic tx_chan_entry_t normal(tx_chan_entry_t entry);
-    return entry.enable ? entry : '0;
+  // A commit restarts a channel it enables or whose modulation or rate step
+  // it changes
+  function automatic bit restarts(tx_chan_entry_t old_entry, tx_chan_entry_t new_entry);
+    if (!new_entry.enable) return 1'b0;
+    if (!old_entry.enable) return 1'b1;
+    return (old_entry.mod != new_entry.mod) || (old_entry.rate_step != new_entry.rate_step);
   endfunction
 
   // Plan of a job of this epoch and frame
@@ -166,13 +181,28 @@ module tb_tx_scheduler
   // ===========================================================================
 
   bit     bank_on;
-  int     tick_countdown;
   int     bank_pfb_frame;
   int     bank_frame;
+  int     fifo_level;
+  longint last_tick;
+  longint consumer_start;
+  longint consumer_takes;
+  longint next_take;
+  longint consumer_credit;
 
+  // Fast consumer: a bucket of 8 samples refilled at one sample per 7.485
+  // clocks, in thousandths of a clock
+  localparam int FAST_TAKE  = 7485;
+  localparam int FAST_BURST = 8;
+
+  // The consumer takes one sample per 7.5 clocks, each take up to
+  // consumer_jitter clocks late, or as fast as the load check's bound allows,
+  // and a take that finds the level at 0 is lost.
+  // The bank ticks when tick_base clocks have passed and the level leaves room
+  // for a PFB frame.
   always @(posedge clk) begin
     timeline.tick <= 1'b0;
-    if (!rst_n || !run) begin
+    if (!rst_n || !running) begin
       bank_on          <= 1'b0;
       timeline.running <= 1'b0;
     end else begin
@@ -181,31 +211,58 @@ module tb_tx_scheduler
         bank_on        <= 1'b1;
         bank_pfb_frame <= 0;
         bank_frame     <= 0;
-        tick_countdown <= 2;
-      end else if (tick_countdown > 1) begin
-        tick_countdown <= tick_countdown - 1;
+        fifo_level      = 0;
+        last_tick       = cycle + 2 - tick_base;
+        consumer_start  = cycle + 2;
+        consumer_takes  = 0;
+        next_take       = consumer_start;
+        consumer_credit = FAST_BURST * FAST_TAKE;
       end else begin
-        int bank_slot;
-        int lead_slot;
-        timeline.tick      <= 1'b1;
-        timeline.pfb_frame <= TX_PFB_FRAME_W'(bank_pfb_frame);
-        timeline.frame     <= FRAME_NUMBER_W'(bank_frame);
-        if (bank_pfb_frame % TX_SLOT_PFB_FRAMES == 0) begin
-          bank_slot = bank_pfb_frame >> SLOT_SHIFT;
-          lead_slot = bank_slot + TX_LEAD;
-          issue_epoch     <= epoch;
-          issue_slot_now  <= lead_slot % SLOTS;
-          issue_frame_now <= bank_frame + lead_slot / SLOTS;
-          slot_clock[block_key(epoch, bank_frame + lead_slot / SLOTS, reverse(lead_slot % SLOTS))] <= cycle;
+        if (consumer_fast != 0) begin
+          consumer_credit = (consumer_credit + 1000 > FAST_BURST * FAST_TAKE) ? FAST_BURST * FAST_TAKE
+                                                                              : consumer_credit + 1000;
+          if ((consumer_credit >= FAST_TAKE) && (fifo_level > 0)) begin
+            fifo_level--;
+            consumer_credit -= FAST_TAKE;
+          end
+        end else if (cycle >= next_take) begin
+          if (fifo_level > 0) fifo_level--;
+          consumer_takes++;
+          next_take = consumer_start + (consumer_takes * 15) / 2 + $urandom_range(0, consumer_jitter);
         end
-        if (bank_pfb_frame == TX_FRAME_PFB_FRAMES - 1) begin
-          bank_pfb_frame <= 0;
-          bank_frame     <= bank_frame + 1;
-        end else begin
-          bank_pfb_frame <= bank_pfb_frame + 1;
+        if ((cycle - last_tick >= tick_base) && (fifo_level <= LEVEL_FOR_TICK)) begin
+          int bank_slot;
+          int lead_slot;
+          fifo_level += TX_BANK_OUTPUTS;
+          last_tick = cycle;
+          timeline.tick      <= 1'b1;
+          timeline.pfb_frame <= TX_PFB_FRAME_W'(bank_pfb_frame);
+          timeline.frame     <= FRAME_NUMBER_W'(bank_frame);
+          if (bank_pfb_frame % TX_SLOT_PFB_FRAMES == 0) begin
+            bank_slot = bank_pfb_frame >> SLOT_SHIFT;
+            lead_slot = bank_slot + TX_LEAD;
+            issue_epoch     <= epoch;
+            issue_slot_now  <= lead_slot % SLOTS;
+            issue_frame_now <= bank_frame + lead_slot / SLOTS;
+            slot_clock[block_key(epoch, bank_frame + lead_slot / SLOTS, reverse(lead_slot % SLOTS))] <= cycle;
+            read_clock[block_key(epoch, bank_frame, reverse(bank_slot))] <= cycle;
+          end
+          if (bank_pfb_frame == TX_FRAME_PFB_FRAMES - 1) begin
+            bank_pfb_frame <= 0;
+            bank_frame     <= bank_frame + 1;
+          end else begin
+            bank_pfb_frame <= bank_pfb_frame + 1;
+          end
         end
-        tick_countdown <= tick_base + $urandom_range(0, tick_jitter);
       end
+    end
+  end
+
+  // Walks that wait for a free spectrum
+  always @(posedge clk) begin
+    if (rst_n && (u_dut.u_issue.walk_state == u_dut.u_issue.WALK_CLAIM) && running
+        && !u_dut.u_issue.pool_free) begin
+      pool_waits++;
     end
   end
 
@@ -486,7 +543,7 @@ module tb_tx_scheduler
     int     rejected_before;
     applied_before  = events_applied;
     rejected_before = events_rejected;
-    limit = cycle + 4 * SLOTS * TX_SLOT_PFB_FRAMES * (tick_base + tick_jitter);
+    limit = cycle + 4 * SLOTS * TX_SLOT_PFB_FRAMES * PFB_CLOCKS_LIMIT;
     while (commit_pending && (cycle < limit)) @(posedge clk);
     repeat (4) @(posedge clk);
     if (commit_pending) begin
@@ -509,7 +566,7 @@ module tb_tx_scheduler
       plan_epoch[plans] = value1[0] ? epoch + 1 : epoch;
       plan_frame[plans] = value1[0] ? 0 : issue_frame_now + ((value0 - issue_frame_now) & 8'hFF);
       for (int channel = 0; channel < CHANNELS; channel++) begin
-        if ((plans == 0) || (normal(plan_table[plans-1][channel]) != normal(plan_table[plans][channel]))) begin
+        if ((plans == 0) || restarts(plan_table[plans-1][channel], plan_table[plans][channel])) begin
           status_blank[channel] = 1'b1;
           status_armed[channel] = 1'b0;
         end
@@ -537,6 +594,7 @@ module tb_tx_scheduler
   task automatic clear_stubs();
     done_queue.delete();
     release_queue.delete();
+    last_activity = 0;
     for (int buffer = 0; buffer < TX_POOL; buffer++) begin
       spectrum_open[buffer] = 1'b0;
     end
@@ -572,14 +630,38 @@ module tb_tx_scheduler
 
   task automatic set_run(bit value);
     @(posedge clk);
-    if (value && !run) epoch++;
     run <= value;
     @(posedge clk);
   endtask
 
+  // A run starts when the scheduler grants the rise, and only once the stubs
+  // have seen nothing of the run before for the drain time
+  localparam int DRAIN_CLOCKS = 8192;
+  bit     running_seen;
+  longint last_activity;
+
+  always @(posedge clk) begin
+    running_seen <= rst_n && running;
+    if (rst_n && running && !running_seen) begin
+      epoch++;
+      if ((done_queue.size() != 0) || (release_queue.size() != 0) || job.valid || inverse.valid) begin
+        fail("running rose with work of the earlier run outstanding");
+      end
+      for (int buffer = 0; buffer < TX_POOL; buffer++) begin
+        if (spectrum_open[buffer]) fail($sformatf("running rose with spectrum %0d held", buffer));
+      end
+      if ((last_activity != 0) && (cycle - last_activity < DRAIN_CLOCKS)) begin
+        fail($sformatf("running rose %0d clocks after the last job activity", cycle - last_activity));
+      end
+    end
+    if (rst_n && ((job.valid && job.ready) || done.valid || inverse.release_valid || (inverse.valid && inverse.ready))) begin
+      last_activity = cycle;
+    end
+  end
+
   task automatic wait_slot(int wait_epoch, int frame, int slot);
     longint limit;
-    limit = cycle + longint'(frame + 2) * SLOTS * TX_SLOT_PFB_FRAMES * (tick_base + tick_jitter);
+    limit = cycle + longint'(frame + 2) * SLOTS * TX_SLOT_PFB_FRAMES * PFB_CLOCKS_LIMIT;
     while (!((issue_epoch == wait_epoch) && ((issue_frame_now > frame)
              || ((issue_frame_now == frame) && (issue_slot_now >= slot))))) begin
       @(posedge clk);
@@ -595,6 +677,7 @@ module tb_tx_scheduler
   // ===========================================================================
 
   int expect_retries;
+  bit expect_pool_wait;
   int check_epoch [$];
   int check_first [$];
   int check_last  [$];
@@ -658,9 +741,13 @@ module tb_tx_scheduler
 
     if ((channels.size() != 0) && (done_delay + done_jitter <= DONE_BOUND) && (release_delay <= 1400)) begin
       late_checked++;
-      if (block_last[key] - slot_clock[key] > LAST_JOB_BOUND) begin
-        fail($sformatf("epoch %0d frame %0d sub-band %0d: last job %0d clocks after its issue slot", block_epoch,
-                       frame, subband, block_last[key] - slot_clock[key]));
+      if (read_clock[key] <= slot_clock[key]) begin
+        fail($sformatf("epoch %0d frame %0d sub-band %0d: the bank never reached the block", block_epoch, frame,
+                       subband));
+      end else if (block_last[key] + DEADLINE_MARGIN > read_clock[key]) begin
+        fail($sformatf("epoch %0d frame %0d sub-band %0d: last job %0d clocks after its issue slot, %0d before the first read",
+                       block_epoch, frame, subband, block_last[key] - slot_clock[key],
+                       read_clock[key] - block_last[key]));
       end
     end
   endtask
@@ -685,16 +772,17 @@ module tb_tx_scheduler
       fail($sformatf("cannot open %s/%s.txt", directory, name));
       return;
     end
-    expect_retries = 0;
-    blocks         = 0;
+    expect_retries   = 0;
+    expect_pool_wait = 1'b0;
+    blocks           = 0;
 
     // Commands up to "end"
     while ($fscanf(fd, "%s", command) == 1) begin
       if (command == "end") break;
       case (command)
         "config": begin
-          void'($fscanf(fd, "%d %d %d %d %d %d", tick_base, tick_jitter, done_delay, done_jitter,
-                        release_delay, stall_percent));
+          void'($fscanf(fd, "%d %d %d %d %d %d %d", tick_base, consumer_jitter, consumer_fast, done_delay,
+                        done_jitter, release_delay, stall_percent));
         end
         "chan": begin
           void'($fscanf(fd, "%d %d %d %d", value[0], words[0], words[1], words[2]));
@@ -741,6 +829,13 @@ module tb_tx_scheduler
           status_snapshots(value[0], value[1]);
         end
         "expect_retries": void'($fscanf(fd, "%d", expect_retries));
+        "expect_pool_wait": expect_pool_wait = 1'b1;
+        "receiver": begin
+          void'($fscanf(fd, "%d %d %d", value[0], value[1], value[2]));
+          $display("%s: %0d bounded plans and switches that the receiver admits, %0d rejected by the reference, latest completion %0d clocks",
+                   name, value[0], value[1], value[2]);
+          if (value[1] != 0) fail($sformatf("the reference rejects %0d plans that the receiver admits", value[1]));
+        end
         "reset": do_reset();
         default: $fatal(1, "%s: unknown command %s", name, command);
       endcase
@@ -778,10 +873,12 @@ module tb_tx_scheduler
       end
     end
     if (retries_seen < expect_retries) fail($sformatf("%0d blocks with a retry, expected %0d", retries_seen, expect_retries));
+    if (expect_pool_wait && (pool_waits == 0)) fail("no walk waited for a spectrum");
     if (blocks == 0) fail("no block was checked");
     $display("%s: %0d blocks compared, %0d jobs, %0d inverse jobs, %0d blocks with a retry", name, blocks,
              jobs_seen, inverse_seen, retries_seen);
-    $display("%s: %0d blocks checked against the last-job bound", name, late_checked);
+    $display("%s: %0d blocks checked against the bank's first read, %0d clocks of walks waiting for a spectrum",
+             name, late_checked, pool_waits);
   endtask
 
   // ===========================================================================
@@ -806,7 +903,10 @@ module tb_tx_scheduler
     events_applied  = 0;
     events_rejected = 0;
     tick_base       = 768;
-    tick_jitter     = 0;
+    consumer_jitter = 0;
+    consumer_fast   = 0;
+    pool_waits      = 0;
+    last_activity   = 0;
     stall_percent   = 0;
     commit_request  = 1'b0;
     chan_access.req     = 1'b0;
