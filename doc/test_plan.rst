@@ -481,10 +481,11 @@ Testbench                Cases
                          ``TX_LEAD`` slots, a move of a channel in flight, a retune, a
                          modulation change, disable and enable of a sub-band's only
                          channel, and a load rejection. Clipping and underflow under
-                         traffic
-``dv/tx_top_load``       Throughput of 2,048 channels, spectral purity at 64
-                         positions and accuracy from -50 to -6 dBFS (Transmitter
-                         Design, section 5)
+                         traffic. A large block in slot 0 with single channels in the
+                         next four slots, whose walks wait for a spectrum
+``dv/tx_top_load``       Throughput of 2,048 channels, the 6.25 kHz raster of 2,048
+                         channels, spectral purity at 64 positions and accuracy from
+                         -50 to -6 dBFS (Transmitter Design, section 5)
 ``dv/tx_loopback``       The transmitter's output into the receiver, every modulation
                          locked and every symbol returned
 =======================  ==============================================================

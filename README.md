@@ -257,12 +257,12 @@ figure and the make target that measured it, or the reason it has none.
 - The loopback test fails its own stricter check that no lock flag clears
   after lock: QPSK channel 21 clears its timing lock once, with no symbol
   error (`tx_loopback/loopback_all`, `make test`, in `dv/known_issues.txt`).
-- Only the scenarios above run at the top level. Commits that move channels
-  under traffic, disable and re-enable of a sub-band's last channel, forced
-  block drops, late and stale records across a restart, bursts ending and
-  underruns, a full request FIFO, admission rejection under traffic,
-  clipping, underflow and each reset with traffic are covered by the unit
-  testbenches only (`make test`, `dv/tx_*`).
+- A dropped sub-band block is not forced at the top level, because only a
+  consumer faster than the specification's bound can make a block late there,
+  so the flush after a drop is checked in the unit testbenches only (`make
+  test`, `dv/tx_place`). Reset with traffic runs at the top level in
+  mid-burst only (`tx_top/reset_mid`, `tx_top/random_ram`), not while a
+  commit is pending or the request FIFO is full.
 - No four-state run covers the transmitter's top level. The unit testbenches
   run in the four-state simulator (`make test4`).
 - The load check rejects a 6.25 kHz raster (32 channels in a sub-band),
