@@ -219,7 +219,7 @@ def tests(p, tables_):
         Test("throughput", "load", [Phase(plan, seed=0x7001, out_scale=0x0600)]),
         Test("throughput_jitter", "load", [Phase(plan, seed=0x7002, out_scale=0x0600)], consumer=1),
         Test("raster", "load", [Phase(raster_plan(p), seed=0x7003, out_scale=0x0600)],
-             load_first=2, load_frames=2),
+             load_first=3, load_frames=2),
         Test("purity", "purity", purity_phases(p)),
         Test("accuracy", "accuracy", lambda: accuracy_phases(p, tables_)),
     ]
