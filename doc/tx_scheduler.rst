@@ -191,10 +191,12 @@ active.
 The plan is admitted when no step misses its deadline. The first failing step
 rejects the commit with reason 5, and the offending channel is the
 lowest-numbered channel enabled in the new plan with that step's sub-band.
-When the plan is admitted, each of the ``P + 2`` carried values becomes
-``max(0, x1 - SLOTS * TS, x2 - 2 * SLOTS * TS)``, where ``x1`` and ``x2`` are
-the value after the first and the second lap. A rejected commit leaves the
-carried state as it is.
+When the plan is admitted, each of the ``P + 2`` values
+``max(0, x1 - SLOTS * TS, x2 - 2 * SLOTS * TS)`` is kept, where ``x1`` and
+``x2`` are the value after the first and the second lap, and they become the
+carried state when the plan is applied. A rejected commit, and an admitted
+plan that a rise of ``run`` makes the scheduler build again (section 5.2),
+leave the carried state as it is.
 
 4.3.3 Constants
 ~~~~~~~~~~~~~~~

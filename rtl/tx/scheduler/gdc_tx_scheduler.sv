@@ -92,6 +92,8 @@ module gdc_tx_scheduler
   logic                      activation_immediate;
   logic [CHANNELS-1:0]       active_enabled;
   logic [SUBBANDS-1:0]       active_has_channels;
+  logic                      activate;
+  logic                      activate_at_boundary;
 
   gdc_scheduler_shadow #(
     .ENTRY_T   (tx_chan_entry_t),
@@ -163,6 +165,7 @@ module gdc_tx_scheduler
     .rst_n           (rst_n),
     .run             (running),
     .start           (admit_start),
+    .apply           (activate),
     .moved           (admit_moved),
     .active_subbands (active_has_channels),
     .done            (admit_done),
@@ -309,8 +312,6 @@ module gdc_tx_scheduler
   // Job issue
   // ===========================================================================
 
-  logic                 activate;
-  logic                 activate_at_boundary;
   logic                 slot_push;
   logic                 slot_plan;
   logic                 issue_load;

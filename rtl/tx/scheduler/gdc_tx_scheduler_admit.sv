@@ -13,6 +13,7 @@ module gdc_tx_scheduler_admit
   input  logic                  rst_n,
   input  logic                  run,
   input  logic                  start,
+  input  logic                  apply,
   input  logic                  moved,
   input  logic [SUBBANDS-1:0]   active_subbands,
   output logic                  done,
@@ -102,6 +103,7 @@ module gdc_tx_scheduler_admit
   logic [TIME_W-1:0]      queue      [CARRIED];
   logic [TIME_W-1:0]      next_queue [CARRIED];
   logic [TIME_W-1:0]      carried    [CARRIED];
+  logic [TIME_W-1:0]      admitted   [CARRIED];
   logic [TIME_W-1:0]      lap_queue  [CARRIED];
   logic signed [TIME_W:0] lap_excess [CARRIED];
   logic signed [TIME_W:0] end_excess [CARRIED];
@@ -180,6 +182,7 @@ module gdc_tx_scheduler_admit
       for (int index = 0; index < CARRIED; index++) begin
         queue[index]      <= '0;
         carried[index]    <= '0;
+        admitted[index]   <= '0;
         lap_queue[index]  <= '0;
         lap_excess[index] <= '0;
         end_excess[index] <= '0;
@@ -257,11 +260,11 @@ module gdc_tx_scheduler_admit
           state <= ADMIT_DONE;
           for (int index = 0; index < CARRIED; index++) begin
             if ((lap_excess[index] > end_excess[index]) && !lap_excess[index][TIME_W]) begin
-              carried[index] <= lap_excess[index][TIME_W-1:0];
+              admitted[index] <= lap_excess[index][TIME_W-1:0];
             end else if (!end_excess[index][TIME_W]) begin
-              carried[index] <= end_excess[index][TIME_W-1:0];
+              admitted[index] <= end_excess[index][TIME_W-1:0];
             end else begin
-              carried[index] <= '0;
+              admitted[index] <= '0;
             end
           end
         end
@@ -271,6 +274,15 @@ module gdc_tx_scheduler_admit
           done  <= 1'b1;
         end
       endcase
+
+      // The carried state is the active plan's, so an admitted plan's state
+      // takes its place only when the plan is applied. A plan that a rise of
+      // run makes the scheduler build again is never applied.
+      if (apply) begin
+        for (int index = 0; index < CARRIED; index++) begin
+          carried[index] <= admitted[index];
+        end
+      end
     end
   end
 
