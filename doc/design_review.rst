@@ -496,5 +496,5 @@ rows T9 to T16 are the reviewer's.
      - Low
      - Set aside as a change of the input unit. The ports and registers
        section states the drops and how firmware tells them apart.
-     - ``dv/tx_input`` ``misbehave`` (late answers across a restart dropped
-       with reason 1).
+     - ``dv/tx_input`` ``misbehave`` and ``meet`` (late answers and records
+       that meet a restart, dropped and counted).

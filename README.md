@@ -223,9 +223,11 @@ and otherwise in the unit testbenches:
   24-frame history, output scale, saturation with the clip flag in `tuser`, a
   512-sample output FIFO and underflow detection.
 - Shadow table and atomic commit with the plan boundary on the issue
-  timeline, 4 slots ahead of the bank, one job in flight per channel with
-  retry, an admission load check against the 128-point engine, the pool and
-  the inverse deadlines, and STATUS as one snapshot.
+  timeline, 16 slots (32 PFB frames) ahead of the bank, one job in flight per
+  channel with retry, an admission load check against the 128-point engine,
+  the pool and the inverse deadlines that admits every plan of the receiver
+  with up to 36 channels in a sub-band, restarts only when a channel is
+  enabled or its modulation or rate step changes, and STATUS as one snapshot.
 
 The table gives the transmitter's targets with the figure measured and the
 make target that measured it.
@@ -265,11 +267,17 @@ figure and the make target that measured it, or the reason it has none.
   testbenches only (`make test`, `dv/tx_*`).
 - No four-state run covers the transmitter's top level. The unit testbenches
   run in the four-state simulator (`make test4`).
-- The load check rejects a 6.25 kHz raster (32 channels in a sub-band),
-  because such a block needs 6,880 clocks from its slot to its last sample and
-  the lead of 4 slots gives 6,112 (transmit scheduler section, `make test`,
-  `tx_scheduler/overload_reject`). The full-load plan and a 12.5 kHz raster are
-  admitted.
+- The load check admits the receiver's plans with up to 36 channels in a
+  sub-band, including the 6.25 kHz raster, but rejects some that the receiver
+  admits with more, for example 51 channels in each of five consecutive slots
+  (transmit scheduler section 4.3.4). The random test found no bounded plan or
+  switch that the receiver admits and the transmitter rejects, with a latest
+  completion of 18,842 clocks against a deadline of 27,689
+  (`tx_scheduler/random_bounded`, `make test`).
+- A move between sub-bands keeps every symbol but shifts the channel's samples
+  by the difference of the two slots, up to about 1.3 ms of gap or overlap
+  (transmitter ports and registers section 10). Retuning within a sub-band is
+  seamless.
 - The purity figure falls with the channel level, because the rounding of the
   1,024-point and 256-point instances leaves a spur at each sub-band centre
   whose level does not follow the channel gain. At unity gain and scale the
