@@ -209,6 +209,16 @@ Profile access held off by a window  spectrum select checker
 ADC overload burst, AGC recovery     top-level testbench (``overload``)
 Record FIFO full                     output checker
 Event queue full                     output checker
+Request FIFO full, then taken        transmitter top-level testbench (``bursts``)
+End-of-burst record                  transmitter top-level testbench (``bursts``)
+Held record taken                    transmitter top-level testbench (``bursts``,
+                                     ``commits``)
+Transmit event queue full while      transmitter top-level testbench (``bursts``)
+running
+Commit rejected while running        transmitter top-level testbench (``commits``)
+Clipped output sample                transmitter top-level testbench (``clip``)
+Pull with the output FIFO empty      transmitter top-level testbench (``clip``)
+under traffic
 ===================================  ===========================================
 
 6 Second-Review Cases
@@ -506,10 +516,19 @@ Testbench                Cases
 ``dv/tx_top``            Bit-exact output for a plan of every modulation and several
                          rates, odd sub-bands, odd bin offsets and wrapping windows,
                          with nominal and jittered consumers, registers, and reset in
-                         mid-traffic
-``dv/tx_top_load``       Throughput of 2,048 channels, spectral purity at 64
-                         positions and accuracy from -50 to -6 dBFS (Transmitter
-                         Design, section 5)
+                         mid-traffic with random initial memories. Burst end with a
+                         silent job and a new burst, a withheld block, records held
+                         two frames and across a restart and then dropped, a request
+                         FIFO filled with ``m_req_tready`` low, a full event queue.
+                         Commits under traffic: moves both ways completing in the last
+                         ``TX_LEAD`` slots, a move of a channel in flight, a retune, a
+                         modulation change, disable and enable of a sub-band's only
+                         channel, and a load rejection. Clipping and underflow under
+                         traffic. A large block in slot 0 with single channels in the
+                         next four slots, whose walks wait for a spectrum
+``dv/tx_top_load``       Throughput of 2,048 channels, the 6.25 kHz raster of 2,048
+                         channels, spectral purity at 64 positions and accuracy from
+                         -50 to -6 dBFS (Transmitter Design, section 5)
 ``dv/tx_loopback``       The transmitter's output into the receiver, every modulation
                          locked and every symbol returned
 =======================  ==============================================================

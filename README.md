@@ -233,17 +233,20 @@ and otherwise in the unit testbenches:
   24-frame history, output scale, saturation with the clip flag in `tuser`, a
   512-sample output FIFO and underflow detection.
 - Shadow table and atomic commit with the plan boundary on the issue
-  timeline, 4 slots ahead of the bank, one job in flight per channel with
-  retry, an admission load check against the 128-point engine, the pool and
-  the inverse deadlines, and STATUS as one snapshot.
+  timeline, 16 slots (32 PFB frames) ahead of the bank, one job in flight per
+  channel with retry, an admission load check against the 128-point engine,
+  the pool and the inverse deadlines that admits every plan of the receiver
+  with up to 36 channels in a sub-band, restarts only when a channel is
+  enabled or its modulation or rate step changes, and STATUS as one snapshot.
 
 The table gives the transmitter's targets with the figure measured and the
 make target that measured it.
 
 | Target                                   | Required                 | Measured                                             | Make target |
 |------------------------------------------|--------------------------|------------------------------------------------------|-------------|
-| Output bit-exact against the model, all five modulations, 6.25 to 25 kbaud, odd sub-bands and bin offsets, wrap past bin 0, nominal and jittered consumer, reset in mid-traffic | every sample | every sample of 2.3 million clocks per test bit-exact | `make test` (`tx_top/mixed`, `tx_top/jitter`, `tx_top/reset_mid`) |
+| Output bit-exact against the model, all five modulations, 6.25 to 25 kbaud, odd sub-bands and bin offsets, wrap past bin 0, nominal and jittered consumer, reset in mid-traffic, bursts, held and stale records, a full request FIFO, commits under traffic, clipping | every sample | every sample of 1.6 to 3.1 million clocks per test bit-exact | `make test` (`tx_top/mixed`, `tx_top/jitter`, `tx_top/reset_mid`, `tx_top/random_ram`, `tx_top/bursts`, `tx_top/commits`, `tx_top/clip`, `tx_top/pool_wait`) |
 | Throughput, 2,048 channels at 25 kbaud, host answering within one frame, nominal and jittered consumer, four frames after fill | no underrun, drop, overrun or underflow, symbols within one | 0 underruns, 0 dropped records, 0 overruns, 0 underflows, every channel 128 symbols of 128, every sample bit-exact | `make test` (`tx_top_load/throughput`, `tx_top_load/throughput_jitter`) |
+| 6.25 kHz raster, 2,048 channels at 6.25 kbaud in sub-bands 64 to 127, two frames after fill | admitted, no underrun, drop, overrun or underflow | admitted, 0 underruns, 0 dropped records, 0 overruns, 0 underflows, every channel 16 symbols of 16, every sample bit-exact | `make test` (`tx_top_load/raster`) |
 | Spectral purity, one channel at each of 64 positions, windows 12.5 kHz or more beyond the band edge | 75 dB | 76.6 dB worst (sub-band 0, bin offset -256, at unity gain and scale) | `make test` (`tx_top_load/purity`) |
 | Accuracy, -50 to -6 dBFS, in the channel's band against the double-precision model | 55 dB | 64.7 dB worst (-50 dBFS) | `make test` (`tx_top_load/accuracy`) |
 | Loopback into the receiver, all five modulations | every symbol returned after lock | 10 channels lock within 99 to 293 records, 0 symbol errors over 261 to 633 symbols each after lock | `make test` (`tx_loopback/loopback_all`, reduced builds) |
@@ -271,19 +274,25 @@ figure and the make target that measured it, or the reason it has none.
   (`tx_loopback/loopback_all`, `make test`, in `dv/known_issues.txt`). The
   false timing lock that it set earlier, while the AGC settled after the
   silence before the burst, is removed (`loops/burst_after_silence`).
-- Only the scenarios above run at the top level. Commits that move channels
-  under traffic, disable and re-enable of a sub-band's last channel, forced
-  block drops, late and stale records across a restart, bursts ending and
-  underruns, a full request FIFO, admission rejection under traffic,
-  clipping, underflow and each reset with traffic are covered by the unit
-  testbenches only (`make test`, `dv/tx_*`).
+- A dropped sub-band block is not forced at the top level, because only a
+  consumer faster than the specification's bound can make a block late there,
+  so the flush after a drop is checked in the unit testbenches only (`make
+  test`, `dv/tx_place`). Reset with traffic runs at the top level in
+  mid-burst only (`tx_top/reset_mid`, `tx_top/random_ram`), not while a
+  commit is pending or the request FIFO is full.
 - No four-state run covers the transmitter's top level. The unit testbenches
   run in the four-state simulator (`make test4`).
-- The load check rejects a 6.25 kHz raster (32 channels in a sub-band),
-  because such a block needs 6,880 clocks from its slot to its last sample and
-  the lead of 4 slots gives 6,112 (transmit scheduler section, `make test`,
-  `tx_scheduler/overload_reject`). The full-load plan and a 12.5 kHz raster are
-  admitted.
+- The load check admits the receiver's plans with up to 36 channels in a
+  sub-band, including the 6.25 kHz raster, but rejects some that the receiver
+  admits with more, for example 51 channels in each of five consecutive slots
+  (transmit scheduler section 4.3.4). The random test found no bounded plan or
+  switch that the receiver admits and the transmitter rejects, with a latest
+  completion of 18,842 clocks against a deadline of 27,689
+  (`tx_scheduler/random_bounded`, `make test`).
+- A move between sub-bands keeps every symbol but shifts the channel's samples
+  by the difference of the two slots, up to about 1.3 ms of gap or overlap
+  (transmitter ports and registers section 10). Retuning within a sub-band is
+  seamless.
 - The purity figure falls with the channel level, because the rounding of the
   1,024-point and 256-point instances leaves a spur at each sub-band centre
   whose level does not follow the channel gain. At unity gain and scale the
