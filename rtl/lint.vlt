@@ -31,6 +31,11 @@ lint_off -rule UNUSEDPARAM -file "*rtl/tx/gdc_tx_pkg.sv" -match "*'TX_CHAN_WORDS
 // Marks the formal time base in both branches of the build switch, read by no unit
 lint_off -rule UNUSEDPARAM -file "*rtl/tx/gdc_tx_pkg.sv" -match "*'TX_TIME_SCALED'"
 
+// The consumer's pace sets the load check's slot and deadline, except in the
+// formal build, whose bank stub has no consumer and runs at its fastest
+lint_off -rule UNUSEDPARAM -file "*rtl/tx/gdc_tx_pkg.sv" -match "*'TX_CONSUMER_PFB_CLOCKS'"
+lint_off -rule UNUSEDPARAM -file "*rtl/tx/gdc_tx_pkg.sv" -match "*'TX_BANK_AHEAD_CLOCKS'"
+
 // Transmit interfaces take a clock for their monitor modport, which no unit reads
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tx/if/*.sv" -match "*'clk'"
 
