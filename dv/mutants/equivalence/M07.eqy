@@ -2,6 +2,10 @@
 # M07.eqy : record FIFO against mutant M07
 # =============================================================================
 
+# The output unit sizes the FIFO by build. The pair logic does not depend on
+# DEPTH, OUT_DEPTH or WIDTH beyond the pointer widths, so a small FIFO stands
+# for every build.
+
 # The lone half, its valid flag and the flush decision stay out of the matched
 # cut points, so that the proof sees low_data only where low_valid lets it be
 # read.

@@ -2,6 +2,9 @@
 # M22.eqy : Farrow interpolator against mutant M22, coefficient line bound
 # =============================================================================
 
+# The interpolator has no parameters and reads no constant that changes
+# between builds, so one proof covers both instances in every build.
+
 [options]
 splitnets on
 

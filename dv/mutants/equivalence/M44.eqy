@@ -2,6 +2,10 @@
 # M44.eqy : pulse shaper against mutant M44, one lane past the end
 # =============================================================================
 
+# The modulator instantiates the shaper with the shaper's default parameters,
+# and the lane count does not change between builds, so one proof covers
+# every build.
+
 # The RAM wrapper and the sine table are the same in both designs and are
 # taken as black boxes.
 

@@ -2,6 +2,10 @@
 # M50.eqy : modulator against mutant M50, advance shift
 # =============================================================================
 
+# The shifted value is WHOLE_W bits wide and the cast keeps ADVANCE_W bits,
+# and neither width changes between builds, so the full size stands for the
+# reduced and formal builds.
+
 [options]
 splitnets on
 
