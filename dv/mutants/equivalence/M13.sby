@@ -2,6 +2,9 @@
 # M13.sby : fold sum bound behind mutant M13
 # =============================================================================
 
+# The front end and its lanes read no constant that changes between builds,
+# so one proof covers every build.
+
 [tasks]
 lane
 fold
