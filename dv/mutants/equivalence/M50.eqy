@@ -31,3 +31,9 @@ depth 1
 [strategy pdr]
 use sby
 engine abc pdr
+
+# Each bit of the symbol codes is its own partition by default, and each of
+# them repeats the walk of four slots, which takes sat seconds. Merged, the
+# codes share that logic and close in one partition.
+[partition gdc_eqy_tx_modulator.u_modulator]
+merge *codes*
