@@ -403,8 +403,8 @@ rows T9 to T16 are the reviewer's.
      - ``dv/tx_scheduler`` ``rx_examples`` (the receiver's examples within the
        bound, and plan B while plan A runs), ``random_bounded`` (bounded plans
        and switches that the receiver admits, against the reference and the
-       RTL) and ``dense_fast``. The raster at the top level is the top-level
-       testbench's.
+       RTL) and ``dense_fast``. At the top level ``tx_top_load`` ``raster``
+       runs the 6.25 kHz raster of 2,048 channels bit-exact.
    * - T7
      - 51 (or 36) channels in slot 0 and one channel in each of slots 1 to 4.
        The pool model needed a fifth spectrum while slot 0's spectrum waited
@@ -414,7 +414,8 @@ rows T9 to T16 are the reviewer's.
        and the walk waits while none is free. The load check models the wait
        (slot 4's block completes 5,782 clocks after its slot).
      - ``dv/tx_scheduler`` ``t7_pool_wait``, admitted with one job per channel
-       in time and the walk of slot 4 seen waiting for a spectrum.
+       in time and the walk of slot 4 seen waiting for a spectrum. At the
+       top level ``tx_top`` ``pool_wait`` runs the same plan bit-exact.
    * - T8
      - A gain-only change of a channel mid-burst at 25 kbaud restarted it, so
        128 queued symbols were dropped without a count and the burst gapped
@@ -426,8 +427,8 @@ rows T9 to T16 are the reviewer's.
        change shifts the channel's samples by the slot difference, which the
        ports and registers section states.
      - ``dv/tx_scheduler`` ``restart_rule`` and the checker's
-       ``a_restart_owed``. Gain and bin-offset changes mid-burst at the top
-       level are the top-level testbench's.
+       ``a_restart_owed``. At the top level ``tx_top`` ``commits`` changes
+       gain, bin offset and fine frequency mid-burst, bit-exact.
    * - T9
      - A commit made while stopped is checked from idle. RUN rose during its
        build, so it was applied at an issue slot 0 behind the work of the
