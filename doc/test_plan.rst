@@ -451,6 +451,65 @@ time of each step, the ten largest pieces and the critical path, which is
 followed back from the piece that ended last to the piece that ended last
 before it started.
 
+The figures below come from one run of ``.ci/run`` (``make ci``) from a
+clean clone with an empty HOME on an 8-core machine that other jobs kept at
+a load of about 30. It ran at commit 4477fde, which already timed every
+piece and proved the equivalent mutants again, but still ran the tests as
+one step before the mutants. It passed 688 checks with 0 failures and 16
+known issues, and took 8,234 s of wall time and 27,455 s of CPU time. The
+CPU time of a piece is the one that a less loaded machine would also spend,
+give or take the effect of the shared caches, so the sum bounds any run of
+the same work. On two cores it cannot end in less than 229 minutes, and on
+eight in less than 57, whatever the schedule. The CPU time of each kind of
+piece is given in the next table.
+
+==========================================  ======  ===========
+Pieces                                      Count   CPU time s
+==========================================  ======  ===========
+Two-state tests of ``top``, ``top_load``,   37      12,056
+``tx_top_load``, ``tx_top`` and
+``tx_loopback``
+Two-state tests of ``tx_scheduler``         16      1,640
+Other two-state tests                       204     422
+Testbench builds with coverage              29      3,895
+Vector generation by the model              24      1,283
+Mutant proofs                               11      4,705
+Mutant builds and tests                     90      1,268
+Proofs and cover tasks of ``make formal``   15      1,486
+Four-state runs                             208     633
+Lint, elaboration and model self-tests      15      66
+==========================================  ======  ===========
+
+The ten largest pieces are listed in the following table, all measured by
+``make ci`` in the step named.
+
+======================================  ==========  =========  ===========
+Piece                                   CPU time s  Wall time  Step
+                                                    s
+======================================  ==========  =========  ===========
+Proof of mutant M51                     1,375       1,696      mutants
+Proof of mutant M50                     1,011       1,436      mutants
+``tx_top_load/purity``                  875         1,457      test
+Build of ``top`` with coverage          792         1,097      test
+``top/lock``                            763         1,360      test
+Proof of mutant M02                     745         1,374      mutants
+``tx_loopback/loopback_all``            701         1,161      test
+Build of ``top_load`` with coverage     621         781        test
+Build of ``tx_top`` with coverage       555         984        test
+``top_load/accuracy``                   519         895        test
+======================================  ==========  =========  ===========
+
+In that run the critical path went through the model self-tests, the build
+of ``top_load`` and nine top-level tests one after another in the same job
+slot, ending with ``tx_loopback/loopback_all`` at 4,718 s. The four-state
+runs then started, followed by the mutants, whose proofs of M23 and M51
+ended the run at 8,230 s. The present schedule starts the mutants and the
+four-state unit runs as soon as the unit tests end, with the rows that have
+a proof first, so that the mutant proofs run beside the top-level tests
+instead of after them. In that run the compiler cache served only the
+simulator's run-time library, and the 45 mutant builds took 972 s of CPU
+time.
+
 10 Transmitter
 ==============
 
