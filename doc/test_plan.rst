@@ -411,9 +411,10 @@ cache is installed, which CI installs. The unit testbenches that the
 mutants use are built without precompiled headers, whose file differs in
 every build and keeps the cache from matching any file of the model. The
 mutants are then built with the same options as the tests, so that only the
-files that the fault changes are compiled again. A mutant build of the
-output testbench took 14 s of CPU time against 46 s for the first build of
-that testbench.
+files that the fault changes are compiled again. A build of the output
+testbench took 46 s of CPU time (``dv/run_tests.py --coverage --cacheable
+output output``), and the builds of its mutants M07 and M12 after it took
+15 s and 14 s (``dv/mutants/run.py --coverage --only M07 M12``).
 
 9.3 Time-outs
 -------------
