@@ -184,9 +184,21 @@ def report(out, largest):
         for row in sorted(pieces, key=lambda row: -row["cpu"])[:largest]:
             lines.append(f"{row['cpu']:>6.0f} {row['wall']:>9.0f}   {label(row)}")
         lines.append("")
+        # Runs of short pieces of one step and kind are shown as one line
         lines.append("critical path (start s, wall s, piece)")
+        groups = []
         for row in critical_path(pieces):
-            lines.append(f"{row['start'] - first:>7.0f} {row['wall']:>7.0f}   {label(row)}")
+            if groups and groups[-1][-1]["step"] == row["step"] and groups[-1][-1]["kind"] == row["kind"] \
+                    and row["wall"] < 60 and groups[-1][-1]["wall"] < 60:
+                groups[-1].append(row)
+            else:
+                groups.append([row])
+        for group in groups:
+            start = group[0]["start"] - first
+            wall = group[-1]["end"] - group[0]["start"]
+            name = label(group[0]) if len(group) == 1 else \
+                f"{group[0]['step']} {group[0]['kind']}, {len(group)} pieces from {group[0]['name']}"
+            lines.append(f"{start:>7.0f} {wall:>7.0f}   {name}")
         stopped = [row for row in rows if row["code"] == str(TIMEOUT_CODE)]
         for row in stopped:
             lines.append(f"time-out: {label(row)} after {row['wall']:.0f} s")
