@@ -91,6 +91,25 @@ module gdc_scheduler_checker
   assign restart_expected = restart_due[job_desc.channel]
                          || (restart_due_new[job_desc.channel] && job_active);
 
+  // Restart marks that the next job must take
+  logic [CHANNELS-1:0] restart_select;
+  logic [CHANNELS-1:0] due_next;
+  logic [CHANNELS-1:0] due_new_next;
+
+  assign restart_select = CHANNELS'(handshake && job_desc.restart) << job_desc.channel;
+
+  always_comb begin
+    due_next     = restart_due & ~restart_select;
+    due_new_next = restart_due_new & ~(job_active ? restart_select : '0);
+    if (activate) begin
+      due_next     = due_next | due_new_next;
+      due_new_next = changed;
+    end
+    if (run_mark) begin
+      due_next = due_next | active_enabled;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       issued          <= '0;
@@ -127,29 +146,9 @@ module gdc_scheduler_checker
         issued[credit_channel] <= 1'b0;
       end
 
-      for (int channel = 0; channel < CHANNELS; channel++) begin
-        logic due_next;
-        logic due_new_next;
-        logic this_job;
-        this_job     = handshake && (job_desc.channel == CHANNEL_W'(channel));
-        due_next     = restart_due[channel] && !(this_job && job_desc.restart);
-        due_new_next = restart_due_new[channel] && !(this_job && job_desc.restart && job_active);
-        if (activate) begin
-          due_next     = due_next || due_new_next;
-          due_new_next = changed[channel];
-        end
-        if (run_mark && active_enabled[channel]) begin
-          due_next = 1'b1;
-        end
-        restart_due[channel]     <= due_next;
-        restart_due_new[channel] <= due_new_next;
-
-        if (activate && changed[channel]) begin
-          change_restart[channel] <= 1'b1;
-        end else if (this_job && job_desc.restart) begin
-          change_restart[channel] <= 1'b0;
-        end
-      end
+      restart_due     <= due_next;
+      restart_due_new <= due_new_next;
+      change_restart  <= (change_restart & ~restart_select) | (activate ? changed : '0);
 
       if (handshake) begin
         issued[job_desc.channel]      <= 1'b1;
