@@ -57,7 +57,9 @@ share           = $(shell echo $$(( $(CORES) * $(1) / $(2) > 0 ? $(CORES) * $(1)
 # benches of CI_TOP_BENCHES, whose tests are the longest, take most cores.
 # The unit benches take the rest, and the mutants and the four-state unit
 # tests follow them at once, since they need only the unit results and
-# vectors. The coverage report is made when both runs have ended.
+# vectors. The coverage report is made when both runs have ended. The
+# longest top-level tests start as soon as their build ends, ahead of the
+# other tests.
 CI_TEST_JOBS   ?= $(CORES)
 CI_UNIT_JOBS   ?= $(call share,1,2)
 CI_FORMAL_JOBS ?= $(call share,1,4)
@@ -65,6 +67,7 @@ CI_PARALLEL    ?= 2
 CI_TOP_BENCHES ?= $(TOP_BENCHES)
 CI_EARLY       ?=
 CI_LATE        ?= $(TEST_EXTRA)
+CI_LONGEST     ?= tx_top_load/purity top/lock tx_loopback/loopback_all top_load/accuracy
 FORMAL_FIRST   ?= formal-scheduler-admitted formal-issue-scenario formal-scheduler-bmc \
                   formal-output-prove formal-issue-bmc formal-record_fifo-prove
 CI_STEP        := $(PYTHON) dv/timing.py --kind step --step ci --name
@@ -82,12 +85,12 @@ ci:
 	$(MAKE) --no-print-directory model-test || status=1; \
 	( part=0; \
 	  $(CI_STEP) test-units -- $(CI_TESTS) --exclude $(CI_TOP_BENCHES) --jobs $(CI_UNIT_JOBS) \
-	    --results $(RESULTS)/test-units.txt || part=1; \
+	    --step test-units --results $(RESULTS)/test-units.txt || part=1; \
 	  $(CI_STEP) late -- $(MAKE) --no-print-directory -k -j$(CI_PARALLEL) --output-sync=target \
 	    TEST_COVERAGE=1 MUTANT_RESULTS=$(RESULTS)/test-units.txt mutants $(CI_LATE) || part=1; \
 	  exit $$part ) > $(BUILD)/ci-units.log 2>&1 & units=$$!; \
 	$(CI_STEP) test-top -- $(CI_TESTS) $(CI_TOP_BENCHES) --first $(CI_TOP_BENCHES) --jobs $(CI_TEST_JOBS) \
-	  --results $(RESULTS)/test.txt || status=1; \
+	  --longest $(CI_LONGEST) --step test-top --results $(RESULTS)/test.txt || status=1; \
 	wait $$units || status=1; \
 	cat $(BUILD)/ci-units.log; \
 	$(CI_STEP) coverage -- $(MAKE) --no-print-directory TEST_COVERAGE=1 coverage || status=1; \

@@ -20,9 +20,17 @@ BUILD_ROOT = pathlib.Path(os.environ.get("GDC_BUILD", ROOT / "build")).resolve()
 PASS_PATTERN = "TEST PASSED {name}"
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
-# The model is compiled at -O2, after the default -Os, because a transmit
-# scheduler test then took a quarter less CPU time for a third more build time
-COMPILE = "verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O2"
+COMPILE = "verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style"
+
+# The per-clock code of a model is compiled at -O2, after the default -Os,
+# because a transmit scheduler test then took a quarter less CPU time. The
+# code that runs once keeps the default of no optimisation, because at -O2
+# its largest file of a top-level model took ten minutes to compile. The
+# unit testbenches whose tests take seconds are built without optimisation.
+OPTIMIZED = ["-MAKEFLAGS", "OPT_FAST=-O2", "-MAKEFLAGS", "OPT_GLOBAL=-O2"]
+UNOPTIMIZED = ["-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O2"]
+LONG_BENCHES = {"top", "top_load", "tx_top", "tx_top_load", "tx_loopback", "loops",
+                "tx_scheduler", "scheduler_full"}
 
 # A build that the mutants repeat on copies with one line changed is made
 # without precompiled headers, because the header file differs in every build
@@ -93,6 +101,7 @@ def compile_command(compile, unit, folder, jobs, coverage, cacheable):
     """Testbench build, which the mutant runner repeats on its copies."""
     command = shlex.split(compile) + ["-j", str(jobs), "-f", f"dv/{unit}/tb.f",
                                       "--top-module", f"tb_{unit}", "--Mdir", str(folder)]
+    command += OPTIMIZED if unit in LONG_BENCHES else UNOPTIMIZED
     if coverage:
         command += COVERAGE_FLAGS
     if cacheable:
@@ -168,6 +177,7 @@ def main():
     parser.add_argument("--simulator", default="",
                         help="run the tests in this simulator, which compiles and runs in one call")
     parser.add_argument("--tag", default="test", help="kind written in the result lines")
+    parser.add_argument("--step", default="", help="step of the timing rows, by default the tag")
     parser.add_argument("--exclude", nargs="*", default=[], help="testbenches to leave out")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line, branch and cover-point coverage into build/<unit>/cov")
@@ -181,12 +191,14 @@ def main():
                         help="compiler jobs of each build, by default the cores shared among the builds")
     parser.add_argument("--first", nargs="*", default=[],
                         help="testbenches to build and run ahead of the others, longest first")
+    parser.add_argument("--longest", nargs="*", default=[],
+                        help="tests, as unit/test, that start ahead of every other once built")
     parser.add_argument("--build-timeout", type=int, default=1200)
     parser.add_argument("--test-timeout", type=int, default=900, help="CPU seconds of one test")
     parser.add_argument("--known", default=str(ROOT / "dv" / "known_issues.txt"))
     parser.add_argument("--results", default=str(BUILD_ROOT / "results" / "test.txt"))
     args = parser.parse_args()
-    args.step = args.tag
+    args.step = args.step or args.tag
     args.cacheable = args.cacheable.replace(",", " ").split()
     if args.coverage and args.simulator:
         parser.error("--coverage runs in Verilator only")
@@ -202,7 +214,8 @@ def main():
     lines = []
 
     # Builds start in the order of --first, then by name, and the tests of a
-    # testbench are queued as soon as its build ends, the earlier units first
+    # testbench are queued as soon as its build ends, the tests of --longest
+    # first and then the earlier units first
     rank = {unit: number for number, unit in enumerate(args.first)}
     units.sort(key=lambda unit: (rank.get(unit, len(rank)), unit))
     tests = {unit: read_tests(ROOT / "dv" / unit) for unit in units}
@@ -222,11 +235,12 @@ def main():
             except Exception as error:  # a build that cannot run fails its tests
                 problem = f"build could not run: {error}"
         for number, (name, seed, extra) in enumerate(tests[unit]):
-            queue.put((position, number, (unit, name, seed, extra, problem)))
+            rank = 0 if f"{unit}/{name}" in args.longest else 1
+            queue.put((rank, position, number, (unit, name, seed, extra, problem)))
 
     def worker():
         while True:
-            _, _, item = queue.get()
+            *_, item = queue.get()
             if item is None:
                 return
             unit, name, seed, extra, problem = item
@@ -245,7 +259,7 @@ def main():
     with ThreadPoolExecutor(max_workers=build_jobs) as pool:
         list(pool.map(build, range(len(units)), units))
     for number in range(args.jobs):
-        queue.put((len(units), number, None))
+        queue.put((2, len(units), number, None))
     for thread in workers:
         thread.join()
 
