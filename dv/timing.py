@@ -179,6 +179,11 @@ def report(out, largest):
             lines.append(f"{'make ' + step['name']:<14} {step['wall']:>8.0f} {step['cpu']:>8.0f}"
                          f"        1   started at {step['start'] - first:.0f} s")
         lines.append("")
+        lines.append("step           kind       CPU s   pieces")
+        for step, kind in sorted({(row["step"], row["kind"]) for row in pieces}):
+            own = [row for row in pieces if row["step"] == step and row["kind"] == kind]
+            lines.append(f"{step:<14} {kind:<8} {sum(r['cpu'] for r in own):>7.0f} {len(own):>8}")
+        lines.append("")
         lines.append(f"largest {largest} pieces by CPU time")
         lines.append("CPU s    wall s   piece")
         for row in sorted(pieces, key=lambda row: -row["cpu"])[:largest]:
