@@ -3,6 +3,7 @@
 # =============================================================================
 
 from dataclasses import dataclass
+from functools import lru_cache
 
 from .params import FULL
 
@@ -55,6 +56,9 @@ def field_check(plan, p=FULL):
 # Load check
 # -----------------------------------------------------------------------------
 
+# The load check of a plan reverses every slot number twice, and the
+# transmit scheduler's vectors run it about 100,000 times
+@lru_cache(maxsize=None)
 def rev(value, width):
     return int(format(value, f"0{width}b")[::-1], 2) if width else 0
 
