@@ -26,11 +26,13 @@ COMPILE = "verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style"
 # because a transmit scheduler test then took a quarter less CPU time. The
 # code that runs once keeps the default of no optimisation, because at -O2
 # its largest file of a top-level model took ten minutes to compile. The
-# unit testbenches whose tests take seconds are built without optimisation.
+# unit testbenches whose tests take a few seconds in all are built without
+# optimisation, which cuts their builds by a third to three quarters and
+# makes their tests three to seven times slower.
 OPTIMIZED = ["-MAKEFLAGS", "OPT_FAST=-O2", "-MAKEFLAGS", "OPT_GLOBAL=-O2"]
 UNOPTIMIZED = ["-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O2"]
 LONG_BENCHES = {"top", "top_load", "tx_top", "tx_top_load", "tx_loopback", "loops",
-                "tx_scheduler", "scheduler_full"}
+                "tx_scheduler", "scheduler_full", "subband", "tx_place"}
 
 # A build that the mutants repeat on copies with one line changed is made
 # without precompiled headers, because the header file differs in every build
