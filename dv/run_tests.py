@@ -32,7 +32,7 @@ COMPILE = "verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style"
 OPTIMIZED = ["-MAKEFLAGS", "OPT_FAST=-O2", "-MAKEFLAGS", "OPT_GLOBAL=-O2"]
 UNOPTIMIZED = ["-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O2"]
 LONG_BENCHES = {"top", "top_load", "tx_top", "tx_top_load", "tx_loopback", "loops",
-                "tx_scheduler", "scheduler_full", "subband", "tx_place"}
+                "tx_scheduler", "scheduler_full", "subband", "subband_reduced", "tx_place"}
 
 # A build that the mutants repeat on copies with one line changed is made
 # without precompiled headers, because the header file differs in every build
