@@ -434,9 +434,26 @@ All tests done     Coverage report                                 One
 Builds start in the order of the list above, two at a time on 8 cores and
 one at a time on 2, and the compiler jobs of a build share the cores left
 to it. The tests of a testbench start as soon as its build ends, and the
-model writes the vectors of a testbench while it compiles. The mutant rows
+model writes the vectors of a testbench while it compiles. The four longest
+top-level tests (``tx_top_load/purity``, ``top/lock``,
+``tx_loopback/loopback_all`` and ``top_load/accuracy``, listed in
+``CI_LONGEST``) start ahead of every other test once their testbench is
+built, so that none of them is left to the end of the run. The mutant rows
 with a proof start first, and the other rows take one row of each unit in
 turn.
+
+The simulator's run-time library is compiled at -O2 in every build, and
+the per-clock code of a model is compiled at -O2 in the testbenches whose
+tests take a minute or more in all.
+These are the top-level testbenches, ``tx_scheduler``, ``scheduler_full``,
+``subband``, ``subband_reduced`` and ``tx_place``, listed in
+``LONG_BENCHES`` of ``dv/run_tests.py``. Every other testbench compiles
+its per-clock code without optimisation, which cuts its build by a third
+to three quarters and makes its tests three to seven times slower, and a
+new testbench whose tests take longer must be added to the list. The code
+that runs once, at the start of a test, is compiled without optimisation
+everywhere, because at -O2 the largest such file of a top-level model took
+more than ten minutes of CPU time.
 
 Every build goes through the compiler cache in ``build/ccache`` where the
 cache is installed, which CI installs. The unit testbenches that the
@@ -542,6 +559,44 @@ a proof first, so that the mutant proofs run beside the top-level tests
 instead of after them. In that run the compiler cache served only the
 simulator's run-time library, and the 45 mutant builds took 972 s of CPU
 time.
+
+9.5 Reductions
+--------------
+
+The transmit and receive schedulers updated their restart and status marks
+in loops over the 2,048 channels, and the receive scheduler's checker its
+restart marks in a third. The simulator ran each loop bit by bit in every
+clock, and in a ``tx_scheduler`` test the transmit loop took 92% of the CPU
+time. All three now update the marks as vectors from one decode of each
+channel number, with the same logic. The old and new next-state functions
+were proved equal at 8 channels, and the checker's also at 256.
+
+No test was shortened or merged, so every test runs what sections 4 to 8
+and 10 give. The CPU time of each change, measured before and after it on
+the same run or build, is listed in the next table. The rows marked CI
+compare a run of ``make ci`` from a clean clone on the commit before these
+changes with one on the commit that made them, both built with coverage as
+CI builds. The other rows were measured alone, the test on a build made
+with the options of ``dv/run_tests.py`` without coverage.
+
+=================  ==========================================  ========  ========
+Change             Run                                         Before s  After s
+=================  ==========================================  ========  ========
+Transmit marks     ``tx_scheduler/full_load``                  41.5      3.8
+Receive marks      ``scheduler_full`` tests                    194.2     28.7
+                   ``admission_switch``, ``admission_margin``
+                   and ``admission_random_2``, CI
+Unit builds -O0    Builds of 11 unit testbenches, CI           681       384
+Unit builds -O0    Tests of the same testbenches, CI           17.5      67.7
+Reversal table     ``tx_scheduler`` vectors                    46.0      29.0
+=================  ==========================================  ========  ========
+
+The 11 testbenches are ``condition``, ``header``, ``output``, ``pfb``,
+``ram``, ``regs``, ``scheduler``, ``scheduler_pool``, ``spectrum``,
+``subband_formal`` and ``tx_header``. With the marks as vectors every one
+of the 23 ``tx_scheduler`` tests passed, and together they took 181 s. In
+the run of section 9.4 the 16 ``tx_scheduler`` tests of the time took
+1,640 s.
 
 10 Transmitter
 ==============
