@@ -594,9 +594,10 @@ Reversal table     ``tx_scheduler`` vectors                    46.0      29.0
 The 11 testbenches are ``condition``, ``header``, ``output``, ``pfb``,
 ``ram``, ``regs``, ``scheduler``, ``scheduler_pool``, ``spectrum``,
 ``subband_formal`` and ``tx_header``. With the marks as vectors every one
-of the 23 ``tx_scheduler`` tests passed, and together they took 181 s. In
-the run of section 9.4 the 16 ``tx_scheduler`` tests of the time took
-1,640 s.
+of the 23 ``tx_scheduler`` tests passed, and together they took 181 s
+without coverage and 219 s with it in ``make ci``. In the run of section
+9.4 the 16 ``tx_scheduler`` tests of the time took 1,640 s. In the same
+``make ci`` run the build of ``top_load`` with coverage took 818 s.
 
 10 Transmitter
 ==============
