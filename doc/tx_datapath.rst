@@ -11,10 +11,13 @@ symbol records to the output samples, so that the transaction model and the
 RTL give the same bits. Widths, shifts and masks are named as in the package
 ``gdc_tx_pkg``, whose values section 11 lists. The requantization ``rq``, the
 saturating negation ``neg`` and the FFT engine algorithm are those of the
-receiver's Datapath Arithmetic, sections 1 and 3. The sine and cosine ``SC(p)``
-of a 24-bit phase ``p`` are the outputs of ``gdc_sincos`` as defined in the
-receiver's Channel Conditioning section, section 3. ``sat(v, w)`` limits ``v``
-to ``w`` signed bits without rounding.
+receiver's Datapath Arithmetic, sections 1 and 3. The one difference is that
+every ``rq`` step inside the transmitter's three transform instances rounds
+ties to even (``TX_FFT_EVEN``, the ``ROUND_EVEN`` mode of the FFT Engine
+section, section 1.4). Such a step is written ``rqe``. The sine and cosine
+``SC(p)`` of a 24-bit phase ``p`` are the outputs of ``gdc_sincos`` as defined
+in the receiver's Channel Conditioning section, section 3. ``sat(v, w)`` limits
+``v`` to ``w`` signed bits without rounding.
 
 1 Time Base
 ===========
@@ -218,10 +221,10 @@ running puts out 128 zeros.
 ==================
 
 The 128-point forward instance (``TX_FFT128_W``, ``TX_FFT128_SHIFTS``, input
-``TX_MOD_W``, output ``TX_CHAN_BIN_W`` with ``TX_CHAN_BIN_SHIFT``) transforms
-``u`` and puts out ``X[r]``, ``r = 0 .. 127``, in natural order. Bin ``r``
-stands for the relative offset ``d = r`` for ``r < 64`` and ``d = r - 128``
-above.
+``TX_MOD_W``, output ``TX_CHAN_BIN_W`` with ``TX_CHAN_BIN_SHIFT``, ties to
+even) transforms ``u`` and puts out ``X[r]``, ``r = 0 .. 127``, in natural
+order. Bin ``r`` stands for the relative offset ``d = r`` for ``r < 64`` and
+``d = r - 128`` above.
 
 6 Placement and Accumulation
 ============================
@@ -247,10 +250,11 @@ matters only where a sum saturates.
 The inverse job of block ``n`` of sub-band ``s`` feeds ``S[q]``, ``q = 0 .. 1023``,
 in natural order into the 1,024-point inverse instance (``TX_FFT1024_W``,
 ``TX_FFT1024_SHIFTS``, input ``TX_POOL_W``, output ``TX_SUB_W`` with
-``TX_SUB_SHIFT``), with 0 for a bin that no job touched. An empty inverse job
-(a sub-band with no channel job in the block) feeds 1,024 zeros. The engine
-puts out ``A[i]`` for ``i = 0 .. 1023`` with index ``rev_10(i)``, and the block
-is ``y[rev_10(i)] = rq(A[i], TX_SUB_SHIFT, TX_SUB_W)``.
+``TX_SUB_SHIFT``, ties to even), with 0 for a bin that no job touched. An
+empty inverse job (a sub-band with no channel job in the block) feeds 1,024
+zeros. The engine puts out ``A[i]`` for ``i = 0 .. 1023`` with index
+``rev_10(i)``, and the block is
+``y[rev_10(i)] = rqe(A[i], TX_SUB_SHIFT, TX_SUB_W)``.
 
 8 Overlap-Add
 =============
@@ -293,10 +297,11 @@ sub-bands ``SUBBANDS`` to 255.
 
 The bank feeds the 256 sub-band samples of PFB frame ``P`` in sub-band order
 into the 256-point inverse instance (``TX_FFT256_W``, ``TX_FFT256_SHIFTS``,
-input ``TX_SUB_W``, output ``TX_HIST_W`` with ``TX_HIST_SHIFT``), which puts
-out ``V_P[b]``, ``b = 0 .. 255``, in natural order. The history keeps ``V`` of
-the last 24 PFB frames, each with a valid bit that reset and ``CTRL.RUN`` going
-to 1 clear, and an entry that is not valid reads as zero.
+input ``TX_SUB_W``, output ``TX_HIST_W`` with ``TX_HIST_SHIFT``, ties to
+even), which puts out ``V_P[b]``, ``b = 0 .. 255``, in natural order. The
+history keeps ``V`` of the last 24 PFB frames, each with a valid bit that reset
+and ``CTRL.RUN`` going to 1 clear, and an entry that is not valid reads as
+zero.
 
 With the prototype ``g[i]``, ``i = 0 .. 3071``, signed ``TX_PFB_COEF_W`` bits,
 output sample ``128P + r``, ``r = 0 .. 127``, is
@@ -337,10 +342,10 @@ Name                     Value          Use
 ``TX_POOL_W``            26             Accumulated bins
 ``TX_FFT1024_W``         28             1,024-point inverse engine width
 ``TX_FFT1024_SHIFTS``    0001111111     Stages 0 to 6 halve
-``TX_SUB_W``             22             Sub-band samples and tails
-``TX_SUB_SHIFT``         0              Sub-band output shift
+``TX_SUB_W``             19             Sub-band samples and tails
+``TX_SUB_SHIFT``         3              Sub-band output shift
 ``TX_FFT256_W``          26             256-point inverse engine width
-``TX_FFT256_SHIFTS``     00001111       Stages 0 to 3 halve
+``TX_FFT256_SHIFTS``     10000000       Stage 7 halves
 ``TX_HIST_W``            22             Synthesis history
 ``TX_HIST_SHIFT``        0              History output shift
 ``TX_PFB_COEF_W``        14             Prototype coefficients
@@ -349,6 +354,7 @@ Name                     Value          Use
 ``TX_SCALE_W``           16             ``OUT_SCALE``, unity ``2^12``
 ``TX_SCALE_SHIFT``       15             Scale product
 ``TX_OUT_W``             16             Output sample parts
+``TX_FFT_EVEN``          1              Transform instances round ties to even
 =======================  =============  =========================================
 
 The FFT instances keep the receiver's twiddle width ``TWIDDLE_W`` = 15, where

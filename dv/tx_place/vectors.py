@@ -57,7 +57,7 @@ def place(spectrum, touched, x_re, x_im, offset, coefficients, frame):
 
 def inverse(s_re, s_im):
     result = fft.fft(np.array(s_re), np.array(s_im), BINS, True, T.TX_FFT1024_W, T.TX_FFT1024_SHIFTS,
-                     P.TWIDDLE_W, T.TX_SUB_W, T.TX_SUB_SHIFT)
+                     P.TWIDDLE_W, T.TX_SUB_W, T.TX_SUB_SHIFT, bool(T.TX_FFT_EVEN))
     return result.re.astype(np.int64), result.im.astype(np.int64)
 
 

@@ -153,6 +153,10 @@ package gdc_tx_pkg;
   localparam int TX_JOB_POINTS     = 128;
   localparam int TX_MOD_LANES      = 4;
 
+  // Ties to even in all three transforms. Rounding half up leaves a fixed
+  // offset that shows as a spur at the sub-band centres.
+  localparam bit TX_FFT_EVEN       = 1'b1;
+
   // 128-point forward transform
   localparam int TX_FFT128_W       = 24;
   localparam logic [6:0] TX_FFT128_SHIFTS = 7'b000_0000;
@@ -171,13 +175,16 @@ package gdc_tx_pkg;
   // 1,024-point inverse transform
   localparam int TX_FFT1024_W      = 28;
   localparam logic [9:0] TX_FFT1024_SHIFTS = 10'b00_0111_1111;
-  localparam int TX_SUB_W          = 22;
-  localparam int TX_SUB_SHIFT      = 0;
+  localparam int TX_SUB_W          = 19;
+  localparam int TX_SUB_SHIFT      = 3;
   localparam int TX_SUB_HALF       = 512;
 
-  // 256-point inverse transform and synthesis history
+  // 256-point inverse transform and synthesis history. Only the last stage
+  // halves, so the history LSB is twice the sub-band LSB. A sub-band at a
+  // multiple of 64 takes the same rounding error in every branch, and a
+  // coarser history puts that error close in to the channel.
   localparam int TX_FFT256_W       = 26;
-  localparam logic [7:0] TX_FFT256_SHIFTS = 8'b0000_1111;
+  localparam logic [7:0] TX_FFT256_SHIFTS = 8'b1000_0000;
   localparam int TX_HIST_W         = 22;
   localparam int TX_HIST_SHIFT     = 0;
 

@@ -42,7 +42,7 @@ class Bank:
         """256-point inverse transform V_P of one PFB frame's sub-band samples."""
         p = self.p
         result = fft(sub_re, sub_im, p.TX_BRANCHES, True, p.TX_FFT256_W, p.TX_FFT256_SHIFTS,
-                     p.TWIDDLE_W, p.TX_HIST_W, p.TX_HIST_SHIFT)
+                     p.TWIDDLE_W, p.TX_HIST_W, p.TX_HIST_SHIFT, bool(p.TX_FFT_EVEN))
         return result.re, result.im
 
     def frame(self, sub_re, sub_im):
@@ -96,7 +96,7 @@ def synthesize(sub_re, sub_im, prototype, scale=UNITY_SCALE, p=TX):
     sub_re, sub_im = fixed.as_int(sub_re), fixed.as_int(sub_im)
     frames = sub_re.shape[0]
     result = fft(sub_re, sub_im, p.TX_BRANCHES, True, p.TX_FFT256_W, p.TX_FFT256_SHIFTS,
-                 p.TWIDDLE_W, p.TX_HIST_W, p.TX_HIST_SHIFT)
+                 p.TWIDDLE_W, p.TX_HIST_W, p.TX_HIST_SHIFT, bool(p.TX_FFT_EVEN))
     prototype = fixed.as_int(prototype)
     r = np.arange(p.TX_PFB_FRAME)
     acc_re = np.zeros((frames, p.TX_PFB_FRAME), dtype=np.int64)

@@ -29,10 +29,10 @@ WIDTHS = dict(
     TX_POOL_W           = 26,
     TX_FFT1024_W        = 28,
     TX_FFT1024_SHIFTS   = 0b0001111111,
-    TX_SUB_W            = 22,
-    TX_SUB_SHIFT        = 0,
+    TX_SUB_W            = 19,
+    TX_SUB_SHIFT        = 3,
     TX_FFT256_W         = 26,
-    TX_FFT256_SHIFTS    = 0b00001111,
+    TX_FFT256_SHIFTS    = 0b10000000,
     TX_HIST_W           = 22,
     TX_HIST_SHIFT       = 0,
     TX_PFB_COEF_W       = 14,
@@ -41,6 +41,7 @@ WIDTHS = dict(
     TX_SCALE_W          = 16,
     TX_SCALE_SHIFT      = 15,
     TX_OUT_W            = 16,
+    TX_FFT_EVEN         = 1,
 )
 
 # Field widths and the time base

@@ -42,7 +42,7 @@ def channel_spectrum(u_re, u_im, p=TX):
     Returns X[r] in natural order as two int64 arrays.
     """
     result = fft(u_re, u_im, p.TX_PROFILE_BINS, False, p.TX_FFT128_W, p.TX_FFT128_SHIFTS,
-                 p.TWIDDLE_W, p.TX_CHAN_BIN_W, p.TX_CHAN_BIN_SHIFT)
+                 p.TWIDDLE_W, p.TX_CHAN_BIN_W, p.TX_CHAN_BIN_SHIFT, bool(p.TX_FFT_EVEN))
     return result.re, result.im
 
 
@@ -133,7 +133,7 @@ def inverse_block(spectrum, p=TX):
         return zeros, zeros.copy()
     re, im = spectrum.bins()
     result = fft(re, im, p.TX_SPEC_BINS, True, p.TX_FFT1024_W, p.TX_FFT1024_SHIFTS,
-                 p.TWIDDLE_W, p.TX_SUB_W, p.TX_SUB_SHIFT)
+                 p.TWIDDLE_W, p.TX_SUB_W, p.TX_SUB_SHIFT, bool(p.TX_FFT_EVEN))
     return result.re, result.im
 
 

@@ -299,7 +299,7 @@ def test_negation_of_the_most_negative_bin_saturates():
 def test_inverse_of_one_bin_is_a_constant_block():
     spectrum = Spectrum.empty()
     x = np.zeros(128, dtype=np.int64)
-    x[0] = 128 * 1000
+    x[0] = (128 * 1000) << TX.TX_SUB_SHIFT
     place(spectrum, x, np.zeros(128, dtype=np.int64), 0, flat(), 0)
     z_re, z_im, tail = inverse_job(spectrum, Tail.invalid())
     assert np.max(np.abs(z_re - 1000)) <= 1 and np.max(np.abs(z_im)) <= 1
@@ -335,7 +335,7 @@ def test_inverse_transform_orders_bins_like_numpy():
     place(spectrum, x[0], x[1], 300, flat(), 0)
     y_re, y_im, _ = inverse_job(spectrum, Tail.invalid())
     bins = spectrum.bins()
-    want = np.fft.ifft(bins[0] + 1j * bins[1]) * 1024 / 128
+    want = np.fft.ifft(bins[0] + 1j * bins[1]) * 1024 / 128 / (1 << TX.TX_SUB_SHIFT)
     assert relative_error(y_re + 1j * y_im, want[:512]) < 1e-3
 
 

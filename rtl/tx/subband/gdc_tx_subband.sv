@@ -26,6 +26,13 @@ module gdc_tx_subband
   localparam int FIFO_DEPTH   = 8;
   localparam int FIFO_PTR_W   = $clog2(FIFO_DEPTH);
   localparam int READ_STAGES  = RAM_READ_LATENCY;
+  localparam int MACRO_W      = 39;
+
+  // One 2048x39 macro column per word. A wider word doubles the macros of
+  // both memories.
+  if (WORD_W > MACRO_W) begin : g_wide_word
+    $error("gdc_tx_subband: %0d-bit words need two macro columns", WORD_W);
+  end
 
   localparam logic signed [TX_SUB_W-1:0] SUB_MAX = {1'b0, {(TX_SUB_W - 1){1'b1}}};
   localparam logic signed [TX_SUB_W-1:0] SUB_MIN = {1'b1, {(TX_SUB_W - 1){1'b0}}};
