@@ -344,12 +344,12 @@ Name                     Value          Use
 ``TX_FFT1024_SHIFTS``    0001111111     Stages 0 to 6 halve
 ``TX_SUB_W``             19             Sub-band samples and tails
 ``TX_SUB_SHIFT``         3              Sub-band output shift
-``TX_FFT256_W``          26             256-point inverse engine width
-``TX_FFT256_SHIFTS``     10000000       Stage 7 halves
-``TX_HIST_W``            22             Synthesis history
+``TX_FFT256_W``          24             256-point inverse engine width
+``TX_FFT256_SHIFTS``     11100000       Stages 5 to 7 halve
+``TX_HIST_W``            20             Synthesis history
 ``TX_HIST_SHIFT``        0              History output shift
 ``TX_PFB_COEF_W``        14             Prototype coefficients
-``TX_BANK_SHIFT``        12             Bank sum to ``TX_BANK_W``
+``TX_BANK_SHIFT``        10             Bank sum to ``TX_BANK_W``
 ``TX_BANK_W``            27             Bank output before the scale
 ``TX_SCALE_W``           16             ``OUT_SCALE``, unity ``2^12``
 ``TX_SCALE_SHIFT``       15             Scale product

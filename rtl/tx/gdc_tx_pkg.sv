@@ -179,19 +179,19 @@ package gdc_tx_pkg;
   localparam int TX_SUB_SHIFT      = 3;
   localparam int TX_SUB_HALF       = 512;
 
-  // 256-point inverse transform and synthesis history. Only the last stage
-  // halves, so the history LSB is twice the sub-band LSB. A sub-band at a
-  // multiple of 64 takes the same rounding error in every branch, and a
+  // 256-point inverse transform and synthesis history. Only the last three
+  // stages halve, so the history LSB is 8 times the sub-band LSB. A sub-band
+  // at a multiple of 64 takes the same rounding error in every branch, and a
   // coarser history puts that error close in to the channel.
-  localparam int TX_FFT256_W       = 26;
-  localparam logic [7:0] TX_FFT256_SHIFTS = 8'b1000_0000;
-  localparam int TX_HIST_W         = 22;
+  localparam int TX_FFT256_W       = 24;
+  localparam logic [7:0] TX_FFT256_SHIFTS = 8'b1110_0000;
+  localparam int TX_HIST_W         = 20;
   localparam int TX_HIST_SHIFT     = 0;
 
   // Prototype and bank output
   localparam int TX_PFB_COEF_W     = 14;
   localparam int TX_BANK_ACC_W     = TX_HIST_W + TX_PFB_COEF_W + $clog2(TX_BANK_PRODUCTS) + 1;
-  localparam int TX_BANK_SHIFT     = 12;
+  localparam int TX_BANK_SHIFT     = 10;
   localparam int TX_BANK_W         = 27;
   localparam int TX_SCALE_W        = 16;
   localparam int TX_SCALE_SHIFT    = 15;
