@@ -366,7 +366,8 @@ def test_bank_impulse_traces_the_prototype():
     rng = np.random.default_rng(14)
     prototype = rng.integers(-1 << (TX.TX_PFB_COEF_W - 1), 1 << (TX.TX_PFB_COEF_W - 1), 3072)
     bank = Bank(prototype)
-    value = 16 * 1000
+    halvings = bin(TX.TX_FFT256_SHIFTS).count("1") + TX.TX_HIST_SHIFT
+    value = (1 << halvings) * 1000
     outputs = []
     for frame in range(26):
         sub = np.zeros(256, dtype=np.int64)
