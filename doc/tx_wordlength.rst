@@ -16,16 +16,26 @@ accuracy target, an output error at least 55 dB below the signal in the
 channel's band at -50 dBFS, with a margin of 3 dB. The arithmetic itself is
 defined in the Transmitter Datapath Arithmetic section.
 
+The first search ran with every transform rounding half up, and the purity
+limit then held the sub-band samples at 22 bits. Their 44-bit words took two
+columns of 2,048 x 39 macros, 384 macros in all, of which 56% of the bits were
+used. The transforms now round ties to even, and the 256-point instance
+halves only in its last stages, where its output reaches the history LSB. The
+search was rerun on that arithmetic for the knobs of the sub-band path, with
+the sub-band buffer and the history counted in whole macro columns. It brought
+the sub-band words to 19 bits in one column, 192 macros at 97% use, and the
+history to 20 bits. Both targets are met on the model with the 3 dB margin and
+at the top level (sections 6 and 7).
+
 1 Method
 ========
 
 Every word length is moved at its LSB end only, so the MSB of each stage and
-its headroom stay where the package puts them, and the FFT shift masks do not
-change. A knob moves the LSB of one group of stages, and the shifts around the
-group change with it so that every other stage keeps its scale. An FFT engine
-belongs to the group of its input, because an engine input is only
-sign-extended. The three FFT instances share one twiddle width. The knobs are
-listed below.
+its headroom stay where the package puts them. A knob moves the LSB of one
+group of stages, and the shifts around the group change with it so that every
+other stage keeps its scale. An FFT engine belongs to the group of its input,
+because an engine input is only sign-extended, with one exception given below.
+The three FFT instances share one twiddle width. The knobs are listed below.
 
 =========  ==========================================================  ======================================
 Knob       Constants moved                                             Stage
@@ -35,12 +45,19 @@ pulse      ``TX_PULSE_W``                                              Pulse tab
 mod        ``TX_MOD_W``, ``TX_FFT128_W``, ``TX_CHAN_BIN_W``            Modulator samples, 128-point engine
 profile    ``TX_PROFILE_COEF_W``                                       Profile table
 pool       ``TX_POOL_W``, ``TX_FFT1024_W``                             Accumulated bins, 1,024-point engine
-sub        ``TX_SUB_W``, ``TX_FFT256_W``                               Sub-band samples, 256-point engine
-hist       ``TX_HIST_W``                                               Synthesis history
+sub        ``TX_SUB_W``                                                Sub-band samples
+hist       ``TX_HIST_W``, ``TX_FFT256_W``, ``TX_FFT256_SHIFTS``        Synthesis history, 256-point engine
 prototype  ``TX_PFB_COEF_W``                                           Prototype
 bank       ``TX_BANK_W``                                               Bank output before the scale
 twiddle    ``TWIDDLE_W``                                               Twiddles of the three instances
 =========  ==========================================================  ======================================
+
+The 256-point instance is the exception. At the starting widths it halves in
+its last four stages. Each LSB that the history gains on the sub-band word
+drops the first of these halvings and widens the engine by one bit, so the
+engine's output LSB is always the history LSB and ``TX_HIST_SHIFT`` stays 0.
+Only where the two knobs lie more than four LSBs apart in either direction
+does the study use ``TX_HIST_SHIFT`` for the rest.
 
 The error is the power of the difference between the fixed-point output and
 the double-precision twin, which runs the same structure in floating point
@@ -53,7 +70,7 @@ where the gain range ends. The worst channel counts.
 
 The search keeps three limits besides the budget:
 
-* The spectral purity target, measured as in section 7 on three channels
+* The spectral purity target, measured as in section 7 on five channels
   alone at unity gain and unity scale (about -25 dBFS), must hold with the
   same 3 dB margin.
 * The prototype response beyond 287.5 kHz must stay 80 dB below DC, as in the
@@ -62,9 +79,15 @@ The search keeps three limits besides the budget:
   they can hold must stay 80 dB below their unity value.
 
 The sensitivity of each knob is measured alone, with that knob moved and every
-other knob 4 LSBs finer than the package. The greedy search then starts with
-every knob 4 LSBs finer and removes one LSB per step. The dB lost is floored at
-0.05 dB in the merit.
+other knob 4 LSBs finer than the starting widths. The first search started
+with every knob 4 LSBs finer and removed one LSB per step. The rerun starts at
+the positions that the first search chose and moves only the sub and hist
+knobs, because every other knob saves at most 10,420 units per LSB, against
+15,335,424 for one macro column of the sub-band buffer. Besides one LSB, a
+move of the sub knob can go straight to the next width at which the buffer
+needs fewer macro columns, and a move that saves no area is not taken. The
+merit of a move is the area it saves over the dB it loses, with the loss
+floored at 0.05 dB.
 
 The test channels are listed below. Profiles 0, 1 and 2 are lowpass profiles
 flat to 3 kHz beyond the band edge of 25, 12.5 and 6.25 kbaud, time-limited to
@@ -82,7 +105,13 @@ Accuracy   130       255         6,250      2        -512
 Purity     200       41          25,000     0        0
 Purity     2         -256        25,000     0        0
 Purity     1         -255        12,500     1        0
+Purity     128       0           25,000     0        0
+Purity     192       255         25,000     0        0
 =========  ========  ==========  =========  =======  =========
+
+Sub-bands 128 and 192 were added for the rerun. Their carriers sit at a
+simple fraction of the output rate, which section 3.3 shows to be the worst
+case for the 256-point instance.
 
 2 Area Proxy
 ============
@@ -98,20 +127,37 @@ pulse      Pulse table, 4 lanes of 2 multipliers by the point          640
 mod        Gain and mix multipliers, 128-point delay line, rotators    540
 profile    Profile table, 2 multipliers by the channel bin             1,072
 pool       Accumulation pool, 1,024-point delay line, rotators         10,420
-sub        Sub-band tails and half-blocks, 256-point delay line        787,124
-hist       Synthesis history, 4 lanes of 2 multipliers                 12,432
+sub        The sub-band buffer only (see below)                        0
+hist       4 lanes of 2 multipliers, 256-point delay line, rotators,   836
+           and the history (see below)
 prototype  Prototype memory, 4 lanes of 2 multipliers                  3,232
 bank       Scale multipliers                                           32
 twiddle    Twiddle tables and all rotator multipliers                  1,568
 =========  ==========================================================  ========
 
+The sub-band tails and completed half-blocks hold 393,216 words of two
+``TX_SUB_W``-bit parts in macros of 2,048 x 39 bits. They are counted as 192
+macros for every column that a word needs, 79,872 bits each, so the sub knob
+saves area only where ``2 TX_SUB_W`` crosses a multiple of 39. The history
+holds 26 x 256 entries of two ``TX_HIST_W``-bit parts in 8 banks of 128 x 64
+macros, counted as 56 macros for every column, so it saves no area between 17
+and 32 bits. The first search counted both memories bit by bit, 787,124 units
+per LSB for the buffer and the 256-point delay line together and 12,432 for
+the history and its multipliers.
+
 3 Per-Stage Sensitivity
 =======================
 
+3.1 Round Half Up
+-----------------
+
 The table gives the accuracy error and the purity margin in dB, as
 ``accuracy / purity``, with one knob moved by the stated number of LSBs against
-the package and every other knob 4 LSBs finer. With all knobs 4 LSBs finer the
-error is 76.9 dB below the signal and the purity margin is 88.7 dB.
+the starting widths and every other knob 4 LSBs finer, as measured for the
+first search with every transform rounding half up and the 256-point
+instance halving in stages 0 to 3, in the group of the sub knob. With all
+knobs 4 LSBs finer the error was 76.9 dB below the signal and the purity
+margin 88.7 dB.
 
 =========  =============  =============  =============  =============  =============
 Knob       +1             0              -1             -2             -3
@@ -137,11 +183,8 @@ which lies in a purity window when the channel sits near the sub-band edge.
 The offset of the 256-point instance lands at the centres of other sub-bands
 (for a channel in sub-band 200, at 1.6 MHz and 14.4 MHz). Their level does not
 follow the channel gain, so the purity margin falls by 1 dB for every dB the
-channel gain falls. Rounding half to even in the 256-point instance was
-measured to give about 16 dB more margin at the position where it limits, but
-it is not part of the arithmetic. The bank knob at +1 shows the same effect in
-the output scale product, which then rounds ties at unity scale and adds a DC
-offset.
+channel gain falls. The bank knob at +1 shows the same effect in the output
+scale product, which then rounds ties at unity scale and adds a DC offset.
 
 The pulse, profile and prototype widths hardly show in the error, because a
 coefficient error changes the response by less than the noise at -50 dBFS.
@@ -150,12 +193,82 @@ stopband is 109.1 dB at 18 bits and 84.6 dB at 14 bits, and a table of
 ``w`` bits holds values down to ``20 log10(2^(w-2))`` dB below unity, 84.3 dB
 at 16 bits.
 
+3.2 Ties to Even
+----------------
+
+With ties to even in the three instances and the 256-point instance halving
+as section 1 gives, the rows of the sub and hist knobs were measured again in
+the same way. With all knobs 4 LSBs finer the error is 72.2 dB below the
+signal and the purity margin is 91.8 dB.
+
+=========  =============  =============  =============  =============  =============
+Knob       +1             0              -1             -2             -3
+=========  =============  =============  =============  =============  =============
+sub        71.8 / 91.9    71.1 / 91.8    70.6 / 91.9    69.4 / 91.1    62.0 / 85.3
+hist       71.5 / 87.7    69.8 / 81.5    64.6 / 75.3    57.4 / 69.3    47.2 / 63.9
+=========  =============  =============  =============  =============  =============
+
+Without the rounding offset the purity margin follows the rounding noise. The
+sub knob hardly moves it, because the 256-point instance drops one halving
+for every LSB that the sub-band word loses and still rounds at the history
+LSB. The hist knob sets the purity through the channels in sub-bands 128 and
+192. At the chosen widths the arithmetic that the package replaced was also
+tried one change at a time. The table gives the result.
+
+=======================================================  ========  ======
+Arithmetic at the chosen widths                          Accuracy  Purity
+=======================================================  ========  ======
+Ties to even, stages 5 to 7 halve (chosen)               66.5      80.8
+Round half up, stages 5 to 7 halve                       67.9      68.2
+Ties to even, stages 0 to 2 halve                        60.0      80.9
+=======================================================  ========  ======
+
+With round half up the offsets of section 3.1 return, and the margin falls
+12.6 dB, below the purity target. With the halving in stages 0 to 2, the
+three roundings of the 256-point instance fall at the LSB of a 19-bit sample
+and pass through five more stages of gain, which costs 6.5 dB of accuracy. The
+receiver's instances also halve in their last stages.
+
+3.3 Sub-Bands at Multiples of 64
+--------------------------------
+
+A channel alone in sub-band ``s`` feeds the 256-point instance one nonzero
+bin, so branch ``b`` receives the sample times ``exp(2 pi j s b / 256)``.
+Where ``s`` is a multiple of 64 this factor is 1, -1, ``j`` or ``-j``, which
+the butterflies apply exactly. Every branch then carries the same value up to
+its sign or a swap of its parts and takes the same rounding error. The error
+adds up in the channel's own sub-band instead of spreading over all 256, and
+because it follows the slowly changing sample it falls close to the channel
+as distortion products, not as a flat floor. Sub-bands at odd multiples of
+32 show the same effect more weakly (section 7). The table gives the purity of every
+purity channel for three history widths at the chosen sub-band width, with
+the 256-point instance halving as section 1 gives.
+
+====================  ==============  ==============  ==============
+Sub-band, bin offset  19-bit history  20-bit history  22-bit history
+====================  ==============  ==============  ==============
+200, 41               83.7            86.2            86.3
+2, -256               86.0            86.3            86.1
+1, -255               86.3            86.5            86.5
+128, 0                75.6            80.8            86.8
+192, 255              75.7            81.0            86.0
+====================  ==============  ==============  ==============
+
+The 19-bit history goes with halving in stages 4 to 7, the chosen 20-bit
+history with stages 5 to 7 and the 22-bit history with stage 7 only. Only the two channels at multiples of 64 follow the
+history width, and the other three stay near 86 dB, the level that the rest
+of the chain sets. With the 19-bit history both fall below the 78 dB that the
+search needs, and with the chosen 20 bits they keep the 3 dB margin.
+
 4 Greedy Steps
 ==============
 
-The table lists every step in order, with the knob position after the step
-in LSBs against the package, the accuracy error and purity margin it gives,
-the area per LSB of the knob and the dB lost.
+4.1 First Search
+----------------
+
+The table lists every step of the first search in order, with the knob
+position after the step in LSBs against the starting widths, the accuracy
+error and purity margin it gave, the area per LSB of the knob and the dB lost.
 
 ====  =========  ========  ========  ========  ========  =======
 Step  Knob       Position  Error dB  Purity    Area/LSB  dB lost
@@ -203,61 +316,104 @@ Step  Knob       Position  Error dB  Purity    Area/LSB  dB lost
 41    twiddle    -1        58.7      79.0      1,568     5.34
 ====  =========  ========  ========  ========  ========  =======
 
+4.2 Rerun
+---------
+
+The rerun starts from the positions of the first search, with sub and hist at
++2. The table lists its steps as in section 4.1, with the area saved by each
+step.
+
+====  =========  ========  ========  ========  ==========  =======
+Step  Knob       Position  Error dB  Purity    Area saved  dB lost
+====  =========  ========  ========  ========  ==========  =======
+1     sub        -1        67.0      86.0      15,335,424  0.39
+2     hist       +1        66.6      85.2      836         0.42
+3     hist       +0        66.5      80.8      836         0.14
+====  =========  ========  ========  ========  ==========  =======
+
+The first step goes from 22 to 19 bits at once, because 21 and 20 bits save
+no macro, and 18 bits would save none either. Each hist step adds a halving
+stage to the 256-point instance. A 19-bit history would leave 75.6 dB of
+purity margin, below the 78 dB that the 3 dB margin needs, so the search
+stops at 20 bits.
+
 5 Chosen Widths
 ===============
 
-The search ends at an error of 58.7 dB and a purity margin of 79.0 dB. The
+The rerun ends at an error of 66.5 dB and a purity margin of 80.8 dB. The
 table gives the package constants that produce the chosen LSB positions, next
-to the starting widths of the search. The chosen widths are the package values
-that the Transmitter Datapath Arithmetic, section 11, lists, except
-``TWIDDLE_W``, which stays at the receiver's 15 because the FFT engine and its
-twiddle table are shared with the receiver. Constants that the study does not
-move are left out.
+to the starting widths and the widths of the first search. The chosen widths
+are the package values that the Transmitter Datapath Arithmetic, section 11,
+lists. ``TWIDDLE_W`` stays at the receiver's 15, where the first search would
+have taken 14, because the FFT engine and its twiddle table are shared with the
+receiver. Constants that the study does not move are left out.
 
-======================  ========  ========
-Constant                Starting  Chosen
-======================  ========  ========
-``TX_POINT_W``          16        13
-``TX_PULSE_W``          18        16
-``TX_SHAPE_SHIFT``      16        11
-``TX_MOD_W``            18        18
-``TX_PROFILE_COEF_W``   16        16
-``TX_PLACE_SHIFT``      14        12
-``TX_POOL_W``           24        26
-``TX_FFT1024_W``        26        28
-``TX_SUB_W``            20        22
-``TX_SUB_SHIFT``        0         0
-``TX_FFT256_W``         24        26
-``TX_HIST_W``           20        22
-``TX_HIST_SHIFT``       0         0
-``TX_PFB_COEF_W``       18        14
-``TX_BANK_SHIFT``       17        12
-``TX_BANK_W``           24        27
-``TX_SCALE_SHIFT``      12        15
-``TWIDDLE_W``           15        14
-======================  ========  ========
+======================  ========  ============  ========
+Constant                Starting  First search  Chosen
+======================  ========  ============  ========
+``TX_POINT_W``          16        13            13
+``TX_PULSE_W``          18        16            16
+``TX_SHAPE_SHIFT``      16        11            11
+``TX_MOD_W``            18        18            18
+``TX_PROFILE_COEF_W``   16        16            16
+``TX_PLACE_SHIFT``      14        12            12
+``TX_POOL_W``           24        26            26
+``TX_FFT1024_W``        26        28            28
+``TX_SUB_W``            20        22            19
+``TX_SUB_SHIFT``        0         0             3
+``TX_FFT256_W``         24        26            24
+``TX_FFT256_SHIFTS``    00001111  00001111      11100000
+``TX_HIST_W``           20        22            20
+``TX_HIST_SHIFT``       0         0             0
+``TX_PFB_COEF_W``       18        14            14
+``TX_BANK_SHIFT``       17        12            10
+``TX_BANK_W``           24        27            27
+``TX_SCALE_SHIFT``      12        15            15
+``TX_FFT_EVEN``         0         0             1
+``TWIDDLE_W``           15        14            15
+======================  ========  ============  ========
 
-The chosen set costs 1,603,840 units of the area proxy more than the starting
-widths, almost all of it two bits of the sub-band buffer, which the purity
-limit needs while both instances round half up. The accuracy budget alone is
-met by the starting widths with room to spare.
+The sub-band buffer and the history are given in the next table for the
+widths of the first search and the chosen widths, as ``make model-tx-study``
+counts them.
+
+=====================  ============  ==========
+Memory                 First search  Chosen
+=====================  ============  ==========
+Sub-band word          44 bits       38 bits
+Macros of 2,048 x 39   384           192
+Macro bits used        56%           97%
+History entry          44 bits       40 bits
+Macros of 128 x 64     56            56
+=====================  ============  ==========
+
+The 192 macros saved are 15,335,424 bits. The 1,024-point instance keeps its
+28 bits and rounds its output by 3 bits into the sub-band word.
 
 6 Accuracy
 ==========
 
 The table gives the worst in-band error of the three accuracy channels at
-each channel level, for the starting and the chosen widths. The twin uses the unquantized pulse and prototype.
+each channel level, for the starting and the chosen widths, both with ties to
+even and the 256-point instance halving as section 1 gives. The twin uses the
+unquantized pulse and prototype.
 
 ==========  ===========  =========
 Level dBFS  Starting dB  Chosen dB
 ==========  ===========  =========
--50         61.0         58.7
--40         65.6         57.9
--30         66.4         57.6
--20         65.6         57.7
--10         65.6         57.7
--6          65.6         57.7
+-50         65.7         66.5
+-40         70.9         67.6
+-30         70.4         67.0
+-20         69.4         66.9
+-10         69.4         66.9
+-6          69.3         67.0
 ==========  ===========  =========
+
+The top-level accuracy test gives a worst error of 60.8 dB over its eight
+channels, for the channel at -50 dBFS with ``OUT_SCALE`` at 0x2000, against
+55 dB (``make test TEST_UNITS=tx_top_load``). With the widths of the first
+search it gave 64.7 dB. The other seven channels, from -6 to -50 dBFS, reach
+65.3 dB or more.
 
 7 Spectral Purity
 =================
@@ -268,38 +424,37 @@ worst channel-wide window (twice the occupied half-band) whose near edge lies
 output band. Powers come from a Welch spectrum with a Blackman-Harris window of
 32,768 samples over frames 3 and 4 of a run of five, so that every channel has
 started. The twin reaches 109.9 dB for the first purity channel, so the margin
-of the fixed-point output is set by its rounding. The table gives the worst
-of the three purity channels at unity gain and scale.
+of the fixed-point output is set by its rounding. The worst of the five
+purity channels at unity gain and scale is 80.4 dB at the starting widths and
+80.8 dB at the chosen widths. The rounding noise does not follow the channel
+gain, so the margin falls by 1 dB for every dB that the channel gain falls,
+and the targets are checked at unity gain and scale.
 
-==============  ===========  =========
-Level           Starting dB  Chosen dB
-==============  ===========  =========
-About -25 dBFS  67.1         79.0
-==============  ===========  =========
+The 64 positions of the purity target are measured on the design by the
+top-level purity test, in eight phases of eight channels at bin offsets -256,
+-255, -128, -37, 0, 41, 255 and 256, with sub-bands ``32 j - k`` in phase
+``k``. The output is bit-exact to the model in every phase. The table gives
+the worst margins at the chosen widths (``make test TEST_UNITS=tx_top_load``).
 
-The margin follows the channel gain. For the first purity channel at the
-starting widths it is 45.6 dB at -49 dBFS, 57.5 dB at -37 dBFS, 69.4 dB at
--25 dBFS and 75.6 dB at -19 dBFS.
+=======================================  ========  ============================
+Positions                                Worst dB  Worst position
+=======================================  ========  ============================
+Phase 0, sub-bands 0, 64, 128 and 192    80.1      Sub-band 192, bin offset 255
+Phase 0, sub-bands 32, 96, 160 and 224   82.9      Sub-band 224, bin offset 256
+Phases 1 to 7                            85.1      Sub-band 252, bin offset 0
+=======================================  ========  ============================
 
-The 64 positions of the purity target (sub-bands 0 to 3 and 126 to 129, each
-at bin offsets -256, -255, -128, -37, 0, 41, 255 and 256, 25 kbaud, profile
-0) were swept once at each width set. The table gives the worst margin and
-the number of positions below 75 dB. At -6 dBFS the gain is 2.2 and
-``OUT_SCALE`` is 4.
-
-==========  ====================  ====================
-Level       Starting              Chosen
-==========  ====================  ====================
--6 dBFS     73.9 dB, 10 below     82.4 dB, none below
--25 dBFS    67.1 dB, 49 below     76.0 dB, none below
-==========  ====================  ====================
+The worst window of sub-band 192 lies 232 kHz from the channel. With the
+widths of the first search the same test gave 76.6 dB, at sub-band 0 and bin
+offset -256. The four weakest positions are the sub-bands at multiples of 64,
+as section 3.3 explains.
 
 8 Running the Study
 ===================
 
-The study is the script ``dv/model/tx_wordlength_study.py``. It prints the
-tables of sections 3 to 6 and the purity figure of section 7, writes them to
-a JSON file, and takes about 20 minutes on one core. The figures are from one
-run of it on the model of the Transmitter Datapath Arithmetic. The other
-purity figures of section 7 come from the model's purity measurement run
-separately on the same model. ``make model-tx-study`` runs the study.
+The study is the script ``dv/model/tx_wordlength_study.py``, which
+``make model-tx-study`` runs. It prints the tables of sections 3.2, 3.3, 4.2,
+5 and 6 and the purity figures of section 7, and writes them to a JSON file.
+It evaluates on two worker processes (``--jobs``) and took about 7
+minutes on a loaded machine. The tables of sections 3.1 and 4.1 are from the
+first search, which the script no longer runs.
