@@ -223,16 +223,37 @@ Modulator contexts          2,048 entries                   256 entries
 Status                      2,048 x 64                      256 x 64
 Shadow table and plans      as in the receiver              as in the receiver
 Accumulation pool           4 spectra, even and odd banks   same
-                            of 512 x 48
-Sub-band tails              256 x 512 x 40                  32 sub-bands
-Completed half-blocks       256 x 2 x 512 x 40              32 sub-bands
+                            of 512 x 52
+Sub-band tails              256 x 512 x 38                  32 sub-bands
+Completed half-blocks       256 x 2 x 512 x 38              32 sub-bands
 Synthesis history           26 x 256 x 40 in 8 banks        same
-Prototype                   3,072 x 18                      same
-Pulse table                 512 x 18                        same
+Prototype                   3,072 x 14                      same
+Pulse table                 512 x 16                        same
 Profiles                    8 x 128 x 16                    same
 Output FIFO                 512 x 33                        same
 Request FIFO                512 x 32                        same
 ==========================  ==============================  =======================================
+
+The sub-band tails and completed half-blocks are the largest memories. They
+are built from macros of 2,048 x 39 bits, and each word holds one complex
+sample of two ``TX_SUB_W``-bit parts, so the word must fit in one macro column
+or the macro count doubles. The table gives the full build's buffer with the
+earlier 22-bit parts and with the present 19-bit parts, as counted by
+``make model-tx-study``.
+
+=========================  ===============  ===============
+Sub-band buffer            22-bit parts     19-bit parts
+=========================  ===============  ===============
+Word                       44 bits          38 bits
+Macro columns              2                1
+Tail macros                128              64
+Half-block macros          256              128
+Total macros               384              192
+Macro bits used            56%              97%
+=========================  ===============  ===============
+
+The synthesis history takes 56 macros of 128 x 64 bits, one column for its
+40-bit entries.
 
 5 Targets
 =========
@@ -259,7 +280,7 @@ Loopback         The receiver, fed with the transmitter's output, locks and retu
                  transmitted symbol of BPSK, QPSK, 8PSK, pi/4-QPSK and DQPSK channels
 ===============  =============================================================================
 
-The purity figure depends on the channel level, because the rounding of the
-1,024-point and 256-point transforms leaves a fixed spur at each sub-band
-centre. The tests measure it at unity gain and scale, about -25 dBFS for one
-25 kbaud channel.
+The purity figure depends on the channel level, because the rounding noise
+of the transforms and the synthesis bank does not follow the channel gain. The
+tests measure it at unity gain and scale, about -25 dBFS for one 25 kbaud
+channel.
