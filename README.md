@@ -247,10 +247,11 @@ make target that measured it.
 | Output bit-exact against the model, all five modulations, 6.25 to 25 kbaud, odd sub-bands and bin offsets, wrap past bin 0, nominal and jittered consumer, reset in mid-traffic, bursts, held and stale records, a full request FIFO, commits under traffic, clipping | every sample | every sample of 1.6 to 3.1 million clocks per test bit-exact | `make test` (`tx_top/mixed`, `tx_top/jitter`, `tx_top/reset_mid`, `tx_top/random_ram`, `tx_top/bursts`, `tx_top/commits`, `tx_top/clip`, `tx_top/pool_wait`) |
 | Throughput, 2,048 channels at 25 kbaud, host answering within one frame, nominal and jittered consumer, four frames after fill | no underrun, drop, overrun or underflow, symbols within one | 0 underruns, 0 dropped records, 0 overruns, 0 underflows, every channel 128 symbols of 128, every sample bit-exact | `make test` (`tx_top_load/throughput`, `tx_top_load/throughput_jitter`) |
 | 6.25 kHz raster, 2,048 channels at 6.25 kbaud in sub-bands 64 to 127, two frames after fill | admitted, no underrun, drop, overrun or underflow | admitted, 0 underruns, 0 dropped records, 0 overruns, 0 underflows, every channel 16 symbols of 16, every sample bit-exact | `make test` (`tx_top_load/raster`) |
-| Spectral purity, one channel at each of 64 positions, windows 12.5 kHz or more beyond the band edge | 75 dB | 76.6 dB worst (sub-band 0, bin offset -256, at unity gain and scale) | `make test` (`tx_top_load/purity`) |
-| Accuracy, -50 to -6 dBFS, in the channel's band against the double-precision model | 55 dB | 64.7 dB worst (-50 dBFS) | `make test` (`tx_top_load/accuracy`) |
+| Spectral purity, one channel at each of 64 positions, windows 12.5 kHz or more beyond the band edge | 75 dB | 80.1 dB worst (sub-band 192, bin offset 255, at unity gain and scale) | `make test` (`tx_top_load/purity`) |
+| Accuracy, -50 to -6 dBFS, in the channel's band against the double-precision model | 55 dB | 60.8 dB worst (-50 dBFS, `OUT_SCALE` 0x2000) | `make test` (`tx_top_load/accuracy`) |
 | Loopback into the receiver, all five modulations | every symbol returned after lock | 10 channels lock within 99 to 293 records, 0 symbol errors over 261 to 633 symbols each after lock | `make test` (`tx_loopback/loopback_all`, reduced builds) |
-| Accuracy of the model's chosen widths, -50 to -6 dBFS | 55 dB | 58.7 dB worst | `make model-tx-study` |
+| Accuracy of the model's chosen widths, -50 to -6 dBFS | 55 dB | 66.5 dB worst | `make model-tx-study` |
+| Sub-band buffer in macros of 2,048 x 39 bits | 85% of their bits used | 192 macros, 97% used (384 at 56% with 22-bit samples) | `make model-tx-study` |
 | Full-size synthesis at 384 MHz, slow corner | no negative slack | 477,594 cells, +48 ps estimated, -249.7 ps on the bare netlist (bank MAC lane) | `make synth-tx` |
 
 The transmitter's own known issues are listed below, each with its best
@@ -293,10 +294,13 @@ figure and the make target that measured it, or the reason it has none.
   by the difference of the two slots, up to about 1.3 ms of gap or overlap
   (transmitter ports and registers section 10). Retuning within a sub-band is
   seamless.
-- The purity figure falls with the channel level, because the rounding of the
-  1,024-point and 256-point instances leaves a spur at each sub-band centre
-  whose level does not follow the channel gain. At unity gain and scale the
-  worst position has 1.6 dB of margin (`tx_top_load/purity`).
+- The purity figure falls with the channel level, because the rounding noise
+  of the transforms and the synthesis bank does not follow the channel gain.
+  At unity gain and scale the worst position has 5.1 dB of margin
+  (`tx_top_load/purity`). The transforms round ties to even, so no fixed spur
+  remains at the sub-band centres, and the sub-bands at multiples of 64 are
+  the weakest positions because every branch of the 256-point instance takes
+  the same rounding error there (Transmitter Word-Length Study, section 3.3).
 - The purity test runs eight channels at a time, 6.4 MHz apart, and measures
   each one on the RTL output less the model's output for the other seven, so
   the RTL never runs a channel truly alone (`tx_top_load/purity`). The RTL is
