@@ -485,9 +485,11 @@ def main():
     print(f"  purity at unity: starting {purity[0]:6.1f} dB, chosen {purity[1]:6.1f} dB, "
           f"package {purity[2]:6.1f} dB")
 
-    # The history at the sub-band LSB halves in the last four stages
+    # The history at the sub-band LSB halves in the last four stages, and the
+    # history of the first search in the last one
     variants = {name: dict(package, variant=name) for name in VARIANTS}
     variants["hist_at_sub"] = dict(package, hist=package["sub"])
+    variants["first_hist"] = dict(package, hist=PREVIOUS["hist"])
     evaluate.prefetch(variants.values())
     evaluate.prefetch(variants.values(), purity=True)
     compared = {}
@@ -497,7 +499,8 @@ def main():
               f"purity {compared[name][1]:6.1f} dB", flush=True)
 
     positions = {}
-    for name, trial in (("package", package), ("hist_at_sub", variants["hist_at_sub"])):
+    for name, trial in (("package", package), ("hist_at_sub", variants["hist_at_sub"]),
+                        ("first_hist", variants["first_hist"])):
         positions[name] = evaluate.purity_each(trial)
         for subband, offset, margin, where in positions[name]:
             print(f"  {name}: sub-band {subband:3d}, bin offset {offset:4d}: purity {margin:5.1f} dB, "
