@@ -97,6 +97,18 @@ module tb_tx_top;
   int          profile_table[$];
   int          prototype[$];
   entry_t      entries[$];
+  int          channel_modulation[int];
+
+  localparam int REQUEST_FIFO = 512;
+
+  // Every event read is noted for the cover points
+  int unsigned event_note_word = 0;
+  int          event_note_count = 0;
+
+  function automatic void note_event(int unsigned word);
+    event_note_word = word;
+    event_note_count++;
+  endfunction
 
   function automatic int cfg(string key);
     if (!config_value.exists(key)) $fatal(1, "config.txt lacks %s", key);
@@ -154,6 +166,8 @@ module tb_tx_top;
 
   commit_t     commits[$];
   int          hold_release[int][int];
+  int          duplicate_release[int][int];
+  int          duplicates_expected = 0;
   bit          end_of_burst[int][int];
 
   task automatic read_phase(int phase);
@@ -247,6 +261,19 @@ module tb_tx_top;
     end
     $fclose(fd);
 
+    duplicate_release.delete();
+    duplicates_expected = 0;
+    fd = open_vector($sformatf("duplicates_%0d.txt", phase));
+    begin
+      int sequence_number;
+      int release_sample;
+      while ($fscanf(fd, "%d %d %d", channel, sequence_number, release_sample) == 3) begin
+        duplicate_release[channel][sequence_number] = release_sample;
+        duplicates_expected++;
+      end
+    end
+    $fclose(fd);
+
     end_of_burst.delete();
     fd = open_vector($sformatf("eob_%0d.txt", phase));
     begin
@@ -283,6 +310,9 @@ module tb_tx_top;
   int              requests_taken = 0;
   int              records_offered = 0;
   int              records_taken = 0;
+  int              records_duplicated = 0;
+  int              request_generation_of[int];
+  bit              generation_changed = 0;
 
   function automatic void take_request(logic [31:0] word);
     int       channel = request_channel(word);
@@ -301,6 +331,9 @@ module tb_tx_top;
       return;
     end
     wanted = expected_requests[channel].pop_front();
+    if (request_generation_of.exists(channel) && request_generation_of[channel] != request_generation(word))
+      generation_changed = 1'b1;
+    request_generation_of[channel] = request_generation(word);
     if (request_generation(word) != wanted.generation || request_sequence(word) != wanted.sequence_number)
       fail($sformatf("channel %0d request expected generation %0d sequence %0d, observed generation %0d sequence %0d",
                      channel, wanted.generation, wanted.sequence_number, request_generation(word),
@@ -311,6 +344,14 @@ module tb_tx_top;
     entry.sequence_number = request_sequence(word);
     entry.due             = cycles + 64'($urandom_range(host_delay));
     entry.release_sample  = 0;
+
+    // A second copy of the record follows at its sample
+    if (duplicate_release.exists(channel) && duplicate_release[channel].exists(entry.sequence_number)) begin
+      pending_t copy = entry;
+      copy.release_sample = duplicate_release[channel][entry.sequence_number];
+      pending.push_back(copy);
+      records_duplicated++;
+    end
 
     // A held record goes out at its sample, or never
     if (hold_release.exists(channel) && hold_release[channel].exists(entry.sequence_number)) begin
@@ -396,6 +437,8 @@ module tb_tx_top;
   bit          samples_unchecked = 0;
   int          dac_gap = 0;
   bit          dac_long = 0;
+  int          dac_fast_first = -1;
+  int          dac_fast_last = -1;
   int          dac_excess = 0;
   int          samples_wanted = 0;
   int          sample_errors = 0;
@@ -404,7 +447,8 @@ module tb_tx_top;
   longint unsigned last_sample_clock = 0;
 
   // One pull every 7 or 8 clocks in turn, or a random gap of 5 to 10 clocks
-  // that keeps the sum within 16 clocks of the nominal 7.5 per sample
+  // that keeps the sum within 16 clocks of the nominal 7.5 per sample. Between
+  // the fast samples the pulls come every 6 and 7 clocks, beyond the bound.
   always @(negedge clk) begin
     if (dac_on) begin
       m_axis_tready <= 1'b0;
@@ -413,7 +457,10 @@ module tb_tx_top;
       end else if (samples_received < samples_wanted) begin
         m_axis_tready <= 1'b1;
         if (!dac_jitter) begin
-          dac_gap  <= dac_long ? 8 : 7;
+          if (samples_received >= dac_fast_first && samples_received < dac_fast_last)
+            dac_gap <= dac_long ? 7 : 6;
+          else
+            dac_gap <= dac_long ? 8 : 7;
           dac_long <= !dac_long;
         end else begin
           int gap;
@@ -598,6 +645,8 @@ module tb_tx_top;
   endtask
 
   task automatic write_channels();
+    channel_modulation.delete();
+    foreach (entries[i]) if (entries[i].enable) channel_modulation[entries[i].channel] = entries[i].modulation;
     foreach (entries[i]) begin
       write_reg(CHAN_INDEX, entries[i].channel);
       write_reg(CHAN_DATA0, chan_word(entries[i], 0));
@@ -685,6 +734,10 @@ module tb_tx_top;
     records_taken    = 0;
     records_held     = 0;
     request_stall    = cfg($sformatf("stall_%0d", phase));
+    records_duplicated = 0;
+    request_generation_of.delete();
+    dac_fast_first   = cfg($sformatf("fast_first_%0d", phase));
+    dac_fast_last    = cfg($sformatf("fast_last_%0d", phase));
     requests_allowed = 1'b1;
     host_on          = 1'b1;
     ready_checks_on  = 1'b1;
@@ -740,6 +793,7 @@ module tb_tx_top;
     repeat (count & EVENT_COUNT_MASK) begin
       int where[$];
       read_reg(EVENT_DATA, data);
+      note_event(data);
       where = left.find_first_index(value) with (value == data);
       if (where.size() == 0) fail($sformatf("event 0x%08h not expected", data));
       else left.delete(where[0]);
@@ -788,6 +842,14 @@ module tb_tx_top;
       tick();
       start = cycles;
       commit_wait(result);
+      if (result == COMMIT_APPLIED) begin
+        foreach (commits[i].writes[k]) begin
+          if (commits[i].writes[k].enable)
+            channel_modulation[commits[i].writes[k].channel] = commits[i].writes[k].modulation;
+          else
+            channel_modulation.delete(commits[i].writes[k].channel);
+        end
+      end
       $display("commit %0d written at sample %0d, %0s at sample %0d after %0d clocks", i, commits[i].sample,
                result == COMMIT_APPLIED ? "applied" : "rejected", samples_received, cycles - start);
       if (result == COMMIT_REJECTED) begin
@@ -827,6 +889,7 @@ module tb_tx_top;
       read_reg(EVENT_STATUS, count);
       repeat (count & EVENT_COUNT_MASK) begin
         read_reg(EVENT_DATA, data);
+        note_event(data);
         if (data == event_word(EVENT_UNDERFLOW, 0)) underflows++;
         else if (data != event_word(EVENT_CLIP, 0) || clips_expected == 0)
           fail($sformatf("event 0x%08h during the greedy pulls", data));
@@ -869,11 +932,13 @@ module tb_tx_top;
              records_taken, records_held);
     if (records_held != cfg($sformatf("holds_%0d", phase)))
       fail($sformatf("%0d records held, expected %0d", records_held, cfg($sformatf("holds_%0d", phase))));
+    if (records_duplicated != duplicates_expected)
+      fail($sformatf("%0d records sent twice, expected %0d", records_duplicated, duplicates_expected));
 
     // Counters
     expect_reg(RECORD_DROP_COUNT, cfg($sformatf("drops_%0d", phase)));
     expect_reg(UNDERRUN_COUNT, cfg($sformatf("underruns_%0d", phase)));
-    expect_reg(SUBBAND_OVERRUN_COUNT, 0);
+    expect_reg(SUBBAND_OVERRUN_COUNT, cfg($sformatf("overruns_%0d", phase)));
     expect_reg(UNDERFLOW_COUNT, 0);
     read_reg(CLIP_COUNT, data);
     if (data < cfg($sformatf("clips_low_%0d", phase)) || data > cfg($sformatf("clips_high_%0d", phase)))
@@ -911,14 +976,41 @@ module tb_tx_top;
   // Reset in mid-traffic
   // ===========================================================================
 
+  localparam int BUILD_CLOCKS = 8644;
+
+  bit reset_in_flow = 0;
+  bit reset_commit_pending = 0;
+  bit reset_request_full = 0;
+
   task automatic reset_in_traffic(int phase);
     int unsigned data;
     bit          error;
     int          channel;
     int          waited;
 
+    // A commit under traffic, still building when the reset comes
+    foreach (commits[i]) begin
+      wait (samples_received >= commits[i].sample - 3 * PFB_FRAME_SAMPLES - 2 * commits[i].writes.size());
+      tick();
+      foreach (commits[i].writes[k]) begin
+        write_reg(CHAN_INDEX, commits[i].writes[k].channel);
+        for (int word = 0; word < 3; word++) write_reg(CHAN_DATA0 + 4 * word, chan_word(commits[i].writes[k], word));
+      end
+      wait (samples_received >= commits[i].sample);
+      tick();
+      write_reg(COMMIT, COMMIT_START);
+    end
+
     wait (samples_received >= cfg($sformatf("reset_sample_%0d", phase)));
     tick();
+    if (commits.size() != 0) begin
+      read_reg(COMMIT, data);
+      if ((data & COMMIT_PENDING) == 0) fail($sformatf("COMMIT 0x%08h just before the reset, expected pending", data));
+    end
+    reset_commit_pending = commits.size() != 0 && (data & COMMIT_PENDING) != 0;
+    reset_request_full   = cfg($sformatf("requests_waiting_%0d", phase)) == REQUEST_FIFO
+                           && m_req_tvalid && !m_req_tready;
+    reset_in_flow        = samples_received > 0 && records_taken > 0;
     rst_n            = 1'b0;
     host_on          = 1'b0;
     dac_on           = 1'b0;
@@ -929,6 +1021,7 @@ module tb_tx_top;
     m_req_tready     = 1'b0;
     m_axis_tready    = 1'b0;
     pending.delete();
+    channel_modulation.delete();
     repeat (RESET_CLOCKS) tick();
 
     // A record, a ready request port, a ready consumer and an APB read in the
@@ -960,7 +1053,11 @@ module tb_tx_top;
     expect_reg(RECORD_DROP_COUNT, 1);
     expect_reg(IRQ_STATUS, 1 << IRQ_RECORD_DROP | 1 << IRQ_EVENT_PENDING);
     expect_reg(EVENT_STATUS, 1);
-    expect_reg(EVENT_DATA, event_word(EVENT_RECORD_DROP, channel));
+    read_reg(EVENT_DATA, data);
+    note_event(data);
+    if (data != event_word(EVENT_RECORD_DROP, channel))
+      fail($sformatf("event 0x%08h after the first record of the reset, expected 0x%08h", data,
+                     event_word(EVENT_RECORD_DROP, channel)));
     write_reg(IRQ_STATUS, IRQ_ALL);
     write_reg(RECORD_DROP_COUNT, 0);
     expect_reg(RECORD_DROP_COUNT, 0);
@@ -983,9 +1080,19 @@ module tb_tx_top;
       expect_reg(STATUS_DATA0, 0);
       expect_reg(STATUS_DATA1, 0);
     end
+
+    // The cancelled commit never completes, and the emptied FIFOs stay empty
+    // with both output ports ready
+    repeat (2 * BUILD_CLOCKS) tick();
+    expect_reg(COMMIT, 0);
+    expect_reg(EVENT_STATUS, 0);
+    expect_reg(IRQ_STATUS, 0);
     m_axis_tready = 1'b0;
     m_req_tready  = 1'b0;
     if (m_axis_tvalid || m_req_tvalid) fail("sample or request offered after reset with RUN clear");
+    reset_in_flow        = 1'b0;
+    reset_commit_pending = 1'b0;
+    reset_request_full   = 1'b0;
   endtask
 
   // ===========================================================================
@@ -1411,7 +1518,6 @@ module tb_tx_top;
 
   // Requests taken on consecutive clocks, which reach the request FIFO's
   // depth only after a stall with the FIFO full
-  localparam int REQUEST_FIFO = 512;
   int request_run = 0;
 
   always @(posedge clk) begin
@@ -1431,6 +1537,62 @@ module tb_tx_top;
                                         samples_unchecked && m_axis_tready && !m_axis_tvalid);
   c_tx_rejected_running : cover property (@(posedge clk) rejected_running && rst_n);
   c_tx_events_lost_running : cover property (@(posedge clk) events_lost_seen && rst_n);
+
+  // Records taken for a channel of each modulation
+  int record_modulation = -1;
+
+  always @(posedge clk) begin
+    int channel;
+    channel = int'(s_axis_tdata[106:96]);
+    if (rst_n && s_axis_tvalid && s_axis_tready && channel_modulation.exists(channel))
+      record_modulation <= channel_modulation[channel];
+    else
+      record_modulation <= -1;
+  end
+
+  c_tx_mod_bpsk     : cover property (@(posedge clk) record_modulation == 0);
+  c_tx_mod_qpsk     : cover property (@(posedge clk) record_modulation == 1);
+  c_tx_mod_8psk     : cover property (@(posedge clk) record_modulation == 2);
+  c_tx_mod_pi4qpsk  : cover property (@(posedge clk) record_modulation == 3);
+  c_tx_mod_dqpsk    : cover property (@(posedge clk) record_modulation == 4);
+
+  // Events as firmware reads them
+  int          event_note_done = 0;
+  bit          event_read = 0;
+  int unsigned event_read_word = 0;
+  bit          restart_request = 0;
+
+  always @(posedge clk) begin
+    event_read         <= event_note_count != event_note_done;
+    event_read_word    <= event_note_word;
+    event_note_done    <= event_note_count;
+    restart_request    <= generation_changed;
+    generation_changed = 1'b0;
+  end
+
+  function automatic bit read_kind(int kind);
+    return event_read && event_read_word[31:28] == 4'(kind);
+  endfunction
+
+  function automatic bit read_drop(int reason);
+    return read_kind(EVENT_RECORD_DROP) && event_read_word[13:12] == 2'(reason);
+  endfunction
+
+  c_tx_drop_disabled    : cover property (@(posedge clk) read_drop(0));
+  c_tx_drop_generation  : cover property (@(posedge clk) read_drop(1));
+  c_tx_drop_window      : cover property (@(posedge clk) read_drop(2));
+  c_tx_drop_duplicate   : cover property (@(posedge clk) read_drop(3));
+  c_tx_underrun_event   : cover property (@(posedge clk) read_kind(EVENT_UNDERRUN));
+  c_tx_burst_end_event  : cover property (@(posedge clk) read_kind(EVENT_BURST_END));
+  c_tx_overrun_event    : cover property (@(posedge clk) read_kind(EVENT_OVERRUN));
+  c_tx_clip_event       : cover property (@(posedge clk) read_kind(EVENT_CLIP));
+  c_tx_underflow_event  : cover property (@(posedge clk) read_kind(EVENT_UNDERFLOW));
+  c_tx_restart_request  : cover property (@(posedge clk) restart_request);
+
+  // Resets, each in mid-traffic
+  c_tx_reset_in_flow        : cover property (@(posedge clk) !rst_n && reset_in_flow);
+  c_tx_reset_commit_pending : cover property (@(posedge clk) !rst_n && reset_commit_pending);
+  c_tx_reset_request_full   : cover property (@(posedge clk) !rst_n && reset_request_full);
 
   // ===========================================================================
   // Test sequence

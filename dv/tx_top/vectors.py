@@ -52,6 +52,25 @@ COMMIT_MARGIN     = 2
 # its waiting requests within one PFB frame of ready rising
 STALL_ANSWER = 62
 
+# Bank pace in clocks per PFB frame with the nominal consumer and with the
+# fast one, which pulls every 6 and 7 clocks in turn
+NOMINAL_PACE = 960
+FAST_PACE    = 832
+
+# Time from an issue slot's tick to a block's last completed sample. The
+# load check's constants bound it from above, and the latencies of the unit
+# chapters (18 clocks to the first job, the issue pacing of 128 clocks, 522
+# clocks to the complete spectrum and 1,055 from the last inverse input) from
+# below. A predicted drop must clear its deadline by the margin either way.
+SLOW_WORK   = dict(TR=32, TJ=130, TP=576, TI=1024, TO=1088)
+QUICK_WORK  = dict(TR=18, TJ=128, TP=522, TI=1024, TO=1055)
+READ_RESERVE = 32
+LATE_MARGIN  = 400
+
+# A commit that a reset cancels is written this many PFB frames before it,
+# well inside the shortest build of 8,448 clocks
+CANCEL_PFB_FRAMES = 1
+
 
 # -----------------------------------------------------------------------------
 # Symbol blocks, the same mix as the testbench
@@ -137,6 +156,8 @@ class Phase:
     clip: bool = False
     underflow: bool = False
     probe: bool = True
+    fast: tuple = ()                               # consumer PFB frames of the fast pace
+    duplicates: dict = field(default_factory=dict) # (channel, sequence): PFB frame of a second copy
 
 
 @dataclass
@@ -202,6 +223,11 @@ def tests(p):
         Test("clip", [Phase(clip_plan(p), seed=0x6006, clip=True, underflow=True, probe=False)],
              out_scale=0xC000),
         Test("pool_wait", [Phase(pool_wait_plan(p), seed=0x6116, blocks_after_start=1)]),
+        Test("overrun", [overrun_phase(p)]),
+        Test("reset_commit", [reset_commit_phase(p),
+                              Phase(late_slot_plan(p, 20), seed=0x8009, blocks_after_start=1)]),
+        Test("reset_full", [reset_full_phase(p),
+                            Phase(late_slot_plan(p, 30), seed=0x800B, blocks_after_start=1)]),
     ]
 
 
@@ -275,6 +301,45 @@ def clip_plan(p):
     return [replace(item, gain=0xFFFF) for item in basic_plan(p)]
 
 
+# 36 channels in each of slots 0 to 7, the densest run that the load check
+# admits. The consumer pulls at 6.5 clocks per sample around the jobs of
+# frame 3, so the bank runs at 832 clocks per PFB frame and slot 7's block
+# completes after its first read. Channel 337 gets a second copy of block 3
+# in frame 2, while the first one is still queued.
+def overrun_phase(p):
+    items = [entry(p, 300 + 36 * u + k, subband_of_slot(u, p), 28 * k - 490, 6250, MOD_BPSK,
+                   profile=k % 8, gain=0x0C00) for u in range(8) for k in range(36)]
+    last = subband_of_slot(7, p)
+    return Phase(items, seed=0x7007, blocks_after_start=1, fast=(1490, 1560),
+                 duplicates={(337, 3): 1300}, end=tx_top.first_read(last, 4, p) + 40)
+
+
+# Four channels whose slots are at or after the lead, so that their bursts
+# start in frame 1
+def late_slot_plan(p, first_channel):
+    slots = (20, 22, 24, 27)
+    mods = (MOD_QPSK, MOD_8PSK, MOD_PI4QPSK, MOD_DQPSK)
+    return [entry(p, first_channel + k, subband_of_slot(slot, p), 90 * k - 150, 25000, mod,
+                  fine_freq=0x0040 * k, profile=k) for k, (slot, mod) in enumerate(zip(slots, mods))]
+
+
+# A commit under traffic that a reset cancels while it builds
+def reset_commit_phase(p):
+    items = late_slot_plan(p, 20)
+    change = [replace(items[0], enable=False), replace(items[1], gain=0x2000),
+              entry(p, 90, subband_of_slot(40, p), 0, 25000, MOD_QPSK)]
+    pfb = 600
+    return Phase(items, seed=0x8008, commits=[Commit(pfb, change)],
+                 reset_sample=(pfb + CANCEL_PFB_FRAMES) * p.TX_PFB_FRAME)
+
+
+# The 75 channels of bursts with m_req_tready low from RUN, reset once the
+# request FIFO holds 512 requests and 88 more wait for their channels' jobs
+def reset_full_phase(p):
+    items = bursts_phase(p).entries
+    return Phase(items, seed=0x800A, stall=1 << 20, reset_sample=80 * p.TX_PFB_FRAME)
+
+
 # -----------------------------------------------------------------------------
 # Transmitter run against the model
 # -----------------------------------------------------------------------------
@@ -299,6 +364,8 @@ class Run:
     holds: list
     changes: list
     final_plan: dict
+    overruns: int = 0
+    duplicates: list = field(default_factory=list)
 
 
 def first_frame(subband, p):
@@ -432,6 +499,60 @@ def drop_reason(channel, generation, sequence, pfb, jobs, p):
     return -1
 
 
+def completion_times(counts, work, pace, p):
+    """Clocks from each slot's tick to its block's last completed sample, for
+    the slots of one issue frame from an idle engine, with the walk waiting
+    for a spectrum as the load check has it."""
+    engine = inverse = 0
+    releases = [0] * tx_admission.LOAD.P
+    done = {}
+    for slot in sorted(counts):
+        t = slot * p.TX_SLOT_PFB_FRAMES * pace
+        walk = max(t + work["TR"], engine, releases[0])
+        engine = walk + counts[slot] * work["TJ"]
+        inverse = max(engine + work["TP"], inverse) + work["TI"]
+        releases = releases[1:] + [inverse]
+        done[slot] = inverse + work["TO"] - t
+    return done
+
+
+def late_blocks(phase, frames, p):
+    """(sub-band, frame) of every block that the bank's pace makes late.
+
+    Only plans whose slots all lie below the lead are predicted, so that each
+    issue frame's jobs run in the last bank slots of the frame before, from
+    an engine left idle by the frame before that.
+    """
+    counts = {}
+    for item in phase.entries:
+        counts[rev(item.subband, p)] = counts.get(rev(item.subband, p), 0) + 1
+    if not phase.fast:
+        return set()
+    assert not phase.commits and max(counts) < p.TX_LEAD, "no prediction for this plan"
+    first, last = phase.fast
+    deadline = p.TX_LEAD * p.TX_SLOT_PFB_FRAMES
+    dropped = set()
+    for frame in range(1, frames // p.TX_FRAME_PFB_FRAMES + 2):
+        start = tx_top.issue_pfb_frame(frame, 0, p) - BANK_AHEAD
+        end = tx_top.issue_pfb_frame(frame, max(counts), p) + deadline - BANK_AHEAD
+        if first + RELEASE_AFTER <= start and last >= end + RELEASE_AFTER:
+            pace = FAST_PACE
+        elif last + RELEASE_AFTER < start or first > end + RELEASE_AFTER:
+            pace = NOMINAL_PACE
+        else:
+            raise SystemExit(f"fast consumer from {first} to {last} covers part of frame {frame}")
+        slow = completion_times(counts, SLOW_WORK, pace, p)
+        quick = completion_times(counts, QUICK_WORK, pace, p)
+        for slot in counts:
+            limit = deadline * pace
+            if quick[slot] >= limit + LATE_MARGIN:
+                dropped.add((subband_of_slot(slot, p), frame))
+            elif slow[slot] > limit - READ_RESERVE - LATE_MARGIN:
+                raise SystemExit(f"slot {slot} of frame {frame} completes {quick[slot]} to "
+                                 f"{slow[slot]} clocks after its tick, too near {limit}")
+    return dropped
+
+
 def transmit(phase, pulse, profiles, prototype, scale, frames, p):
     """Output samples, requests, events and jobs of a run from CTRL.RUN.
 
@@ -446,7 +567,16 @@ def transmit(phase, pulse, profiles, prototype, scale, frames, p):
     for channel in channels:
         blocks[channel] = {q: Block.from_word(block_symbols(phase.seed, channel, q),
                                               (channel, q) in phase.eob) for q in range(HOST_BLOCKS)}
-    commits, changes, commit_events, final_plan = plan_commits(phase, p)
+    if phase.reset_sample >= 0:
+        # The reset cancels every commit of the phase before it applies
+        reset_pfb = phase.reset_sample // p.TX_PFB_FRAME
+        assert all(reset_pfb - CANCEL_PFB_FRAMES <= c.pfb < reset_pfb for c in phase.commits)
+        commits = [(c.pfb, 1, 0, 0, c.writes) for c in phase.commits]
+        changes, commit_events = [], []
+        final_plan = {item.channel: item for item in phase.entries if item.enable}
+    else:
+        commits, changes, commit_events, final_plan = plan_commits(phase, p)
+    dropped = late_blocks(phase, frames, p)
     stall = None
     if phase.stall >= 0:
         stall = (phase.stall + BANK_AHEAD, phase.stall + STALL_ANSWER)
@@ -454,7 +584,7 @@ def transmit(phase, pulse, profiles, prototype, scale, frames, p):
     def run(release, late):
         return tx_top.simulate(phase.entries, profiles, pulse, prototype, blocks,
                                frames + RUN_AHEAD + 2 * p.TX_LEAD, scale, delay=1, late=late,
-                               changes=changes,
+                               changes=changes, dropped=dropped,
                                release=release, stall=stall, p=p)
 
     # Held records are seen from a bank PFB frame with no job of the channel near
@@ -489,14 +619,31 @@ def transmit(phase, pulse, profiles, prototype, scale, frames, p):
             drops.append((pfb + BANK_AHEAD, channel, reason))
             events.append((pfb + BANK_AHEAD, event_word("record_drop", channel | reason << 12, 0)))
 
+    # Second copies of queued blocks, dropped as duplicates
+    duplicates = []
+    for (channel, sequence), pfb in sorted(phase.duplicates.items()):
+        generation = {(r.channel, r.sequence): r.generation for r in result.requests}[(channel, sequence)]
+        asked = [r.pfb_frame for r in result.requests if (r.channel, r.sequence) == (channel, sequence)]
+        assert asked[0] + STALL_ANSWER < pfb, f"block {sequence} of channel {channel} not yet answered"
+        near = [job.pfb_frame for job in result.jobs if job.channel == channel and
+                pfb + RELEASE_GUARD[0] <= job.pfb_frame <= pfb + RELEASE_GUARD[1]]
+        assert not near, f"a job of channel {channel} issues near the second copy at {pfb}"
+        reason = drop_reason(channel, generation, sequence, pfb + BANK_AHEAD, result.jobs, p)
+        reason = 3 if reason < 0 else reason
+        duplicates.append((channel, sequence, pfb))
+        drops.append((pfb + BANK_AHEAD, channel, reason))
+        events.append((pfb + BANK_AHEAD, event_word("record_drop", channel | reason << 12, 0)))
+
     # One clip event, when the flag first rises
     clipped = np.flatnonzero(result.clip[:frames * p.TX_PFB_FRAME])
     if len(clipped):
         events.append((int(clipped[0]) // p.TX_PFB_FRAME, event_word("clip", 0, 0)))
 
     underruns = sum(job.underruns for job in result.jobs if job.pfb_frame < frames)
+    overruns = sum(1 for subband, frame in dropped
+                   if tx_top.issue_pfb_frame(frame, rev(subband, p), p) < frames)
     return Run(samples, np.asarray(result.clip, dtype=bool), requests, events, result.jobs,
-               underruns, drops, commits, holds, changes, final_plan)
+               underruns, drops, commits, holds, changes, final_plan, overruns, duplicates)
 
 
 # -----------------------------------------------------------------------------
@@ -541,6 +688,10 @@ def write_test(test, folder, tables, p):
         config[f"commits_{number}"] = len(run.commits)
         config[f"holds_{number}"] = len(run.holds)
         config[f"underflow_{number}"] = int(phase.underflow)
+        config[f"overruns_{number}"] = run.overruns
+        fast = [pfb * p.TX_PFB_FRAME for pfb in phase.fast] or [-1, -1]
+        config[f"fast_first_{number}"], config[f"fast_last_{number}"] = fast
+        config[f"requests_waiting_{number}"] = requests_waiting(phase, run, p)
 
         # The event checks hold no clip event unless the phase clips on purpose
         if np.any(run.clips) and not phase.clip:
@@ -551,6 +702,7 @@ def write_test(test, folder, tables, p):
         busy = [job.pfb_frame for job in run.jobs]
         busy += [pfb for pfb, _, _, _, _ in run.commits]
         busy += [pfb for _, _, _, pfb in run.holds if pfb is not None]
+        busy += [pfb for _, _, pfb in run.duplicates]
         probe = probe_frame(busy, frames, p) if phase.reset_sample < 0 and phase.probe else -1
         config[f"probe_{number}"] = probe
 
@@ -572,6 +724,9 @@ def write_test(test, folder, tables, p):
         with open(folder / f"holds_{number}.txt", "w") as handle:
             for channel, _, sequence, pfb in run.holds:
                 handle.write(f"{channel} {sequence} {-1 if pfb is None else pfb * p.TX_PFB_FRAME}\n")
+        with open(folder / f"duplicates_{number}.txt", "w") as handle:
+            for channel, sequence, pfb in run.duplicates:
+                handle.write(f"{channel} {sequence} {pfb * p.TX_PFB_FRAME}\n")
         with open(folder / f"eob_{number}.txt", "w") as handle:
             for channel, sequence in sorted(phase.eob):
                 handle.write(f"{channel} {sequence}\n")
@@ -604,6 +759,16 @@ def write_test(test, folder, tables, p):
     with open(folder / "config.txt", "w") as handle:
         for key, value in config.items():
             handle.write(f"{key} {value}\n")
+
+
+def requests_waiting(phase, run, p):
+    """Requests that a stalled host leaves in the FIFO when the phase is reset."""
+    if phase.reset_sample < 0 or phase.stall < 0:
+        return 0
+    reset_pfb = phase.reset_sample // p.TX_PFB_FRAME
+    posted = [issue for issue, _, _, _ in run.requests if issue < reset_pfb]
+    assert all(issue < reset_pfb - 20 for issue in posted), "a job posts requests near the reset"
+    return len(posted)
 
 
 def signed16(value):
