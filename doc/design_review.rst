@@ -343,8 +343,10 @@ so.
      - ``dv/tx_place`` ``overlap_add``, ``run_restart`` and ``late_block``,
        ``dv/tx_pfb`` ``run_restart``, ``dv/tx_scheduler`` ``disable_enable``,
        and the top-level ``reset_mid`` test, bit-exact after a reset in
-       mid-traffic. The top-level disable, re-enable and forced-drop tests are
-       not written yet.
+       mid-traffic. At the top level ``tx_top`` ``commits`` disables and
+       re-enables a sub-band's only channel, and ``overrun`` forces a drop
+       with a consumer 15% faster than the bound and checks the next block
+       bit-exact with no tail.
    * - T4
      - 64-bit records left 4 bits of sequence, so a late host or a restart
        aliased old records into the new window.

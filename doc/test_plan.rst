@@ -219,6 +219,19 @@ Commit rejected while running        transmitter top-level testbench (``commits`
 Clipped output sample                transmitter top-level testbench (``clip``)
 Pull with the output FIFO empty      transmitter top-level testbench (``clip``)
 under traffic
+Transmit record of each modulation   transmitter top-level testbench (``mixed``)
+Record dropped as disabled, as an    transmitter top-level testbench
+old generation, outside the window   (``reset_mid``, ``commits``, ``bursts``,
+and as a duplicate                   ``overrun``)
+Underrun and burst-end events        transmitter top-level testbench (``bursts``)
+Sub-band overrun event, block late   transmitter top-level testbench
+for its first read                   (``overrun``), sub-band buffer checker
+Clip and underflow events            transmitter top-level testbench (``clip``)
+Request of a new generation after a  transmitter top-level testbench
+restart                              (``commits``)
+Transmit reset in mid-traffic, with  transmitter top-level testbench
+a commit pending and with the        (``reset_mid``, ``reset_commit``,
+request FIFO full                    ``reset_full``)
 ===================================  ===========================================
 
 6 Second-Review Cases
@@ -585,7 +598,11 @@ Testbench                Cases
                          modulation change, disable and enable of a sub-band's only
                          channel, and a load rejection. Clipping and underflow under
                          traffic. A large block in slot 0 with single channels in the
-                         next four slots, whose walks wait for a spectrum
+                         next four slots, whose walks wait for a spectrum. A consumer
+                         15% faster than the bound that forces a block drop, whose
+                         next block carries no tail, and a record sent twice. Resets in
+                         mid-traffic with a commit pending and with the request FIFO
+                         full
 ``dv/tx_top_load``       Throughput of 2,048 channels, the 6.25 kHz raster of 2,048
                          channels, spectral purity at 64 positions and accuracy from
                          -50 to -6 dBFS (Transmitter Design, section 5)
