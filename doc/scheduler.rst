@@ -22,18 +22,28 @@ The unit is built from the modules below, which share the package
 =================================  ================================================
 Module                             Contents
 =================================  ================================================
-``gdc_scheduler``                  Slot decision, plan state, commit, restart and
-                                   status marks, STATUS access, events
+``gdc_scheduler``                  Slot decision, RUN rise, STATUS access
 ``gdc_scheduler_shadow``           Shadow table, clearing walk, CHAN access
 ``gdc_scheduler_builder``          Plan builder and range check
 ``gdc_scheduler_admit``            Admission load check and the carried queue state
 ``gdc_scheduler_plans``            Two plan buffers (entries, job lists, indexes)
+``gdc_scheduler_commit``           Commit, build start, activation, old-plan release
+``gdc_scheduler_marks``            Restart and STATUS blank marks of every channel
+``gdc_scheduler_events``           Commit and overrun events
 ``gdc_scheduler_issue``            Forward queue, spectrum walks, in-flight marks,
                                    issue queue, credits
 ``gdc_scheduler_context``          One context memory with its load and store port
 ``gdc_scheduler_checker``          Bound assertions (simulation and formal only)
 ``gdc_scheduler_admit_checker``    Bound assertions of the load check
+``gdc_scheduler_commit_checker``   Bound assertions of the commit and activation
+``gdc_scheduler_marks_checker``    Bound assertions of the restart and blank marks
+``gdc_scheduler_events_checker``   Bound assertions of the event order
 =================================  ================================================
+
+The commit, mark and event modules are also used by the transmit scheduler.
+Their defaults are the receiver's. The receive scheduler with them was proved
+equal to the scheduler from before the split, at the formal size, by
+``make formal-scheduler-split``.
 
 2 Ports
 =======

@@ -17,21 +17,27 @@ table and commits them. A commit builds a plan into one of two plan buffers,
 and the plan becomes active at an issue-frame boundary, so that every changed
 channel switches at the same boundary and untouched channels run on.
 
-The shadow table, the plan builder and the plan buffers are the receiver's
-modules with parameters that select the transmit entry (``tx_chan_entry_t``),
-its word layout and its range checks. Their defaults keep the receiver as it
-is. The unit is built from the modules below.
+The shadow table, the plan builder, the plan buffers, the commit control,
+the restart and blank marks and the events are the receiver's modules, with
+parameters that select the transmit entry (``tx_chan_entry_t``), its word
+layout, its range checks, the recheck of a plan after a RUN rise and the
+transmit event codes. Their defaults keep the receiver as it is. The unit is
+built from the modules below.
 
 ==================================  ==============================================
 Module                              Contents
 ==================================  ==============================================
-``gdc_tx_scheduler``                Issue timeline, plan state, commit, restart
-                                    and status marks, events
+``gdc_tx_scheduler``                RUN grant, issue timeline
 ``gdc_scheduler_shadow``            Shadow table, clearing walk, CHAN access
                                     (``TX_LAYOUT`` set)
 ``gdc_scheduler_builder``           Plan builder and range check (``RATE_CHECK``
                                     set)
 ``gdc_scheduler_plans``             Two plan buffers (entries, job lists, indexes)
+``gdc_scheduler_commit``            Commit, build start, activation, old-plan
+                                    release (``RECHECK`` set)
+``gdc_scheduler_marks``             Restart and STATUS blank marks of every
+                                    channel, cleared by the end of a job
+``gdc_scheduler_events``            Commit events (transmit event codes)
 ``gdc_tx_scheduler_admit``          Admission load check and the carried queue
                                     state
 ``gdc_tx_scheduler_issue``          Slot queue, block walks, in-flight marks,
@@ -39,6 +45,9 @@ Module                              Contents
 ``gdc_tx_scheduler_status``         Status memory and STATUS access
 ``gdc_tx_scheduler_checker``        Bound assertions (simulation and formal only)
 ==================================  ==============================================
+
+The checkers of the shared commit, mark and event modules are bound into
+both schedulers.
 
 2 Ports
 =======

@@ -80,3 +80,25 @@ formal-deep: $(FORMAL_DEEP_TARGETS)
 	  > $(RESULTS)/formal-deep.txt
 	@cat $(RESULTS)/formal-deep.txt
 	@$(CHECK_RESULTS) $(RESULTS)/formal-deep.txt
+
+# =============================================================================
+# Receive scheduler before and after the shared parts
+# =============================================================================
+
+# Gold copy of the scheduler from the release, before the split
+SPLIT_REFERENCE ?= fc45cf3
+SPLIT_BUILD     := $(FORMAL_BUILD)/scheduler_split
+
+.PHONY: formal-scheduler-split
+
+formal-scheduler-split:
+	@mkdir -p $(SPLIT_BUILD) $(RESULTS)
+	@git show $(SPLIT_REFERENCE):rtl/scheduler/gdc_scheduler.sv > $(SPLIT_BUILD)/gdc_scheduler.sv
+	@sed 's|@REFERENCE@|$(SPLIT_BUILD)/gdc_scheduler.sv|' formal/scheduler_split.eqy > $(SPLIT_BUILD)/split.eqy
+	@verdict=pass; note=""; \
+	 $(FORMAL_RUN) scheduler-split -- eqy -f -j 1 -d $(SPLIT_BUILD)/run $(SPLIT_BUILD)/split.eqy \
+	   > $(SPLIT_BUILD).log 2>&1; code=$$?; \
+	 [ $$code = 0 ] || verdict=fail; \
+	 [ $$code = 124 ] && note=" stopped by its time-out of $(FORMAL_TIMEOUT) s of CPU time"; \
+	 echo "$$verdict formal scheduler-split$$note (see $(SPLIT_BUILD).log)" | tee $(RESULTS)/formal-split.txt
+	@$(CHECK_RESULTS) $(RESULTS)/formal-split.txt

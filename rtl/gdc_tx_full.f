@@ -26,6 +26,9 @@ rtl/condition/gdc_sincos.sv
 rtl/scheduler/gdc_scheduler_shadow.sv
 rtl/scheduler/gdc_scheduler_builder.sv
 rtl/scheduler/gdc_scheduler_plans.sv
+rtl/scheduler/gdc_scheduler_commit.sv
+rtl/scheduler/gdc_scheduler_marks.sv
+rtl/scheduler/gdc_scheduler_events.sv
 rtl/output/gdc_event_queue.sv
 rtl/tx/input/gdc_tx_input_arbiter.sv
 rtl/tx/input/gdc_tx_input_retire_buffer.sv

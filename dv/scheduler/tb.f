@@ -13,4 +13,8 @@ rtl/ram/gdc_ram_sp.sv
 rtl/scheduler/gdc_scheduler_checker.sv
 rtl/scheduler/gdc_scheduler_admit_checker.sv
 rtl/scheduler/gdc_scheduler_bind.sv
+rtl/scheduler/gdc_scheduler_commit_checker.sv
+rtl/scheduler/gdc_scheduler_marks_checker.sv
+rtl/scheduler/gdc_scheduler_events_checker.sv
+rtl/scheduler/gdc_scheduler_parts_bind.sv
 dv/scheduler/tb_scheduler.sv

@@ -19,6 +19,10 @@ rtl/spectrum/gdc_profile_port_bind.sv
 rtl/scheduler/gdc_scheduler_checker.sv
 rtl/scheduler/gdc_scheduler_admit_checker.sv
 rtl/scheduler/gdc_scheduler_bind.sv
+rtl/scheduler/gdc_scheduler_commit_checker.sv
+rtl/scheduler/gdc_scheduler_marks_checker.sv
+rtl/scheduler/gdc_scheduler_events_checker.sv
+rtl/scheduler/gdc_scheduler_parts_bind.sv
 rtl/condition/gdc_condition_checker.sv
 rtl/condition/gdc_condition_bind.sv
 rtl/symbol/gdc_symbol_checker.sv

@@ -26,6 +26,10 @@ rtl/ram/gdc_stream_fifo_checker.sv
 rtl/ram/gdc_stream_fifo_bind.sv
 rtl/tx/scheduler/gdc_tx_scheduler_checker.sv
 rtl/tx/scheduler/gdc_tx_scheduler_bind.sv
+rtl/scheduler/gdc_scheduler_commit_checker.sv
+rtl/scheduler/gdc_scheduler_marks_checker.sv
+rtl/scheduler/gdc_scheduler_events_checker.sv
+rtl/scheduler/gdc_scheduler_parts_bind.sv
 rtl/tx/regs/gdc_tx_regs_checker.sv
 rtl/tx/regs/gdc_tx_regs_bind.sv
 rtl/regs/gdc_reg_access_checker.sv

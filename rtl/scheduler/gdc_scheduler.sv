@@ -75,9 +75,6 @@ module gdc_scheduler
 
   logic                      active_valid;
   logic                      active_buffer;
-  logic                      old_valid;
-  logic                      built_valid;
-  logic                      build_requested;
   logic                      build_buffer;
   logic [FRAME_NUMBER_W-1:0] activation_frame;
   logic                      activation_immediate;
@@ -169,8 +166,6 @@ module gdc_scheduler
   logic                  walk_entry_buffer;
   logic [CHANNEL_W-1:0]  walk_entry_channel;
   chan_entry_t           walk_entry;
-
-  assign build_buffer = !active_buffer;
 
   gdc_scheduler_plans u_plans (
     .clk                (clk),
@@ -308,139 +303,72 @@ module gdc_scheduler
 
   logic activate;
   logic activate_at_boundary;
-  logic release_old;
+  logic activate_idle;
 
-  assign build_start          = build_requested && clear_done && !old_valid && !build_busy;
-  assign activate_at_boundary = slot.start && (slot.slot == '0);
   // An immediate activation waits out a forward decision still in flight, so
   // it never coincides with a forward job of the old plan when RUN falls
   // just after a slot start
-  assign activate             = built_valid && (activate_at_boundary || (!run && issue_idle && !start_seen));
-  assign release_old          = old_valid && !plan_busy[!active_buffer];
+  assign activate_at_boundary = slot.start && (slot.slot == '0);
+  assign activate_idle        = !run && issue_idle && !start_seen;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      commit_pending       <= 1'b0;
-      commit_applied       <= 1'b0;
-      commit_rejected      <= 1'b0;
-      reject_reason        <= REJECT_NONE;
-      reject_index         <= '0;
-      build_requested      <= 1'b0;
-      built_valid          <= 1'b0;
-      active_valid         <= 1'b0;
-      active_buffer        <= 1'b1;
-      old_valid            <= 1'b0;
-      activation_frame     <= '0;
-      activation_immediate <= 1'b0;
-      active_has_channels  <= '0;
-      active_enabled       <= '0;
-    end else begin
-      if (commit_request && !commit_pending) begin
-        commit_pending  <= 1'b1;
-        build_requested <= 1'b1;
-      end
-
-      if (build_start) begin
-        build_requested <= 1'b0;
-      end
-
-      if (build_done) begin
-        if (build_rejected) begin
-          commit_pending  <= 1'b0;
-          commit_applied  <= 1'b0;
-          commit_rejected <= 1'b1;
-          reject_reason   <= build_reason;
-          reject_index    <= CHANNEL_FIELD_W'(build_offending);
-        end else begin
-          built_valid <= 1'b1;
-        end
-      end
-
-      if (activate) begin
-        commit_pending       <= 1'b0;
-        commit_applied       <= 1'b1;
-        commit_rejected      <= 1'b0;
-        reject_reason        <= REJECT_NONE;
-        reject_index         <= '0;
-        built_valid          <= 1'b0;
-        active_valid         <= 1'b1;
-        active_buffer        <= build_buffer;
-        old_valid            <= active_valid && activate_at_boundary;
-        activation_frame     <= activate_at_boundary ? slot.frame : '0;
-        activation_immediate <= !activate_at_boundary;
-        active_has_channels  <= built_has_channels;
-        active_enabled       <= built_enabled;
-      end else if (release_old) begin
-        old_valid <= 1'b0;
-      end
-    end
-  end
+  gdc_scheduler_commit u_commit (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .running              (run),
+    .commit_request       (commit_request),
+    .commit_pending       (commit_pending),
+    .commit_applied       (commit_applied),
+    .commit_rejected      (commit_rejected),
+    .reject_reason        (reject_reason),
+    .reject_index         (reject_index),
+    .clear_done           (clear_done),
+    .build_busy           (build_busy),
+    .build_done           (build_done),
+    .build_rejected       (build_rejected),
+    .build_reason         (build_reason),
+    .build_offending      (build_offending),
+    .admit_start          (admit_start),
+    .built_has_channels   (built_has_channels),
+    .built_enabled        (built_enabled),
+    .build_start          (build_start),
+    .build_buffer         (build_buffer),
+    .boundary             (activate_at_boundary),
+    .boundary_frame       (slot.frame),
+    .immediate            (activate_idle),
+    .plan_busy            (plan_busy),
+    .activate             (activate),
+    .active_valid         (active_valid),
+    .active_buffer        (active_buffer),
+    .activation_frame     (activation_frame),
+    .activation_immediate (activation_immediate),
+    .active_has_channels  (active_has_channels),
+    .active_enabled       (active_enabled)
+  );
 
   // ===========================================================================
   // Restart and status marks
   // ===========================================================================
 
-  // Two restart marks per channel. restart_new belongs to the latest
-  // activation, so only a job of the active plan takes it, because a late job
-  // of the previous plan still runs the old entry. restart_old may be taken by
-  // any job.
-  logic [CHANNELS-1:0]  restart_old;
-  logic [CHANNELS-1:0]  restart_new;
   logic [CHANNELS-1:0]  status_blank;
-  logic [CHANNELS-1:0]  status_armed;
-  logic [CHANNELS-1:0]  status_wait_new;
   logic                 status_store;
   logic [CHANNEL_W-1:0] status_store_channel;
-  logic                 issue_active;
 
-  assign issue_active  = (issue_plan == active_buffer);
-  assign issue_restart = restart_old[issue_channel] || (restart_new[issue_channel] && issue_active);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      restart_old     <= '0;
-      restart_new     <= '0;
-      status_blank    <= '0;
-      status_armed    <= '0;
-      status_wait_new <= '0;
-    end else begin
-      for (int channel = 0; channel < CHANNELS; channel++) begin
-        logic this_issue;
-        logic old_next;
-        logic new_next;
-        logic stored;
-        this_issue = issue_load && (issue_channel == CHANNEL_W'(channel));
-        stored     = status_store && (status_store_channel == CHANNEL_W'(channel));
-        old_next   = restart_old[channel] && !this_issue;
-        new_next   = restart_new[channel] && !(this_issue && issue_active);
-
-        if (activate) begin
-          old_next = old_next || new_next;
-          new_next = changed[channel];
-        end
-        if (run_mark && active_enabled[channel]) begin
-          old_next = 1'b1;
-        end
-        restart_old[channel] <= old_next;
-        restart_new[channel] <= new_next;
-
-        // STATUS stays blank until a job under the new entry stores status
-        if (activate) begin
-          status_wait_new[channel] <= changed[channel];
-        end
-        if (activate && changed[channel]) begin
-          status_blank[channel] <= 1'b1;
-          status_armed[channel] <= 1'b0;
-        end else if (this_issue && status_blank[channel]
-                     && (issue_active || !status_wait_new[channel])) begin
-          status_armed[channel] <= 1'b1;
-        end else if (stored && status_armed[channel]) begin
-          status_blank[channel] <= 1'b0;
-          status_armed[channel] <= 1'b0;
-        end
-      end
-    end
-  end
+  gdc_scheduler_marks u_marks (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .activate             (activate),
+    .changed              (changed),
+    .restart_all          (run_mark),
+    .active_enabled       (active_enabled),
+    .active_buffer        (active_buffer),
+    .issue_load           (issue_load),
+    .issue_channel        (issue_channel),
+    .issue_plan           (issue_plan),
+    .issue_restart        (issue_restart),
+    .status_store         (status_store),
+    .status_store_channel (status_store_channel),
+    .status_blank         (status_blank)
+  );
 
   // ===========================================================================
   // Contexts
@@ -587,51 +515,20 @@ module gdc_scheduler
   // Events
   // ===========================================================================
 
-  logic                      applied_waiting;
-  logic                      rejected_waiting;
-  logic                      overrun_waiting;
-  logic [27:0]               rejected_info;
-  logic [27:0]               overrun_info;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      applied_waiting  <= 1'b0;
-      rejected_waiting <= 1'b0;
-      overrun_waiting  <= 1'b0;
-      rejected_info    <= '0;
-      overrun_info     <= '0;
-      events.valid     <= 1'b0;
-      events.entry     <= '0;
-    end else begin
-      events.valid <= 1'b0;
-
-      if (overrun_waiting) begin
-        events.valid    <= 1'b1;
-        events.entry    <= '{kind: EVENT_SUBBAND_OVERRUN, info: overrun_info};
-        overrun_waiting <= 1'b0;
-      end else if (rejected_waiting) begin
-        events.valid     <= 1'b1;
-        events.entry     <= '{kind: EVENT_COMMIT_REJECTED, info: rejected_info};
-        rejected_waiting <= 1'b0;
-      end else if (applied_waiting) begin
-        events.valid    <= 1'b1;
-        events.entry    <= '{kind: EVENT_COMMIT_APPLIED,
-                             info: 28'({activation_immediate, activation_frame})};
-        applied_waiting <= 1'b0;
-      end
-
-      if (overrun_valid) begin
-        overrun_waiting <= 1'b1;
-        overrun_info    <= 28'({overrun_frame, SUBBAND_FIELD_W'(overrun_subband)});
-      end
-      if (build_done && build_rejected) begin
-        rejected_waiting <= 1'b1;
-        rejected_info    <= 28'({CHANNEL_FIELD_W'(build_offending), build_reason});
-      end
-      if (activate) begin
-        applied_waiting <= 1'b1;
-      end
-    end
-  end
+  gdc_scheduler_events u_events (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .activate             (activate),
+    .activation_immediate (activation_immediate),
+    .activation_frame     (activation_frame),
+    .build_done           (build_done),
+    .build_rejected       (build_rejected),
+    .build_reason         (build_reason),
+    .build_offending      (build_offending),
+    .overrun_valid        (overrun_valid),
+    .overrun_subband      (overrun_subband),
+    .overrun_frame        (overrun_frame),
+    .events               (events)
+  );
 
 endmodule

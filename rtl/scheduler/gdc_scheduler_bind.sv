@@ -45,7 +45,7 @@ bind gdc_scheduler gdc_scheduler_checker #(
   .changed              (changed),
   .active_enabled       (active_enabled),
   .active_buffer        (active_buffer),
-  .old_valid            (old_valid),
+  .old_valid            (u_commit.old_valid),
   .activation_frame     (activation_frame),
   .build_buffer         (build_buffer),
   .build_start          (build_start),

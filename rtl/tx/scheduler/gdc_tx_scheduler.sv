@@ -84,9 +84,6 @@ module gdc_tx_scheduler
 
   logic                      active_valid;
   logic                      active_buffer;
-  logic                      old_valid;
-  logic                      built_valid;
-  logic                      build_requested;
   logic                      build_buffer;
   logic [FRAME_NUMBER_W-1:0] activation_frame;
   logic                      activation_immediate;
@@ -192,8 +189,6 @@ module gdc_tx_scheduler
   logic                  walk_entry_buffer;
   logic [CHANNEL_W-1:0]  walk_entry_channel;
   tx_chan_entry_t        walk_entry;
-
-  assign build_buffer = !active_buffer;
 
   gdc_scheduler_plans #(
     .ENTRY_T (tx_chan_entry_t)
@@ -360,87 +355,47 @@ module gdc_tx_scheduler
   // Commit and activation
   // ===========================================================================
 
-  logic release_old;
-  logic idle_checked;
-  logic recheck;
+  reject_reason_e commit_reason;
 
-  // A plan checked from idle is valid only on a stopped timeline, so a rise
-  // of running before its activation builds and checks it again
-  assign build_start          = build_requested && clear_done && !old_valid && !build_busy;
   assign activate_at_boundary = issue_start && running && (issue_slot == '0);
-  assign recheck              = built_valid && idle_checked && running;
-  assign activate             = built_valid && !recheck
-                             && (activate_at_boundary || (!running && issue_idle));
-  assign release_old          = old_valid && !plan_busy[!active_buffer];
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      commit_pending       <= 1'b0;
-      commit_applied       <= 1'b0;
-      commit_rejected      <= 1'b0;
-      reject_reason        <= '0;
-      reject_index         <= '0;
-      build_requested      <= 1'b0;
-      built_valid          <= 1'b0;
-      active_valid         <= 1'b0;
-      active_buffer        <= 1'b1;
-      old_valid            <= 1'b0;
-      activation_frame     <= '0;
-      activation_immediate <= 1'b0;
-      active_enabled       <= '0;
-      active_has_channels  <= '0;
-      idle_checked         <= 1'b0;
-    end else begin
-      if (commit_request && !commit_pending) begin
-        commit_pending  <= 1'b1;
-        build_requested <= 1'b1;
-      end
+  gdc_scheduler_commit #(
+    .RECHECK (1'b1)
+  ) u_commit (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .running              (running),
+    .commit_request       (commit_request),
+    .commit_pending       (commit_pending),
+    .commit_applied       (commit_applied),
+    .commit_rejected      (commit_rejected),
+    .reject_reason        (commit_reason),
+    .reject_index         (reject_index),
+    .clear_done           (clear_done),
+    .build_busy           (build_busy),
+    .build_done           (build_done),
+    .build_rejected       (build_rejected),
+    .build_reason         (build_reason),
+    .build_offending      (build_offending),
+    .admit_start          (admit_start),
+    .built_has_channels   (built_has_channels),
+    .built_enabled        (built_enabled),
+    .build_start          (build_start),
+    .build_buffer         (build_buffer),
+    .boundary             (activate_at_boundary),
+    .boundary_frame       (issue_frame),
+    .immediate            (!running && issue_idle),
+    .plan_busy            (plan_busy),
+    .activate             (activate),
+    .active_valid         (active_valid),
+    .active_buffer        (active_buffer),
+    .activation_frame     (activation_frame),
+    .activation_immediate (activation_immediate),
+    .active_has_channels  (active_has_channels),
+    .active_enabled       (active_enabled)
+  );
 
-      if (build_start) begin
-        build_requested <= 1'b0;
-      end
-
-      if (admit_start) begin
-        idle_checked <= !running;
-      end
-
-      if (recheck) begin
-        built_valid     <= 1'b0;
-        build_requested <= 1'b1;
-      end
-
-      if (build_done) begin
-        if (build_rejected) begin
-          commit_pending  <= 1'b0;
-          commit_applied  <= 1'b0;
-          commit_rejected <= 1'b1;
-          reject_reason   <= build_reason;
-          reject_index    <= CHANNEL_FIELD_W'(build_offending);
-        end else begin
-          built_valid <= 1'b1;
-        end
-      end
-
-      if (activate) begin
-        commit_pending       <= 1'b0;
-        commit_applied       <= 1'b1;
-        commit_rejected      <= 1'b0;
-        reject_reason        <= '0;
-        reject_index         <= '0;
-        built_valid          <= 1'b0;
-        active_valid         <= 1'b1;
-        active_buffer        <= build_buffer;
-        old_valid            <= active_valid && activate_at_boundary;
-        activation_frame     <= activate_at_boundary ? issue_frame : '0;
-        activation_immediate <= !activate_at_boundary;
-        active_enabled       <= built_enabled;
-        active_has_channels  <= built_has_channels;
-      end else if (release_old) begin
-        old_valid <= 1'b0;
-      end
-    end
-  end
-
+  assign reject_reason   = commit_reason;
   assign channel_enabled = active_enabled;
 
   // ===========================================================================
@@ -449,67 +404,26 @@ module gdc_tx_scheduler
 
   // changed holds only the channels that the commit restarts, so a gain,
   // frequency, offset, profile or sub-band change keeps the channel's burst
-  // and its STATUS
-
-  // restart_new belongs to the latest activation and is taken only by a job
-  // of the active plan, because a late walk of the old plan still issues the
-  // old entry. restart_old is taken by any job.
-  logic [CHANNELS-1:0] restart_old;
-  logic [CHANNELS-1:0] restart_new;
+  // and its STATUS. STATUS is blank until the first job of the new entry ends.
   logic [CHANNELS-1:0] status_blank;
-  logic [CHANNELS-1:0] status_armed;
-  logic [CHANNELS-1:0] status_wait_new;
   logic [CHANNELS-1:0] status_zero;
-  logic                issue_active;
 
-  assign issue_active  = (issue_plan == active_buffer);
-  assign issue_restart = restart_old[issue_channel] || (restart_new[issue_channel] && issue_active);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      restart_old     <= '0;
-      restart_new     <= '0;
-      status_blank    <= '0;
-      status_armed    <= '0;
-      status_wait_new <= '0;
-    end else begin
-      for (int channel = 0; channel < CHANNELS; channel++) begin
-        logic this_issue;
-        logic this_done;
-        logic old_next;
-        logic new_next;
-        this_issue = issue_load && (issue_channel == CHANNEL_W'(channel));
-        this_done  = done.valid && (done.channel == CHANNEL_W'(channel));
-        old_next   = restart_old[channel] && !this_issue;
-        new_next   = restart_new[channel] && !(this_issue && issue_active);
-
-        if (activate) begin
-          old_next = old_next || new_next;
-          new_next = changed[channel];
-        end
-        if (run_rise && active_enabled[channel]) begin
-          old_next = 1'b1;
-        end
-        restart_old[channel] <= old_next;
-        restart_new[channel] <= new_next;
-
-        // Blank from a change until the first job of the new entry ends
-        if (activate) begin
-          status_wait_new[channel] <= changed[channel];
-        end
-        if (activate && changed[channel]) begin
-          status_blank[channel] <= 1'b1;
-          status_armed[channel] <= 1'b0;
-        end else if (this_issue && status_blank[channel]
-                     && (issue_active || !status_wait_new[channel])) begin
-          status_armed[channel] <= 1'b1;
-        end else if (this_done && status_armed[channel]) begin
-          status_blank[channel] <= 1'b0;
-          status_armed[channel] <= 1'b0;
-        end
-      end
-    end
-  end
+  gdc_scheduler_marks u_marks (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .activate             (activate),
+    .changed              (changed),
+    .restart_all          (run_rise),
+    .active_enabled       (active_enabled),
+    .active_buffer        (active_buffer),
+    .issue_load           (issue_load),
+    .issue_channel        (issue_channel),
+    .issue_plan           (issue_plan),
+    .issue_restart        (issue_restart),
+    .status_store         (done.valid),
+    .status_store_channel (done.channel),
+    .status_blank         (status_blank)
+  );
 
   assign status_zero = status_blank | ~active_enabled;
 
@@ -529,39 +443,24 @@ module gdc_tx_scheduler
   // Events
   // ===========================================================================
 
-  logic        applied_waiting;
-  logic        rejected_waiting;
-  logic [27:0] rejected_info;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      applied_waiting  <= 1'b0;
-      rejected_waiting <= 1'b0;
-      rejected_info    <= '0;
-      events.valid     <= 1'b0;
-      events.entry     <= '0;
-    end else begin
-      events.valid <= 1'b0;
-
-      if (rejected_waiting) begin
-        events.valid     <= 1'b1;
-        events.entry     <= '{kind: event_type_e'(TX_EVENT_COMMIT_REJECTED), info: rejected_info};
-        rejected_waiting <= 1'b0;
-      end else if (applied_waiting) begin
-        events.valid    <= 1'b1;
-        events.entry    <= '{kind: event_type_e'(TX_EVENT_COMMIT_APPLIED),
-                             info: 28'({activation_immediate, activation_frame})};
-        applied_waiting <= 1'b0;
-      end
-
-      if (build_done && build_rejected) begin
-        rejected_waiting <= 1'b1;
-        rejected_info    <= 28'({CHANNEL_FIELD_W'(build_offending), build_reason});
-      end
-      if (activate) begin
-        applied_waiting <= 1'b1;
-      end
-    end
-  end
+  gdc_scheduler_events #(
+    .APPLIED_KIND  (event_type_e'(TX_EVENT_COMMIT_APPLIED)),
+    .REJECTED_KIND (event_type_e'(TX_EVENT_COMMIT_REJECTED)),
+    .OVERRUN_KIND  (event_type_e'(TX_EVENT_SUBBAND_OVERRUN))
+  ) u_events (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .activate             (activate),
+    .activation_immediate (activation_immediate),
+    .activation_frame     (activation_frame),
+    .build_done           (build_done),
+    .build_rejected       (build_rejected),
+    .build_reason         (build_reason),
+    .build_offending      (build_offending),
+    .overrun_valid        (1'b0),
+    .overrun_subband      ('0),
+    .overrun_frame        ('0),
+    .events               (events)
+  );
 
 endmodule

@@ -25,7 +25,7 @@ bind gdc_tx_scheduler gdc_tx_scheduler_checker u_checker (
   .changed          (changed),
   .active_enabled   (active_enabled),
   .active_buffer    (active_buffer),
-  .old_valid        (old_valid),
+  .old_valid        (u_commit.old_valid),
   .activation_frame (activation_frame),
   .build_busy       (build_busy),
   .build_buffer     (build_buffer),
