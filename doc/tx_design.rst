@@ -263,3 +263,73 @@ The purity figure depends on the channel level, because the rounding of the
 1,024-point and 256-point transforms leaves a fixed spur at each sub-band
 centre. The tests measure it at unity gain and scale, about -25 dBFS for one
 25 kbaud channel.
+
+6 Logic Shared with the Receiver
+================================
+
+Where a transmit unit repeats the logic of a receive unit, both tops
+instantiate one parameterized module, whose defaults are the receiver's. Each
+shared module has its own checker, bound into both tops. The table gives the
+shared modules.
+
+==========================  ====================================================
+Module                      Logic
+==========================  ====================================================
+``gdc_reg_access``          APB state machine and indirect access of both
+                            register files
+``gdc_pfb_coef``            Prototype memory and its access port of both banks
+``gdc_run_control``         Run sequence of both banks
+``gdc_stream_fifo``         Request FIFO and output FIFO of the transmitter
+``gdc_profile_port``        Profile memory and its access port of the bin
+                            selector and the placement unit
+``gdc_scheduler_shadow``    Shadow table and CHAN access
+``gdc_scheduler_builder``   Plan builder and range check
+``gdc_scheduler_plans``     Plan buffers
+``gdc_scheduler_commit``    Commit, build start, activation and old-plan release
+``gdc_scheduler_marks``     Restart and STATUS blank marks
+``gdc_scheduler_events``    Commit and overrun events
+==========================  ====================================================
+
+The pairs in the next table look alike but do different work, so each keeps
+its own module.
+
+=====================================  ==========================================
+Pair                                   Difference
+=====================================  ==========================================
+``gdc_scheduler_issue``,               The receiver walks a spectrum that is
+``gdc_tx_scheduler_issue``             already complete with one list read per
+                                       clock through an issue queue paced by
+                                       engine credits, while the transmitter
+                                       claims a pool spectrum first, reads one
+                                       channel at a time, abandons the walk when
+                                       RUN falls and closes each block with an
+                                       inverse job.
+``gdc_scheduler_admit``,               The receiver's step tests one pool claim
+``gdc_tx_scheduler_admit``             and one engine in two clocks, while the
+                                       transmitter's step takes eight clocks to
+                                       run the channel engine, the placement,
+                                       the inverse engine and the pool against a
+                                       deadline. The lap carry at the end is the
+                                       same text in both, but it is applied at
+                                       once in the receiver and only when the
+                                       plan is applied in the transmitter.
+``gdc_record_fifo``,                   The record FIFO packs two records into
+``gdc_stream_fifo``                    each word of a single-port RAM, passes
+                                       records around the RAM while it is
+                                       empty, flushes a lone half pair and
+                                       drops records when full, while the
+                                       stream FIFO writes one word per clock
+                                       into a two-port RAM and cannot drop.
+``gdc_spectrum_select``,               The receiver fills each pool buffer once
+``gdc_tx_place``                       from the transform and reads windows from
+                                       it, claiming the buffer at its first bin,
+                                       while the transmitter adds every bin into
+                                       even and odd banks by read-modify-write
+                                       with forwarding, shares the banks with
+                                       the inverse reader and leaves the claim
+                                       to the scheduler.
+=====================================  ==========================================
+
+The receive scheduler with the commit, mark and event modules was proved
+equal to the scheduler from before they were split out, at the formal size, by
+``make formal-scheduler-split``.
