@@ -101,7 +101,7 @@ function.
 ==========================================  ===============================================
 Code                                        Stimulus that reaches it
 ==========================================  ===============================================
-``gdc_scheduler.sv:549-553``                A write to the status window, or a read past
+``gdc_scheduler.sv:477-481``                A write to the status window, or a read past
                                             its last channel, both answered with an error
 ``gdc_agc.sv:300-303``                      A gain update that would pass either gain limit
 ``gdc_agc.sv:53-56``, ``66-67``             AGC output saturation, and a preshift amount

@@ -248,28 +248,28 @@ were drawn across the receive units and fifteen across the transmit units,
 in each draw about half in control logic. They are deliberate test bugs and
 never enter the product. A row names its line, and a line that has moved is
 found by its text in the same file. A row whose text is gone fails as line
-gone. M04 and M37 left the table when their lines moved into shared modules,
-and M52 and M53 were drawn in their units in their place. For the receive rows the table gives the outcome of ``make mutants``
+gone. M04, M15, M36 and M37 left the table when their lines moved into
+shared modules, and M52, M53, M54 and M55 were drawn in their units in their
+place. For the receive rows the table gives the outcome of ``make mutants``
 run from a clean build folder after the two-state tests of the six units
-that carry mutants (fft, output, pfb, regs, scheduler and symbol).
+that carry mutants (fft, output, pfb, regs, scheduler and symbol). M02, M54
+and M55 were run again with ``run.py --only`` after the scheduler's tests had
+passed on the product with the shared modules.
 
 =====================================  =======================================
 Outcome                                Mutants
 =====================================  =======================================
 Killed by their test                   M01, M03, M06, M08, M09, M11, M12, M18,
                                        M19, M21, M25, M26, M29, M30, M31, M32,
-                                       M33, M34, M36, M52
+                                       M33, M34, M52, M54, M55
 Proved equivalent by eqy               M02, M07, M16, M20, M22, M23, M27
 Proved equivalent by SymbiYosys        M13
-Waived with a reason                   M10, M15
+Waived with a reason                   M10
 =====================================  =======================================
 
 M06 is killed by ``a_gain_update_from_visit`` of the symbol-engine checker,
 which requires every AGC gain update to follow a sample visit eight clocks
-earlier. M15 survives the activation clock check of the scheduler
-testbench, and its events match those of the product in every scheduler
-test, because its extra clock of the old-plan mark ends before a new build
-can be requested. It stays waived. M13 is proved equivalent by an unbounded
+earlier. M13 is proved equivalent by an unbounded
 proof that every held fold sum fits 33 signed bits.
 
 Every mutant listed as equivalent has its proof run again by ``make

@@ -174,8 +174,7 @@ not fail CI.
   specified value only in the top-level tests. The scheduler testbenches use
   a bound of 16 frames because their engine model holds credits longer, and
   no formal run checks it.
-- Mutants M10 (an elaboration-time width check) and M15 (no port changes,
-  argued and simulated, not proved) are waived with their reasons
+- Mutant M10 (an elaboration-time width check) is waived with its reason
   (`make mutants`).
 - Branch coverage of the carrier loop is 81.0% (34 of 42 arms), because its
   saturation arms are reached by no test, and the three package files get no
