@@ -39,6 +39,37 @@ module gdc_scheduler_marks
   assign issue_active  = (issue_plan == active_buffer);
   assign issue_restart = restart_old[issue_channel] || (restart_new[issue_channel] && issue_active);
 
+  // One-hot decodes of the issued channel and the channel whose status is stored
+  logic [CHANNELS-1:0] issue_select;
+  logic [CHANNELS-1:0] store_select;
+  logic [CHANNELS-1:0] change_select;
+  logic [CHANNELS-1:0] old_next;
+  logic [CHANNELS-1:0] new_next;
+  logic [CHANNELS-1:0] status_arm;
+  logic [CHANNELS-1:0] status_clear;
+
+  assign issue_select  = CHANNELS'(issue_load) << issue_channel;
+  assign store_select  = CHANNELS'(status_store) << status_store_channel;
+  assign change_select = activate ? changed : '0;
+
+  always_comb begin
+    old_next = restart_old & ~issue_select;
+    new_next = restart_new & ~(issue_active ? issue_select : '0);
+    if (activate) begin
+      old_next = old_next | new_next;
+      new_next = changed;
+    end
+    if (restart_all) begin
+      old_next = old_next | active_enabled;
+    end
+  end
+
+  // STATUS stays blank from a change until a job under the new entry stores
+  // status. A change wins over an issue, and an issue over a store.
+  assign status_arm   = issue_select & status_blank & ~change_select
+                        & (issue_active ? '1 : ~status_wait_new);
+  assign status_clear = store_select & status_armed & ~change_select & ~status_arm;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       restart_old     <= '0;
@@ -47,40 +78,12 @@ module gdc_scheduler_marks
       status_armed    <= '0;
       status_wait_new <= '0;
     end else begin
-      for (int channel = 0; channel < CHANNELS; channel++) begin
-        logic this_issue;
-        logic old_next;
-        logic new_next;
-        logic stored;
-        this_issue = issue_load && (issue_channel == CHANNEL_W'(channel));
-        stored     = status_store && (status_store_channel == CHANNEL_W'(channel));
-        old_next   = restart_old[channel] && !this_issue;
-        new_next   = restart_new[channel] && !(this_issue && issue_active);
-
-        if (activate) begin
-          old_next = old_next || new_next;
-          new_next = changed[channel];
-        end
-        if (restart_all && active_enabled[channel]) begin
-          old_next = 1'b1;
-        end
-        restart_old[channel] <= old_next;
-        restart_new[channel] <= new_next;
-
-        // Blank from a change until a job under the new entry stores status
-        if (activate) begin
-          status_wait_new[channel] <= changed[channel];
-        end
-        if (activate && changed[channel]) begin
-          status_blank[channel] <= 1'b1;
-          status_armed[channel] <= 1'b0;
-        end else if (this_issue && status_blank[channel]
-                     && (issue_active || !status_wait_new[channel])) begin
-          status_armed[channel] <= 1'b1;
-        end else if (stored && status_armed[channel]) begin
-          status_blank[channel] <= 1'b0;
-          status_armed[channel] <= 1'b0;
-        end
+      restart_old  <= old_next;
+      restart_new  <= new_next;
+      status_blank <= (status_blank | change_select) & ~status_clear;
+      status_armed <= (status_armed | status_arm) & ~change_select & ~status_clear;
+      if (activate) begin
+        status_wait_new <= changed;
       end
     end
   end
