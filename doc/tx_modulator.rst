@@ -145,25 +145,32 @@ Stage    Work
 =======  ==================================================================
 0        Slot of each lane's symbol, code lookup, pulse read (first clock)
 1 - 3    Pulse table read
-4        Pulse entries of the lane's term, difference
-5        Interpolation product
+4        Pulse entries of the lane's term, difference, fraction copy
+5        Interpolation, as two partial products
 6        Pulse term ``p[j]``, constellation point ``a``
 7        Complex-by-real products, each as two partial products
 8        Partial-product pair sums, carrier phase into ``gdc_sincos``
 9        Four-lane sum
 10       First-clock sum kept, sample sum in the second clock
-11       Shaper requantization to ``TX_MOD_W``
-12       Gain product
-13       Gain requantization
-14       Mix products with sine and cosine
-15       Mix sums
-16       Mix requantization
-17       Block buffer write
+11       Shaper requantization to ``TX_MOD_W``, gain copies
+12       Gain products, as two partial products
+13       Gain product sum
+14       Gain requantization, sine and cosine copies
+15       Mix products with sine and cosine, each as two partial products
+16       Mix sums
+17       Mix requantization
+18       Block buffer write
 =======  ==================================================================
 
-``gdc_sincos`` takes the phase at stage 8 and its outputs meet the sample at
+Each product operand that feeds more than one product is held in one
+register for each product that reads it. These copies carry the ``keep``
+attribute, because synthesis would otherwise merge them and the merged
+register misses the clock on its fan-out.
+
+``gdc_sincos`` takes the phase at stage 8 and its outputs are copied at
 stage 14, ``SINCOS_LATENCY`` clocks later. Sample ``m`` is written into the
-block buffer at job clock ``2m + 18``.
+block buffer at job clock ``2m + 19``, which still leaves the read of
+sample 63 three clocks after its write.
 
 4.2 Block Output
 ----------------

@@ -44,7 +44,9 @@ module gdc_tx_mod_shaper
 
   // Product and sum widths
   localparam int DIFF_W        = TX_PULSE_W + 1;
-  localparam int INTERP_W      = DIFF_W + FRACTION_W + 1;
+  localparam int FRACTION_HALF = FRACTION_W / 2;
+  localparam int INTERP_PART_W = DIFF_W + FRACTION_W - FRACTION_HALF + 1;
+  localparam int TERM_SUM_W    = FRACTION_W + TX_PULSE_W;
   localparam int TERM_W        = TX_POINT_W + TX_PULSE_W;
   localparam int SPLIT_W       = TX_POINT_W / 2;
   localparam int HIGH_W        = TERM_W - SPLIT_W;
@@ -53,11 +55,15 @@ module gdc_tx_mod_shaper
   localparam int QUAD_W        = TERM_W + 2;
   localparam int SUM_W         = TERM_W + 3;
   localparam int GAINED_W      = TX_MOD_W + TX_GAIN_W + 1;
+  localparam int GAIN_HALF     = TX_GAIN_W / 2;
+  localparam int GAIN_PART_W   = TX_MOD_W + TX_GAIN_W - GAIN_HALF + 1;
   localparam int MIXED_W       = TX_MOD_W + SINCOS_W;
   localparam int MIX_SUM_W     = MIXED_W + 1;
+  localparam int SINCOS_HALF   = SINCOS_W / 2;
+  localparam int MIX_PART_W    = TX_MOD_W + SINCOS_W - SINCOS_HALF + 1;
 
   // Clock within the job at which the block read starts. Sample m is written
-  // into the block buffer at clock 2m + 18 and read at clock READ_START + 33 + m,
+  // into the block buffer at clock 2m + 19 and read at clock READ_START + 33 + m,
   // after its write for every m and before the next job overwrites it.
   localparam int READ_START    = 52;
   localparam int LATENCY       = RAM_READ_LATENCY;
@@ -171,7 +177,7 @@ module gdc_tx_mod_shaper
     logic [TX_GAIN_W-1:0]   gain;
   } group_t;
 
-  localparam int GROUP_STAGES = 17;
+  localparam int GROUP_STAGES = 18;
 
   group_t                 group [1:GROUP_STAGES];
   group_t                 group_in;
@@ -226,10 +232,11 @@ module gdc_tx_mod_shaper
     end
   end
 
-  logic signed [DIFF_W-1:0]     lane_diff   [LANES];
-  logic signed [TX_PULSE_W-1:0] lane_low_5  [LANES];
-  logic signed [INTERP_W-1:0]   lane_interp [LANES];
-  logic signed [TX_PULSE_W-1:0] lane_low_6  [LANES];
+  logic signed [DIFF_W-1:0]        lane_diff        [LANES];
+  logic signed [TX_PULSE_W-1:0]    lane_low_5       [LANES];
+  logic signed [INTERP_PART_W-1:0] lane_interp_high [LANES];
+  logic signed [INTERP_PART_W-1:0] lane_interp_low  [LANES];
+  logic signed [TX_PULSE_W-1:0]    lane_low_6       [LANES];
   logic signed [TX_PULSE_W-1:0] lane_term   [LANES];
   logic signed [TX_POINT_W-1:0] lane_re     [LANES];
   logic signed [TX_POINT_W-1:0] lane_im     [LANES];
@@ -245,15 +252,26 @@ module gdc_tx_mod_shaper
     logic signed [TX_POINT_W-1:0] point_re;
     logic signed [TX_POINT_W-1:0] point_im;
 
+    // Each lane reads its own copy of the fraction. The copies must stay
+    // apart in synthesis, since one register for all four lanes missed the
+    // clock on its fan-out.
+    (* keep *) logic [FRACTION_W-1:0] interp;
+
     assign low  = group[4].half ? hold_low[lane + LANES]  : hold_low[lane];
     assign high = group[4].half ? hold_high[lane + LANES] : hold_high[lane];
 
-    // Interpolation
+    // Interpolation, with the fraction split in two halves. The full product
+    // missed the clock in synthesis, so the partial products are registered
+    // and joined in the pulse term sum.
     always_ff @(posedge clk) begin
-      lane_diff[lane]   <= DIFF_W'(high) - DIFF_W'(low);
-      lane_low_5[lane]  <= low;
-      lane_interp[lane] <= INTERP_W'(lane_diff[lane]) * $signed({1'b0, group[5].interp});
-      lane_low_6[lane]  <= lane_low_5[lane];
+      interp                 <= group[4].interp;
+      lane_diff[lane]        <= DIFF_W'(high) - DIFF_W'(low);
+      lane_low_5[lane]       <= low;
+      lane_interp_high[lane] <= INTERP_PART_W'(lane_diff[lane])
+                                * $signed({1'b0, interp[FRACTION_W-1:FRACTION_HALF]});
+      lane_interp_low[lane]  <= INTERP_PART_W'(lane_diff[lane])
+                                * $signed({1'b0, interp[FRACTION_HALF-1:0]});
+      lane_low_6[lane]       <= lane_low_5[lane];
     end
 
     // Constellation point
@@ -272,9 +290,13 @@ module gdc_tx_mod_shaper
       endcase
     end
 
+    // The pulse entry enters the sum at the weight of the fraction, so the
+    // rounded term is the upper TX_PULSE_W bits of a single sum
     always_ff @(posedge clk) begin
-      lane_term[lane] <= lane_low_6[lane]
-                         + TX_PULSE_W'((lane_interp[lane] + INTERP_W'(1 << (FRACTION_W - 1))) >>> FRACTION_W);
+      lane_term[lane] <= TX_PULSE_W'(((TERM_SUM_W'(lane_interp_high[lane]) <<< FRACTION_HALF)
+                                      + TERM_SUM_W'(lane_interp_low[lane])
+                                      + TERM_SUM_W'(1 << (FRACTION_W - 1))
+                                      + (TERM_SUM_W'(lane_low_6[lane]) <<< FRACTION_W)) >>> FRACTION_W);
       lane_re[lane]   <= group[6].live[lane] ? point_re : '0;
       lane_im[lane]   <= group[6].live[lane] ? point_im : '0;
     end
@@ -324,41 +346,94 @@ module gdc_tx_mod_shaper
   // Shaper output, gain and mix
   // ===========================================================================
 
-  logic signed [TX_MOD_W-1:0]  shaped_re;
-  logic signed [TX_MOD_W-1:0]  shaped_im;
-  logic signed [GAINED_W-1:0]  gained_re;
-  logic signed [GAINED_W-1:0]  gained_im;
-  logic signed [TX_MOD_W-1:0]  level_re;
-  logic signed [TX_MOD_W-1:0]  level_im;
-  logic signed [SINCOS_W-1:0]  sine;
-  logic signed [SINCOS_W-1:0]  cosine;
-  logic signed [MIXED_W-1:0]   re_cos;
-  logic signed [MIXED_W-1:0]   im_sin;
-  logic signed [MIXED_W-1:0]   im_cos;
-  logic signed [MIXED_W-1:0]   re_sin;
-  logic signed [MIX_SUM_W-1:0] mixed_re;
-  logic signed [MIX_SUM_W-1:0] mixed_im;
-  logic signed [TX_MOD_W-1:0]  sample_re;
-  logic signed [TX_MOD_W-1:0]  sample_im;
+  logic signed [TX_MOD_W-1:0]    shaped_re;
+  logic signed [TX_MOD_W-1:0]    shaped_im;
+  logic signed [GAIN_PART_W-1:0] gain_high_re;
+  logic signed [GAIN_PART_W-1:0] gain_high_im;
+  logic signed [GAIN_PART_W-1:0] gain_low_re;
+  logic signed [GAIN_PART_W-1:0] gain_low_im;
+  logic signed [GAINED_W-1:0]    gained_re;
+  logic signed [GAINED_W-1:0]    gained_im;
+  logic signed [SINCOS_W-1:0]    sine;
+  logic signed [SINCOS_W-1:0]    cosine;
+  logic signed [MIX_PART_W-1:0]  re_cos_high;
+  logic signed [MIX_PART_W-1:0]  re_cos_low;
+  logic signed [MIX_PART_W-1:0]  im_sin_high;
+  logic signed [MIX_PART_W-1:0]  im_sin_low;
+  logic signed [MIX_PART_W-1:0]  im_cos_high;
+  logic signed [MIX_PART_W-1:0]  im_cos_low;
+  logic signed [MIX_PART_W-1:0]  re_sin_high;
+  logic signed [MIX_PART_W-1:0]  re_sin_low;
+  logic signed [MIX_SUM_W-1:0]   mixed_re;
+  logic signed [MIX_SUM_W-1:0]   mixed_im;
+  logic signed [TX_MOD_W-1:0]    sample_re;
+  logic signed [TX_MOD_W-1:0]    sample_im;
 
-  always_ff @(posedge clk) begin
-    shaped_re <= requantize(RQ_W'(sum_re), TX_SHAPE_SHIFT);
-    shaped_im <= requantize(RQ_W'(sum_im), TX_SHAPE_SHIFT);
-    gained_re <= GAINED_W'(shaped_re) * $signed({1'b0, group[12].gain});
-    gained_im <= GAINED_W'(shaped_im) * $signed({1'b0, group[12].gain});
-    level_re  <= requantize(RQ_W'(gained_re), TX_GAIN_SHIFT);
-    level_im  <= requantize(RQ_W'(gained_im), TX_GAIN_SHIFT);
-    re_cos    <= MIXED_W'(level_re) * MIXED_W'(cosine);
-    im_sin    <= MIXED_W'(level_im) * MIXED_W'(sine);
-    im_cos    <= MIXED_W'(level_im) * MIXED_W'(cosine);
-    re_sin    <= MIXED_W'(level_re) * MIXED_W'(sine);
-    mixed_re  <= MIX_SUM_W'(re_cos) - MIX_SUM_W'(im_sin);
-    mixed_im  <= MIX_SUM_W'(im_cos) + MIX_SUM_W'(re_sin);
-    sample_re <= requantize(RQ_W'(mixed_re), TX_MIX_SHIFT);
-    sample_im <= requantize(RQ_W'(mixed_im), TX_MIX_SHIFT);
+  // Product operands, one copy for each product that reads them. The gain
+  // copies are indexed by the part they scale, the level copies by the carrier
+  // term (0 for cosine) and the carrier copies by the level part (0 for real).
+  // The copies must stay apart in synthesis, because a shared register missed
+  // the clock on its fan-out.
+  (* keep *) logic [TX_GAIN_W-1:0]       gain_copy   [2];
+  (* keep *) logic signed [TX_MOD_W-1:0] level_re    [2];
+  (* keep *) logic signed [TX_MOD_W-1:0] level_im    [2];
+  (* keep *) logic signed [SINCOS_W-1:0] cosine_copy [2];
+  (* keep *) logic signed [SINCOS_W-1:0] sine_copy   [2];
+
+  // Operand halves, the lower ones unsigned
+  logic signed [GAIN_HALF:0]              gain_high   [2];
+  logic signed [GAIN_HALF:0]              gain_low    [2];
+  logic signed [SINCOS_W-SINCOS_HALF-1:0] cosine_high [2];
+  logic signed [SINCOS_HALF:0]            cosine_low  [2];
+  logic signed [SINCOS_W-SINCOS_HALF-1:0] sine_high   [2];
+  logic signed [SINCOS_HALF:0]            sine_low    [2];
+
+  for (genvar part = 0; part < 2; part++) begin : g_half
+    assign gain_high[part]   = $signed({1'b0, gain_copy[part][TX_GAIN_W-1:GAIN_HALF]});
+    assign gain_low[part]    = $signed({1'b0, gain_copy[part][GAIN_HALF-1:0]});
+    assign cosine_high[part] = cosine_copy[part][SINCOS_W-1:SINCOS_HALF];
+    assign cosine_low[part]  = $signed({1'b0, cosine_copy[part][SINCOS_HALF-1:0]});
+    assign sine_high[part]   = sine_copy[part][SINCOS_W-1:SINCOS_HALF];
+    assign sine_low[part]    = $signed({1'b0, sine_copy[part][SINCOS_HALF-1:0]});
   end
 
-  // The phase enters in stage 8, so sine and cosine meet the level in stage 14
+  // The gain and mix products missed the clock in synthesis whole, so each is
+  // registered as two partial products. The gain halves are joined in a stage
+  // of their own and the mix halves in the mix sums.
+  always_ff @(posedge clk) begin
+    shaped_re    <= requantize(RQ_W'(sum_re), TX_SHAPE_SHIFT);
+    shaped_im    <= requantize(RQ_W'(sum_im), TX_SHAPE_SHIFT);
+    gain_copy    <= '{default: group[11].gain};
+
+    gain_high_re <= GAIN_PART_W'(shaped_re) * GAIN_PART_W'(gain_high[0]);
+    gain_high_im <= GAIN_PART_W'(shaped_im) * GAIN_PART_W'(gain_high[1]);
+    gain_low_re  <= GAIN_PART_W'(shaped_re) * GAIN_PART_W'(gain_low[0]);
+    gain_low_im  <= GAIN_PART_W'(shaped_im) * GAIN_PART_W'(gain_low[1]);
+    gained_re    <= (GAINED_W'(gain_high_re) <<< GAIN_HALF) + GAINED_W'(gain_low_re);
+    gained_im    <= (GAINED_W'(gain_high_im) <<< GAIN_HALF) + GAINED_W'(gain_low_im);
+    level_re     <= '{default: requantize(RQ_W'(gained_re), TX_GAIN_SHIFT)};
+    level_im     <= '{default: requantize(RQ_W'(gained_im), TX_GAIN_SHIFT)};
+    cosine_copy  <= '{default: cosine};
+    sine_copy    <= '{default: sine};
+
+    re_cos_high  <= MIX_PART_W'(level_re[0]) * MIX_PART_W'(cosine_high[0]);
+    re_cos_low   <= MIX_PART_W'(level_re[0]) * MIX_PART_W'(cosine_low[0]);
+    im_cos_high  <= MIX_PART_W'(level_im[0]) * MIX_PART_W'(cosine_high[1]);
+    im_cos_low   <= MIX_PART_W'(level_im[0]) * MIX_PART_W'(cosine_low[1]);
+    im_sin_high  <= MIX_PART_W'(level_im[1]) * MIX_PART_W'(sine_high[1]);
+    im_sin_low   <= MIX_PART_W'(level_im[1]) * MIX_PART_W'(sine_low[1]);
+    re_sin_high  <= MIX_PART_W'(level_re[1]) * MIX_PART_W'(sine_high[0]);
+    re_sin_low   <= MIX_PART_W'(level_re[1]) * MIX_PART_W'(sine_low[0]);
+    mixed_re     <= ((MIX_SUM_W'(re_cos_high) - MIX_SUM_W'(im_sin_high)) <<< SINCOS_HALF)
+                    + MIX_SUM_W'(re_cos_low) - MIX_SUM_W'(im_sin_low);
+    mixed_im     <= ((MIX_SUM_W'(im_cos_high) + MIX_SUM_W'(re_sin_high)) <<< SINCOS_HALF)
+                    + MIX_SUM_W'(im_cos_low) + MIX_SUM_W'(re_sin_low);
+    sample_re    <= requantize(RQ_W'(mixed_re), TX_MIX_SHIFT);
+    sample_im    <= requantize(RQ_W'(mixed_im), TX_MIX_SHIFT);
+  end
+
+  // The phase enters in stage 8, so sine and cosine are copied in stage 14 and
+  // meet the level in stage 15
   gdc_sincos u_sincos (
     .clk   (clk),
     .rst_n (rst_n),
