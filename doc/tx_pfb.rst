@@ -36,7 +36,7 @@ Module                    Function
 ``gdc_run_control``       Run, drain and stop sequence, shared with the receiver
 ``gdc_tx_pfb_history``    Transform history in eight banks, write holds, valid bits
 ``gdc_pfb_coef``          Prototype banks and access port of the receiver, read signed
-``gdc_pfb_lane``          Complex-by-real MAC lane of the receiver, at the bank's widths
+``gdc_tx_pfb_lane``       Complex-by-real MAC lane with split products
 ``gdc_stream_fifo``       Output FIFO with its read-ahead buffer and stream register
 ``gdc_fft``               256-point inverse instance (FFT Engine)
 ========================  ==============================================================
@@ -228,8 +228,12 @@ Phase  History banks     History banks      Lane ``l`` reads history
 ---------
 
 A lane registers its operands, forms the products of the real and imaginary
-history parts with the tap (``TX_HIST_W + TX_PFB_COEF_W`` bits) in the next
-stage, and accumulates in the stage after that. It holds the sums of its
+history parts with the tap (``TX_HIST_W + TX_PFB_COEF_W`` bits) as two partial
+products with the upper and lower halves of the tap, joins them in the next
+stage, and accumulates in the stage after that. The tap and the valid and
+first flags are held once for each of the two products, in registers with the
+``keep`` attribute, so that synthesis does not merge the copies of the four
+lanes into one register of large fan-out. It holds the sums of its
 phase-0 and phase-1 outputs in two registers that swap every clock, so one
 adder serves both outputs and each closes its loop every second clock. The
 sums are exact in ``TX_BANK_ACC_W`` bits. At the end of a group the eight sums
@@ -257,7 +261,9 @@ Each output passes a six-stage pipeline that forms
 for both parts. The stages are the selection of the sum, the rounding add, the
 saturation to ``TX_BANK_W`` bits, the products with the upper and lower
 halves of ``SCALE``, the second rounding add, which also joins the two
-products, and the saturation to ``TX_OUT_W`` bits. A sample is clipped
+products, and the saturation to ``TX_OUT_W`` bits. The scale is held in two
+kept registers, one for the real and one for the imaginary products, to
+halve the fan-out of each. A sample is clipped
 when any of its four saturations changes its value, and the clip bit is
 stored with it in the FIFO and put out on ``m_axis_tuser[0]``.
 
@@ -367,8 +373,8 @@ Quantity                                                   Clocks
 =========================================================  ======
 MAC pass of one PFB frame                                  768
 Shortest PFB frame, tick to tick                           768
-Tick to the first sample written to the FIFO (measured)    860
-Last sub-band sample to the first sample written           604
+Tick to the first sample written to the FIFO (measured)    861
+Last sub-band sample to the first sample written           605
 First to last sample of a PFB frame written                727
 First sample written to first offered on ``m_axis``        6
 PFB frame at the nominal consumer rate                     960

@@ -38,7 +38,7 @@ rtl/tx/modulator/gdc_tx_modulator.sv
 rtl/spectrum/gdc_profile_port.sv
 rtl/tx/place/gdc_tx_place.sv
 rtl/tx/subband/gdc_tx_subband.sv
-rtl/pfb/gdc_pfb_lane.sv
+rtl/tx/pfb/gdc_tx_pfb_lane.sv
 rtl/pfb/gdc_pfb_coef.sv
 rtl/tx/pfb/gdc_tx_pfb_history.sv
 rtl/pfb/gdc_run_control.sv

@@ -20,7 +20,7 @@ rtl/fft/gdc_fft_fifo_checker.sv
 rtl/fft/gdc_fft_ram_fifo_checker.sv
 rtl/fft/gdc_fft_reorder_checker.sv
 rtl/fft/gdc_fft_bind.sv
-rtl/pfb/gdc_pfb_lane.sv
+rtl/tx/pfb/gdc_tx_pfb_lane.sv
 rtl/pfb/gdc_pfb_coef.sv
 rtl/tx/pfb/gdc_tx_pfb_history.sv
 rtl/ram/gdc_stream_fifo.sv

@@ -59,7 +59,7 @@ module gdc_tx_pfb
   localparam int FRAME_ID_W   = $clog2(FRAME_IDS);
   localparam int SPACING_W    = $clog2(TX_PFB_FRAME_CLOCKS);
   localparam int LEVEL_W      = $clog2(TX_OUT_FIFO_DEPTH + 1);
-  localparam int MAC_DELAY    = RAM_READ_LATENCY + 3;
+  localparam int MAC_DELAY    = RAM_READ_LATENCY + 4;
   localparam int SAMPLE_W     = 2 * TX_OUT_W + 1;
   localparam int OUT_BUFFER   = 8;
 
@@ -421,7 +421,7 @@ module gdc_tx_pfb
   logic signed [TX_BANK_ACC_W-1:0] previous_im [TX_BANK_LANES];
 
   for (genvar lane = 0; lane < TX_BANK_LANES; lane++) begin : g_lane
-    gdc_pfb_lane #(
+    gdc_tx_pfb_lane #(
       .SAMPLE_W (TX_HIST_W),
       .COEF_W   (TX_PFB_COEF_W),
       .ACC_W    (TX_BANK_ACC_W)
@@ -459,7 +459,6 @@ module gdc_tx_pfb
   logic [FRAME_ID_W-1:0]           serial_frame_id;
   logic [FRAME_ID_W-1:0]           pick_frame_id;
   logic [TX_SCALE_W-1:0]           round_scale;
-  logic [TX_SCALE_W-1:0]           bank_scale;
 
   logic                            pick_valid;
   logic                            pick_last;
@@ -495,8 +494,8 @@ module gdc_tx_pfb
   logic signed [SHIFTED_W-1:0]     shifted_im;
   logic signed [OUT_RAW_W-1:0]     out_raw_re;
   logic signed [OUT_RAW_W-1:0]     out_raw_im;
-  logic signed [SCALE_HALF_W:0]    scale_high;
-  logic signed [SCALE_HALF_W:0]    scale_low;
+  logic signed [SCALE_HALF_W:0]    scale_high [2];
+  logic signed [SCALE_HALF_W:0]    scale_low  [2];
 
   logic                            bank_high_re;
   logic                            bank_high_im;
@@ -546,8 +545,16 @@ module gdc_tx_pfb
   assign shifted_im   = SHIFTED_W'(round_im >>> TX_BANK_SHIFT);
   assign out_raw_re   = OUT_RAW_W'(scale_round_re >>> TX_SCALE_SHIFT);
   assign out_raw_im   = OUT_RAW_W'(scale_round_im >>> TX_SCALE_SHIFT);
-  assign scale_high   = signed'({1'b0, bank_scale[TX_SCALE_W-1:SCALE_HALF_W]});
-  assign scale_low    = signed'({1'b0, bank_scale[SCALE_HALF_W-1:0]});
+
+  // The scale is held once for the real and once for the imaginary products.
+  // The two copies must stay apart in synthesis, because one register for
+  // both missed the clock on its fan-out.
+  (* keep *) logic [TX_SCALE_W-1:0] bank_scale [2];
+
+  for (genvar part = 0; part < 2; part++) begin : g_scale
+    assign scale_high[part] = signed'({1'b0, bank_scale[part][TX_SCALE_W-1:SCALE_HALF_W]});
+    assign scale_low[part]  = signed'({1'b0, bank_scale[part][SCALE_HALF_W-1:0]});
+  end
 
   // Saturation compares
   assign bank_high_re = shifted_re > BANK_TOP;
@@ -596,15 +603,15 @@ module gdc_tx_pfb
                 : bank_low_im  ? TX_BANK_W'(BANK_BOTTOM) : TX_BANK_W'(shifted_im);
     bank_clip  <= bank_high_re || bank_low_re || bank_high_im || bank_low_im;
     bank_last  <= round_last;
-    bank_scale <= round_scale;
+    bank_scale <= '{default: round_scale};
 
     // Output scale. The full product missed the clock in synthesis, so the
     // products with the two halves of the scale are registered apart and
     // joined with the rounding constant.
-    scaled_high_re <= SCALE_PART_W'(bank_re) * SCALE_PART_W'(scale_high);
-    scaled_high_im <= SCALE_PART_W'(bank_im) * SCALE_PART_W'(scale_high);
-    scaled_low_re  <= SCALE_PART_W'(bank_re) * SCALE_PART_W'(scale_low);
-    scaled_low_im  <= SCALE_PART_W'(bank_im) * SCALE_PART_W'(scale_low);
+    scaled_high_re <= SCALE_PART_W'(bank_re) * SCALE_PART_W'(scale_high[0]);
+    scaled_high_im <= SCALE_PART_W'(bank_im) * SCALE_PART_W'(scale_high[1]);
+    scaled_low_re  <= SCALE_PART_W'(bank_re) * SCALE_PART_W'(scale_low[0]);
+    scaled_low_im  <= SCALE_PART_W'(bank_im) * SCALE_PART_W'(scale_low[1]);
     scaled_clip    <= bank_clip;
     scaled_last    <= bank_last;
 
