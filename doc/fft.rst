@@ -99,6 +99,32 @@ then leaves the low ``T - 1`` bits all ones, and the carry into the high part
 gains one when the LSB that is kept would otherwise be odd. The output
 requantizer adds the kept LSB of its input to the constant.
 
+1.5 Stage Register
+------------------
+
+With ``PIPELINE`` at 1 every butterfly stage registers the FIFO head, the
+rotated operand and the butterfly and subtract selects when it pops, and
+forms the rounded and saturated sum in the next clock. The selects then no
+longer pass through the adder, whose inputs they fan out to in the same
+clock otherwise. The difference still goes back into the FIFO in the clock
+of the butterfly, so the FIFO, its drain and its framing rules are unchanged,
+and every output point leaves one clock later. Each twiddle multiplier also
+holds its data and table operands twice, once for each of the two products
+that read them. These copies carry the ``keep`` attribute, because synthesis
+would otherwise merge them.
+
+The register costs ``4W + 7`` flops in every stage and ``2W + 2 TWIDDLE_W``
+in every twiddle multiplier, and one clock of latency in every stage
+(section 5). The values are the same as with ``PIPELINE`` at 0.
+
+The receiver's instances keep ``PIPELINE`` at 0. Their latencies enter the
+receiver's admission constants (Channel Scheduler, section 4.4.4), the
+scheduler's formal harnesses and the timing of its top-level tests. With the
+register, the first bin read of a walk would come 10 clocks later and the
+19 clocks that ``ADMIT_READY_CLOCKS`` adds would shrink to 9, so the
+receiver's tests and proofs must be run again before it is switched on
+there.
+
 2 Parameters
 ============
 
@@ -118,12 +144,14 @@ Parameter          Meaning
 ``TAG_W``          Width of the tag carried with each transform
 ``ROUND_EVEN``     1 to round ties to even in every ``rq`` step, 0 (default) for
                    round half up
+``PIPELINE``       1 to register the operands of every butterfly sum (section 1.5),
+                   0 (default) for none
 =================  ==============================================================
 
 The receiver's chain uses three parameter sets, given in the next table, all
 with ``ROUND_EVEN`` at 0. Every width and mask is taken from ``gdc_pkg``. The
 transmitter's sets are given in the Transmitter Datapath Arithmetic, sections
-5, 7 and 10, and all three set ``ROUND_EVEN`` to 1.
+5, 7 and 10, and all three set ``ROUND_EVEN`` to 1 and ``PIPELINE`` to 1.
 
 ===========  =========  ===========  ==============  ============  ===========  =============
 Instance     INVERSE    W_IN         W, SHIFTS       W_OUT         OUT_SHIFT    NATURAL_ORDER
@@ -196,7 +224,7 @@ transform follows. With ``T = (L - 1) / 2`` twiddle multipliers (integer
 division),
 
 ``LATENCY = POINTS + L + 5T + 1``, plus ``POINTS + RAM_READ_LATENCY + 1`` when
-``NATURAL_ORDER`` is 1.
+``NATURAL_ORDER`` is 1, plus ``L`` when ``PIPELINE`` is 1.
 
 The latencies of the three instances are given in the following table. The
 last column holds the clocks from the first input point of a transform to its
@@ -213,7 +241,9 @@ Instance     Last input to last output       First input to last output, no gaps
 
 A spectrum that the 1,024-point instance writes at the bin index is
 therefore complete 2,078 clocks after its forward job starts, when the job
-reads one sample per clock.
+reads one sample per clock. The transmitter's instances, with ``PIPELINE`` at
+1, take 290 (128-point), 548 (256-point) and 1,065 (1,024-point) clocks from
+the last input to the last output.
 
 The tag queue holds ``2^ceil(log2(LATENCY / POINTS + 2))`` tags, which covers
 one transform being taken in and every transform still inside the engine.

@@ -14,10 +14,15 @@ module tb_fft;
   localparam int LATENCY_1024 = 1055;
   localparam int LATENCY_128  = 283;
 
+  // With PIPELINE every butterfly stage takes one clock more
+  localparam int PIPE_128  = LATENCY_128 + 7;
+  localparam int PIPE_256  = LATENCY_256 + 8;
+  localparam int PIPE_1024 = LATENCY_1024 + 10;
+
   logic        clk;
   logic        rst_n;
   logic        power_on_n;
-  logic [4:0]  reset_request;
+  logic [7:0]  reset_request;
   logic [63:0] cycle;
   string       test;
 
@@ -41,7 +46,8 @@ module tb_fft;
     end
     if (test.substr(0, 6) != "fft256_" && test.substr(0, 7) != "fft1024_" &&
         test.substr(0, 6) != "fft128_" && test.substr(0, 7) != "even256_" &&
-        test.substr(0, 8) != "even1024_") begin
+        test.substr(0, 8) != "even1024_" && test.substr(0, 7) != "pipe128_" &&
+        test.substr(0, 7) != "pipe256_" && test.substr(0, 8) != "pipe1024_") begin
       $fatal(1, "unknown test %s", test);
     end
   end
@@ -145,6 +151,65 @@ module tb_fft;
     .rst_n         (rst_n),
     .cycle         (cycle),
     .reset_request (reset_request[4])
+  );
+
+  // The transmitter's sets with a register in every butterfly stage
+  tb_fft_harness #(
+    .PREFIX        ("pipe128"),
+    .POINTS        (TX_JOB_POINTS),
+    .INVERSE       (1'b0),
+    .W_IN          (TX_MOD_W),
+    .W             (TX_FFT128_W),
+    .W_OUT         (TX_CHAN_BIN_W),
+    .OUT_SHIFT     (TX_CHAN_BIN_SHIFT),
+    .SHIFTS        (32'(TX_FFT128_SHIFTS)),
+    .NATURAL_ORDER (1'b1),
+    .PIPELINE      (1'b1),
+    .LATENCY       (PIPE_128)
+  ) u_pipe128 (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cycle         (cycle),
+    .reset_request (reset_request[5])
+  );
+
+  tb_fft_harness #(
+    .PREFIX        ("pipe256"),
+    .POINTS        (TX_BANK_BRANCHES),
+    .INVERSE       (1'b1),
+    .W_IN          (TX_SUB_W),
+    .W             (TX_FFT256_W),
+    .W_OUT         (TX_HIST_W),
+    .OUT_SHIFT     (TX_HIST_SHIFT),
+    .SHIFTS        (32'(TX_FFT256_SHIFTS)),
+    .NATURAL_ORDER (1'b1),
+    .PIPELINE      (1'b1),
+    .LATENCY       (PIPE_256)
+  ) u_pipe256 (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cycle         (cycle),
+    .reset_request (reset_request[6])
+  );
+
+  tb_fft_harness #(
+    .PREFIX        ("pipe1024"),
+    .POINTS        (TX_SPEC_BINS),
+    .INVERSE       (1'b1),
+    .W_IN          (TX_POOL_W),
+    .W             (TX_FFT1024_W),
+    .W_OUT         (TX_SUB_W),
+    .OUT_SHIFT     (TX_SUB_SHIFT),
+    .SHIFTS        (32'(TX_FFT1024_SHIFTS)),
+    .NATURAL_ORDER (1'b0),
+    .ROUND_EVEN    (1'b1),
+    .PIPELINE      (1'b1),
+    .LATENCY       (PIPE_1024)
+  ) u_pipe1024 (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cycle         (cycle),
+    .reset_request (reset_request[7])
   );
 
 endmodule

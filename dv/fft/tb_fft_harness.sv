@@ -13,6 +13,7 @@ module tb_fft_harness #(
   parameter logic [31:0] SHIFTS        = 32'h0000_00ff,
   parameter bit          NATURAL_ORDER = 1'b1,
   parameter bit          ROUND_EVEN    = 1'b0,
+  parameter bit          PIPELINE      = 1'b0,
   parameter int          LATENCY       = 540
 ) (
   input  logic        clk,
@@ -52,7 +53,8 @@ module tb_fft_harness #(
     .SHIFTS        (SHIFTS),
     .NATURAL_ORDER (NATURAL_ORDER),
     .TAG_W         (TAG_W),
-    .ROUND_EVEN    (ROUND_EVEN)
+    .ROUND_EVEN    (ROUND_EVEN),
+    .PIPELINE      (PIPELINE)
   ) u_dut (
     .clk   (clk),
     .rst_n (rst_n),

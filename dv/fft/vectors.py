@@ -28,6 +28,23 @@ def even1024(re, im):
                      TX.TWIDDLE_W, TX.TX_SUB_W, TX.TX_SUB_SHIFT, even=True)
 
 
+# The transmitter's three sets, built with PIPELINE on, the 1,024-point one
+# also with ties to even
+def pipe128(re, im):
+    return model.fft(re, im, TX.TX_PROFILE_BINS, False, TX.TX_FFT128_W, TX.TX_FFT128_SHIFTS,
+                     TX.TWIDDLE_W, TX.TX_CHAN_BIN_W, TX.TX_CHAN_BIN_SHIFT)
+
+
+def pipe256(re, im):
+    return model.fft(re, im, TX.TX_BRANCHES, True, TX.TX_FFT256_W, TX.TX_FFT256_SHIFTS,
+                     TX.TWIDDLE_W, TX.TX_HIST_W, TX.TX_HIST_SHIFT)
+
+
+def pipe1024(re, im):
+    return model.fft(re, im, TX.TX_SPEC_BINS, True, TX.TX_FFT1024_W, TX.TX_FFT1024_SHIFTS,
+                     TX.TWIDDLE_W, TX.TX_SUB_W, TX.TX_SUB_SHIFT, even=True)
+
+
 # Instance, model function, input width, natural output order
 CONFIGS = {
     "fft256":   (FULL.FFT256_POINTS, model.fft256, FULL.FOLD_W, True),
@@ -35,9 +52,13 @@ CONFIGS = {
     "fft128":   (FULL.FFT128_POINTS, model.fft128, FULL.WINDOW_W, True),
     "even256":  (FULL.FFT256_POINTS, even256, FULL.FOLD_W, True),
     "even1024": (TX.TX_SPEC_BINS, even1024, TX.TX_POOL_W, False),
+    "pipe128":  (TX.TX_PROFILE_BINS, pipe128, TX.TX_MOD_W, True),
+    "pipe256":  (TX.TX_BRANCHES, pipe256, TX.TX_SUB_W, True),
+    "pipe1024": (TX.TX_SPEC_BINS, pipe1024, TX.TX_POOL_W, False),
 }
 
-SEEDS = {"fft256": 256, "fft1024": 1024, "fft128": 128, "even256": 2560, "even1024": 10240}
+SEEDS = {"fft256": 256, "fft1024": 1024, "fft128": 128, "even256": 2560, "even1024": 10240,
+         "pipe128": 1280, "pipe256": 2561, "pipe1024": 10241}
 
 
 def full_scale(width):

@@ -12,7 +12,8 @@ module gdc_fft #(
   parameter logic [31:0] SHIFTS        = 32'h0000_00ff,
   parameter bit          NATURAL_ORDER = 1'b1,
   parameter int          TAG_W         = 1,
-  parameter bit          ROUND_EVEN    = 1'b0
+  parameter bit          ROUND_EVEN    = 1'b0,
+  parameter bit          PIPELINE      = 1'b0
 ) (
   input logic          clk,
   input logic          rst_n,
@@ -26,8 +27,9 @@ module gdc_fft #(
   localparam int TWIDDLES  = (LEVELS - 1) / 2;
 
   // Clocks from the last input point to the last output point, whatever the
-  // gaps in the input
+  // gaps in the input. PIPELINE adds one clock in every butterfly stage.
   localparam int LATENCY = POINTS + LEVELS + 5 * TWIDDLES + 1
+                         + (PIPELINE ? LEVELS : 0)
                          + (NATURAL_ORDER ? POINTS + RAM_READ_LATENCY + 1 : 0);
 
   // One transform is being taken in while the others wait out the latency
@@ -131,6 +133,7 @@ module gdc_fft #(
       .ROTATE     (stage % 2 == 1),
       .INVERSE    (INVERSE),
       .ROUND_EVEN (ROUND_EVEN),
+      .PIPELINE   (PIPELINE),
       .MACRO      ((SPAN / 2 <= 128) ? "128x64" : "256x32")
     ) u_stage (
       .clk       (clk),
@@ -151,7 +154,8 @@ module gdc_fft #(
         .SPAN       (SPAN),
         .W          (W),
         .INVERSE    (INVERSE),
-        .ROUND_EVEN (ROUND_EVEN)
+        .ROUND_EVEN (ROUND_EVEN),
+        .PIPELINE   (PIPELINE)
       ) u_twiddle (
         .clk       (clk),
         .rst_n     (rst_n),

@@ -9,6 +9,7 @@ module gdc_fft_stage #(
   parameter bit    ROTATE     = 1'b0,
   parameter bit    INVERSE    = 1'b0,
   parameter bit    ROUND_EVEN = 1'b0,
+  parameter bit    PIPELINE   = 1'b0,
   parameter string MACRO      = "2048x39"
 ) (
   input  logic                clk,
@@ -61,6 +62,10 @@ module gdc_fft_stage #(
   logic                    subtract_im;
   logic signed [RAW_W-1:0] difference_re;
   logic signed [RAW_W-1:0] difference_im;
+  logic                    late_pop;
+  logic                    late_first;
+  logic signed [RAW_W-1:0] late_head_re;
+  logic signed [RAW_W-1:0] late_head_im;
   logic signed [SUM_W-1:0] addend_re;
   logic signed [SUM_W-1:0] addend_im;
   logic                    kept_lsb_re;
@@ -181,25 +186,75 @@ module gdc_fft_stage #(
   // Sum or drained difference, rounded
   // ===========================================================================
 
-  always_comb begin
-    addend_re = '0;
-    addend_im = '0;
-    if (do_butterfly) begin
-      addend_re = subtract_re ? -SUM_W'(operand_re) : SUM_W'(operand_re);
-      addend_im = subtract_im ? -SUM_W'(operand_im) : SUM_W'(operand_im);
+  // With PIPELINE the FIFO head and the operand, masked by the butterfly, are
+  // registered before the sum, so the selects of the butterfly and the
+  // rotation stay off the adder. The stage then puts out each point one clock
+  // later. The negation of each part is held twice, for the lower and the
+  // upper half of the word, in kept registers that synthesis must not merge,
+  // because one select for the whole word missed the clock on its fan-out.
+  if (PIPELINE) begin : g_late
+    localparam int LOW_BITS = SUM_W / 2;
+
+    (* keep *) logic late_negate_re [2];
+    (* keep *) logic late_negate_im [2];
+
+    logic signed [W-1:0]     late_operand_re;
+    logic signed [W-1:0]     late_operand_im;
+    logic        [SUM_W-1:0] flip_re;
+    logic        [SUM_W-1:0] flip_im;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        late_pop   <= 1'b0;
+        late_first <= 1'b0;
+      end else begin
+        late_pop   <= pop;
+        late_first <= do_butterfly && block_first;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (pop) begin
+        late_negate_re  <= '{default: do_butterfly && subtract_re};
+        late_negate_im  <= '{default: do_butterfly && subtract_im};
+        late_head_re    <= head_re;
+        late_head_im    <= head_im;
+        late_operand_re <= do_butterfly ? operand_re : '0;
+        late_operand_im <= do_butterfly ? operand_im : '0;
+      end
+    end
+
+    assign flip_re = {{(SUM_W - LOW_BITS){late_negate_re[1]}}, {LOW_BITS{late_negate_re[0]}}};
+    assign flip_im = {{(SUM_W - LOW_BITS){late_negate_im[1]}}, {LOW_BITS{late_negate_im[0]}}};
+
+    assign addend_re = (SUM_W'(late_operand_re) ^ flip_re) + SUM_W'(late_negate_re[0]);
+    assign addend_im = (SUM_W'(late_operand_im) ^ flip_im) + SUM_W'(late_negate_im[0]);
+  end else begin : g_direct
+    assign late_pop     = pop;
+    assign late_first   = do_butterfly && block_first;
+    assign late_head_re = head_re;
+    assign late_head_im = head_im;
+
+    always_comb begin
+      addend_re = '0;
+      addend_im = '0;
+      if (do_butterfly) begin
+        addend_re = subtract_re ? -SUM_W'(operand_re) : SUM_W'(operand_re);
+        addend_im = subtract_im ? -SUM_W'(operand_im) : SUM_W'(operand_im);
+      end
     end
   end
 
   // A tie rounds to even by adding bit 1 of the sum, which the two low bits
   // of the operands give ahead of the carry chain
-  assign kept_lsb_re = head_re[1] ^ addend_re[1] ^ (head_re[0] & addend_re[0]);
-  assign kept_lsb_im = head_im[1] ^ addend_im[1] ^ (head_im[0] & addend_im[0]);
+  assign kept_lsb_re = late_head_re[1] ^ addend_re[1] ^ (late_head_re[0] & addend_re[0]);
+  assign kept_lsb_im = late_head_im[1] ^ addend_im[1] ^ (late_head_im[0] & addend_im[0]);
 
   assign round_re = EVEN ? SUM_W'(kept_lsb_re) : ROUND;
   assign round_im = EVEN ? SUM_W'(kept_lsb_im) : ROUND;
 
-  assign total_re = SUM_W'(head_re) + addend_re + round_re;
-  assign total_im = SUM_W'(head_im) + addend_im + round_im;
+  assign total_re = SUM_W'(late_head_re) + addend_re + round_re;
+  assign total_im = SUM_W'(late_head_im) + addend_im + round_im;
 
   gdc_fft_saturate #(
     .IN_W  (SUM_W),
@@ -224,13 +279,13 @@ module gdc_fft_stage #(
       out_valid <= 1'b0;
       out_first <= 1'b0;
     end else begin
-      out_valid <= pop;
-      out_first <= do_butterfly && block_first;
+      out_valid <= late_pop;
+      out_first <= late_first;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pop) begin
+    if (late_pop) begin
       out_re <= result_re;
       out_im <= result_im;
     end

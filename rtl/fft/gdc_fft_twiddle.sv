@@ -7,7 +7,8 @@ module gdc_fft_twiddle #(
   parameter int SPAN       = 256,
   parameter int W          = 25,
   parameter bit INVERSE    = 1'b0,
-  parameter bit ROUND_EVEN = 1'b0
+  parameter bit ROUND_EVEN = 1'b0,
+  parameter bit PIPELINE   = 1'b0
 ) (
   input  logic                clk,
   input  logic                rst_n,
@@ -49,15 +50,13 @@ module gdc_fft_twiddle #(
 
   logic                            valid_1;
   logic                            first_1;
-  logic signed [W-1:0]             data_re_1;
-  logic signed [W-1:0]             data_im_1;
-  logic signed [TWIDDLE_W-1:0]     w_re_1;
-  logic signed [TWIDDLE_W-1:0]     w_im_1;
 
-  logic signed [UPPER_W-1:0]       upper_re_1;
-  logic signed [UPPER_W-1:0]       upper_im_1;
-  logic signed [SPLIT:0]           lower_re_1;
-  logic signed [SPLIT:0]           lower_im_1;
+  logic signed [UPPER_W-1:0]       upper_re_1 [2];
+  logic signed [UPPER_W-1:0]       upper_im_1 [2];
+  logic signed [SPLIT:0]           lower_re_1 [2];
+  logic signed [SPLIT:0]           lower_im_1 [2];
+  logic signed [TWIDDLE_W-1:0]     w_re_2     [4];
+  logic signed [TWIDDLE_W-1:0]     w_im_2     [4];
 
   logic                            valid_2;
   logic                            first_2;
@@ -166,35 +165,76 @@ module gdc_fft_twiddle #(
     end
   end
 
-  // Table look-up
-  always_ff @(posedge clk) begin
-    if (in_valid) begin
-      data_re_1 <= in_re;
-      data_im_1 <= in_im;
-      w_re_1    <= rom_re;
-      w_im_1    <= rom_im;
-    end
-  end
-
   // The data are multiplied in two halves, the lower one unsigned, and the
   // partial products are added a clock later. A full product in one clock
   // was the engine's worst path after layout.
-  assign upper_re_1 = data_re_1[W-1:SPLIT];
-  assign upper_im_1 = data_im_1[W-1:SPLIT];
-  assign lower_re_1 = $signed({1'b0, data_re_1[SPLIT-1:0]});
-  assign lower_im_1 = $signed({1'b0, data_im_1[SPLIT-1:0]});
+  //
+  // With PIPELINE the data parts are held once for each twiddle part that
+  // multiplies them (index 0 for the real one), and the twiddle parts once for
+  // each partial product (upper and lower halves of the real data, then of the
+  // imaginary data). The copies must stay apart in synthesis, because the
+  // shared registers missed the clock on their fan-out.
+  if (PIPELINE) begin : g_copies
+    (* keep *) logic signed [W-1:0]         data_re_copy [2];
+    (* keep *) logic signed [W-1:0]         data_im_copy [2];
+    (* keep *) logic signed [TWIDDLE_W-1:0] w_re_copy    [4];
+    (* keep *) logic signed [TWIDDLE_W-1:0] w_im_copy    [4];
+
+    always_ff @(posedge clk) begin
+      if (in_valid) begin
+        data_re_copy <= '{default: in_re};
+        data_im_copy <= '{default: in_im};
+        w_re_copy    <= '{default: rom_re};
+        w_im_copy    <= '{default: rom_im};
+      end
+    end
+
+    for (genvar part = 0; part < 2; part++) begin : g_part
+      assign upper_re_1[part] = data_re_copy[part][W-1:SPLIT];
+      assign upper_im_1[part] = data_im_copy[part][W-1:SPLIT];
+      assign lower_re_1[part] = $signed({1'b0, data_re_copy[part][SPLIT-1:0]});
+      assign lower_im_1[part] = $signed({1'b0, data_im_copy[part][SPLIT-1:0]});
+    end
+
+    assign w_re_2 = w_re_copy;
+    assign w_im_2 = w_im_copy;
+  end else begin : g_shared
+    logic signed [W-1:0]         data_re_1;
+    logic signed [W-1:0]         data_im_1;
+    logic signed [TWIDDLE_W-1:0] w_re_1;
+    logic signed [TWIDDLE_W-1:0] w_im_1;
+
+    always_ff @(posedge clk) begin
+      if (in_valid) begin
+        data_re_1 <= in_re;
+        data_im_1 <= in_im;
+        w_re_1    <= rom_re;
+        w_im_1    <= rom_im;
+      end
+    end
+
+    for (genvar part = 0; part < 2; part++) begin : g_part
+      assign upper_re_1[part] = data_re_1[W-1:SPLIT];
+      assign upper_im_1[part] = data_im_1[W-1:SPLIT];
+      assign lower_re_1[part] = $signed({1'b0, data_re_1[SPLIT-1:0]});
+      assign lower_im_1[part] = $signed({1'b0, data_im_1[SPLIT-1:0]});
+    end
+
+    assign w_re_2 = '{default: w_re_1};
+    assign w_im_2 = '{default: w_im_1};
+  end
 
   // Partial products
   always_ff @(posedge clk) begin
     if (valid_1) begin
-      upper_rr <= upper_re_1 * w_re_1;
-      upper_ii <= upper_im_1 * w_im_1;
-      upper_ri <= upper_re_1 * w_im_1;
-      upper_ir <= upper_im_1 * w_re_1;
-      lower_rr <= lower_re_1 * w_re_1;
-      lower_ii <= lower_im_1 * w_im_1;
-      lower_ri <= lower_re_1 * w_im_1;
-      lower_ir <= lower_im_1 * w_re_1;
+      upper_rr <= upper_re_1[0] * w_re_2[0];
+      upper_ii <= upper_im_1[1] * w_im_2[2];
+      upper_ri <= upper_re_1[1] * w_im_2[0];
+      upper_ir <= upper_im_1[0] * w_re_2[2];
+      lower_rr <= lower_re_1[0] * w_re_2[1];
+      lower_ii <= lower_im_1[1] * w_im_2[3];
+      lower_ri <= lower_re_1[1] * w_im_2[1];
+      lower_ir <= lower_im_1[0] * w_re_2[3];
     end
   end
 
