@@ -161,7 +161,7 @@ expected is not taken, and the checker flags it.
 
 The samples go straight into the transform instance, which puts out
 ``V_P[b]``, ``b`` = 0 to 255, in natural order as 256 consecutive points.
-Its last point leaves 540 clocks after the last input sample (FFT Engine,
+Its last point leaves 548 clocks after the last input sample (FFT Engine,
 section 5). Transforms of consecutive PFB frames may overlap inside the
 engine.
 
@@ -373,8 +373,8 @@ Quantity                                                   Clocks
 =========================================================  ======
 MAC pass of one PFB frame                                  768
 Shortest PFB frame, tick to tick                           768
-Tick to the first sample written to the FIFO (measured)    861
-Last sub-band sample to the first sample written           605
+Tick to the first sample written to the FIFO (measured)    869
+Last sub-band sample to the first sample written           613
 First to last sample of a PFB frame written                727
 First sample written to first offered on ``m_axis``        6
 PFB frame at the nominal consumer rate                     960
@@ -382,7 +382,7 @@ PFB frame at the nominal consumer rate                     960
 
 Ticks are 768 clocks apart while the consumer keeps room in the FIFO and every
 sub-band stream ends within 766 clocks of its tick (measured with a consumer
-that is always ready). The pass of a PFB frame starts 544 clocks after the
+that is always ready). The pass of a PFB frame starts 552 clocks after the
 last sample of its stream, or when the pass before it ends if that is later.
 
 11 Assertions

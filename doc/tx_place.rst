@@ -297,15 +297,15 @@ The next tick must come after branch 255 has left.
 ----------
 
 Measured from bin 0 of an inverse job on ``spectrum_out``, the block is ready
-as listed below. The inverse transform takes 1,055 clocks from its last input
+as listed below. The inverse transform takes 1,065 clocks from its last input
 to its last output.
 
 =============================================================  ======
 Quantity                                                       Clocks
 =============================================================  ======
-Bin 0 of the inverse job to the last inverse output            2,078
+Bin 0 of the inverse job to the last inverse output            2,088
 Last inverse output to the last completed write                4
-Bin 0 of the inverse job to the ready flag                     2,083
+Bin 0 of the inverse job to the ready flag                     2,093
 =============================================================  ======
 
 2.7 Run Control and Reset

@@ -253,11 +253,11 @@ The reasons are the following.
   builds. In the formal build one walk step (list read, decision, entry read
   and load) takes 11 clocks, more than the pacing.
 * ``TP`` covers the input unit's fetch (16 clocks), the modulator's last
-  point (211 clocks after it takes the job), the 128-point transform (283
+  point (211 clocks after it takes the job), the 128-point transform (290
   clocks from its last input to its last output) and placement (10 clocks),
-  522 clocks in all, with margin. ``TO`` covers the 1,024-point inverse
-  transform's 1,055 clocks from its last input to its last output and the
-  sub-band buffer's write. These and the done report bound of 384 clocks
+  527 clocks in all, with margin. ``TO`` covers the 1,024-point inverse
+  transform's 1,065 clocks from its last input to its last output and the
+  sub-band buffer's write (4 clocks), 1,069 clocks in all. These and the done report bound of 384 clocks
   behind ``H`` are the latencies that the unit chapters give.
 * ``H`` covers a done report up to 384 clocks after the job's issue and one
   retry pass over a list of up to 64 positions at 5 clocks each, 704 clocks,

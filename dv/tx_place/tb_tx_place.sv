@@ -48,7 +48,8 @@ module tb_tx_place;
     .OUT_SHIFT     (TX_SUB_SHIFT),
     .SHIFTS        (32'(TX_FFT1024_SHIFTS)),
     .NATURAL_ORDER (1'b0),
-    .TAG_W         (TX_BLOCK_TAG_W)
+    .TAG_W         (TX_BLOCK_TAG_W),
+    .PIPELINE      (1'b1)
   ) u_fft (
     .clk   (clk),
     .rst_n (rst_n),

@@ -141,7 +141,8 @@ module gdc_tx_top
     .OUT_SHIFT     (TX_CHAN_BIN_SHIFT),
     .SHIFTS        (32'(TX_FFT128_SHIFTS)),
     .NATURAL_ORDER (1'b1),
-    .TAG_W         (TX_CHAN_TAG_W)
+    .TAG_W         (TX_CHAN_TAG_W),
+    .PIPELINE      (1'b1)
   ) u_fft128 (
     .clk   (clk),
     .rst_n (rst_n),
@@ -167,7 +168,8 @@ module gdc_tx_top
     .OUT_SHIFT     (TX_SUB_SHIFT),
     .SHIFTS        (32'(TX_FFT1024_SHIFTS)),
     .NATURAL_ORDER (1'b0),
-    .TAG_W         (TX_BLOCK_TAG_W)
+    .TAG_W         (TX_BLOCK_TAG_W),
+    .PIPELINE      (1'b1)
   ) u_fft1024 (
     .clk   (clk),
     .rst_n (rst_n),

@@ -245,7 +245,8 @@ module gdc_tx_pfb
     .OUT_SHIFT     (TX_HIST_SHIFT),
     .SHIFTS        (32'(TX_FFT256_SHIFTS)),
     .NATURAL_ORDER (1'b1),
-    .TAG_W         (1)
+    .TAG_W         (1),
+    .PIPELINE      (1'b1)
   ) u_fft (
     .clk   (clk),
     .rst_n (rst_n),
