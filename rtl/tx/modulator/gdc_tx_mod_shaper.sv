@@ -237,13 +237,13 @@ module gdc_tx_mod_shaper
   logic signed [INTERP_PART_W-1:0] lane_interp_high [LANES];
   logic signed [INTERP_PART_W-1:0] lane_interp_low  [LANES];
   logic signed [TX_PULSE_W-1:0]    lane_low_6       [LANES];
-  logic signed [TX_PULSE_W-1:0] lane_term   [LANES];
-  logic signed [TX_POINT_W-1:0] lane_re     [LANES];
-  logic signed [TX_POINT_W-1:0] lane_im     [LANES];
-  logic signed [HIGH_W-1:0]     high_re     [LANES];
-  logic signed [HIGH_W-1:0]     high_im     [LANES];
-  logic signed [LOW_W-1:0]      low_re      [LANES];
-  logic signed [LOW_W-1:0]      low_im      [LANES];
+  logic signed [TX_PULSE_W-1:0]    lane_term        [LANES];
+  logic signed [TX_POINT_W-1:0]    lane_re          [LANES];
+  logic signed [TX_POINT_W-1:0]    lane_im          [LANES];
+  logic signed [HIGH_W-1:0]        high_re          [LANES];
+  logic signed [HIGH_W-1:0]        high_im          [LANES];
+  logic signed [LOW_W-1:0]         low_re           [LANES];
+  logic signed [LOW_W-1:0]         low_im           [LANES];
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic signed [TX_PULSE_W-1:0] low;
