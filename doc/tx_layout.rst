@@ -31,51 +31,69 @@ section 1.3. Both runs read the same text of every other unit.
 ==================================  ============  ============  ==================
 Figure                              Before        After         Make target
 ==================================  ============  ============  ==================
-Cells                               470,578       477,594       ``make synth-tx``
-Registers                           111,593       111,787       ``make synth-tx``
-Area (um\ :sup:`2`)                 1,505,973     1,506,309     ``make synth-tx``
-Worst slack, estimate (ps)          +16.9         +48.4         ``make synth-tx``
-Worst slack, bare netlist (ps)      -278.4        -249.7        ``make synth-tx``
-Total negative slack, bare (ps)     -91,518       -87,241       ``make synth-tx``
-Endpoints below 0 ps, bare          1,102         1,085         ``make synth-tx``
+Cells                               479,150       499,559       ``make synth-tx``
+Registers                           113,956       119,223       ``make synth-tx``
+Area (um\ :sup:`2`)                 1,507,351     1,510,282     ``make synth-tx``
+Worst slack, estimate (ps)          -636          -892.5        ``make synth-tx``
+Worst slack, bare netlist (ps)      -1,145.3      -1,223.8      ``make synth-tx``
+Total negative slack, bare (ps)     -280,981      -206,841      ``make synth-tx``
+Endpoints below 0 ps, bare          1,811         2,379         ``make synth-tx``
 ==================================  ============  ============  ==================
 
-The macros take 1,437,067 um\ :sup:`2` of the area after the changes. The
-sub-band buffer alone holds 384 macros of 2,048 x 39 bits
-(1,287,881 um\ :sup:`2`), because each of its 44-bit words spans two macro
-columns.
+Both runs miss the clock by the estimate on the same path of the scheduler,
+from the issue unit's ``slot_head`` to ``old_valid``, which no change of
+section 1.3 touches. The last run that met the clock (477,594 cells, +48.4 ps
+by the estimate) was made before the scheduler's plan switch was changed.
+Where one path misses the clock by far, synthesis no longer aims at the
+clock for the rest of the design but at the period in reach, and builds
+every other path for that period. The figures of the other instances then
+move with that period, as the table below shows, and the effect of the
+changes is measured on each unit alone (section 1.2).
 
-1.2 Worst Paths
----------------
+The table gives the worst bare endpoint of each instance below +200 ps in
+both runs. ``u_input`` is at +34.1 ps before and +25.2 ps after, and
+``u_regs`` has no endpoint below +200 ps.
 
-By the estimate of ``make synth-tx``, the latest path before the changes runs
-from the profile RAM's read register to ``u_place.product_im`` (+16.9 ps).
-After them it runs from ``u_pfb.g_lane[0].u_lane.product_first`` to
-``u_pfb.g_lane[1].u_lane.recent_re``, the accumulation of a bank MAC lane
-(+48.4 ps).
-
-The table gives the worst bare endpoint of each instance below +200 ps, as
-``make synth-tx`` reports it. Instances not listed have no endpoint below
-+200 ps.
-
-===============  ===========  ==========  ================================================
+===============  ===========  ==========  ==================================================
 Instance         Before (ps)  After (ps)  Endpoint after
-===============  ===========  ==========  ================================================
-``u_pfb``        -268.8       -249.7      ``u_fft.g_stage[7].u_stage.out_re``, butterfly
-``u_fft1024``    -278.4       -249.0      ``g_stage[1].g_twiddle.u_twiddle.lower_rr``
-``u_modulator``  -193.1       -235.8      ``u_shaper.lane_interp``, interpolation product
-``u_fft128``     -136.2       -152.8      ``g_stage[3].u_stage.out_im``, butterfly
-``u_place``      -104.6       -112.9      ``product_re``, profile product
-``u_input``      above +200   +15.1       ``done_status``
-``u_regs``       +131.3       +171.1      ``counter``, from ``paddr``
-===============  ===========  ==========  ================================================
+===============  ===========  ==========  ==================================================
+``u_scheduler``  -1,145.3     -1,223.8    ``old_valid``, from ``u_issue.slot_head``
+``u_pfb``        -474.4       -454.4      ``g_lane[0].u_lane.recent_im``, accumulation
+``u_modulator``  -384.5       -349.3      ``u_shaper.u_sincos.sine_slope_3``
+``u_place``      -184.4       -344.1      ``product_im``, profile product
+``u_fft1024``    -440.7       -278.7      ``g_stage[5].u_stage``, FIFO write-back
+``u_fft128``     -501.9       -245.5      ``g_stage[3].g_twiddle.u_twiddle.out_re``
+===============  ===========  ==========  ==================================================
+
+1.2 Units
+---------
+
+Each changed unit is synthesized at full size behind its flat-port wrapper,
+with the transmitter's SDC, before and after the changes of section 1.3.
+Every unit run meets the clock by the estimate, so synthesis aims at the
+clock in each of them.
+
+=======================  ================  ================  ================  ==========================
+Unit                     Bare worst (ps)   Bare total (ps)   Cells             Make target
+                         before / after    before / after    before / after
+=======================  ================  ================  ================  ==========================
+Modulator                -174.8 / +218.3   -1,765 / 0        60,781 / 64,149   ``make synth-tx_modulator``
+Bank with its transform  -47.9 / -13.8     -263 / -13.8      76,030 / 83,486   ``make synth-tx_pfb``
+1,024-point transform    -260.9 / -112.1   -17,842 / -2,812  66,060 / 74,608   ``make synth-tx_fft1024``
+128-point transform      -180.9 / +7.3     -2,268 / 0        42,183 / 47,424   ``make synth-tx_fft128``
+=======================  ================  ================  ================  ==========================
+
+After the changes the modulator's worst bare endpoint lies in the receiver's
+``gdc_sincos``, the bank's in one partial product of a MAC lane, and the
+1,024-point transform's on the difference that a butterfly of stage 7 writes
+back into its FIFO, which the stage register does not cover.
 
 1.3 Changes
 -----------
 
-The paths below were pipelined. No change moves a sample in time, so the
-latencies of both units stay as their chapters give them, and both unit
-testbenches pass bit-exact.
+The paths below were pipelined or given copies of their operands. Every
+change keeps each sample bit-exact. The latencies that change are given with
+each unit.
 
 =======================================  ===================================================
 Path                                     Change
@@ -88,46 +106,44 @@ Modulator front end, state register to   The job end times (``relative_start``,
 Shaper lane products ``product_re`` and  Each complex-by-real product is registered as two
 ``product_im``                           partial products, one for each half of the point,
                                          and the pair sums of the next stage join them.
+Shaper interpolation ``lane_interp``     Two partial products with the halves of the
+                                         fraction, joined in the pulse term sum. Each lane
+                                         reads its own copy of the fraction.
+Shaper gain and mix products             Two partial products each, with the halves of the
+                                         gain and of sine and cosine. The gain halves are
+                                         joined in a stage of their own, which the block
+                                         buffer absorbs, so the modulator's output timing
+                                         is unchanged. Gain, level, sine and cosine are
+                                         held once for each product that reads them.
+Bank MAC lanes                           The transmitter's own lane (``gdc_tx_pfb_lane``)
+                                         forms each product as two partial products and
+                                         joins them a clock later, and holds the tap and
+                                         its flags once for each product. Every sample
+                                         reaches the output FIFO one clock later.
 Bank output scale ``scaled_re`` and      The products with the upper and lower halves of
 ``scaled_im``                            ``SCALE`` are registered apart, and the second
-                                         rounding add joins them.
+                                         rounding add joins them. The scale is held once
+                                         for each part.
+Butterflies and twiddle products of the  ``PIPELINE`` of the FFT engine (FFT Engine,
+three transforms                         section 1.5), one clock more per stage.
 =======================================  ===================================================
 
-The table gives the slack of each path before and after the changes.
-
-=============================  =========================  ==========  ==================
-Path                           Before (ps)                After (ps)  Make target
-=============================  =========================  ==========  ==================
-Modulator end times            -5.2 by the estimate, at   above +200  ``make synth-tx``
-                               the earlier word lengths   bare
-Shaper lane products, bare     -40.8                      above 0     ``make synth-tx``
-Bank output scale, bare        -247.9                     -177.1      ``make synth-tx``
-=============================  =========================  ==========  ==================
-
-The end times were the latest path by the estimate in a run of
-``make synth-tx`` before the word lengths of the transmitter package last
-changed. At the present word lengths, neither text of the modulator has an
-end-time endpoint below +200 ps on the bare netlist.
+The copies carry the ``keep`` attribute, because synthesis otherwise merges
+equal registers and the merged register misses the clock on its fan-out.
 
 1.4 Open Misses
 ---------------
 
-The bare netlist misses the clock in five instances. Synthesis spends the
-slack of every path on area at this clock. It builds each path just fast
-enough for the estimate, with small cells and ripple adders, so the latest
-path by the estimate lands within a few picoseconds of the clock whatever its
-depth, and the bare slack of a path moves from one run to the next. In the
-run after the changes, for example, ``u_input`` fell from above +200 ps to
-+15.1 ps with its own text unchanged, and the modulator's interpolation
-product fell from above 0 ps to -235.8 ps while its shaper products rose
-above 0 ps. The same run of
-``make synth-tx`` estimates that a build for speed would leave about 675 ps
-of the period spare, which points to the trade of time for area and not to
-the depth of the logic. Further pipeline registers were therefore not added
-for the bare figure.
+Synthesis spends the slack of every path on area at this clock. It builds
+each path just fast enough for the estimate, with small cells and ripple
+adders, so the bare slack of a path moves from one run to the next and a
+net of large fan-out, which layout buffers, shows as a bare miss. The
+changes of section 1.3 therefore cut the fan-out of the operands as well as
+the depth of the products. In the unit runs the modulator and the 128-point
+transform meet the clock on the bare netlist, the bank misses it by 13.8 ps
+and the 1,024-point transform by 112.1 ps.
 
-The misses in ``u_fft128``, ``u_fft1024`` and the transform of ``u_pfb`` lie
-in the receiver's FFT engine, which the transmitter instantiates unchanged.
-The receiver's own full-size synthesis shows the same kind of miss there
-(Synthesis and Layout, section 5). The bare figure is not met. The estimate
-is met with 48.4 ps to spare.
+The full-size run is held back by the scheduler path of section 1.1, which
+misses the clock by 892.5 ps by the estimate and 1,223.8 ps on the bare
+netlist. Until that path is pipelined, ``make synth-tx`` does not time the
+other units at the clock.

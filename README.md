@@ -251,16 +251,23 @@ make target that measured it.
 | Accuracy, -50 to -6 dBFS, in the channel's band against the double-precision model | 55 dB | 64.7 dB worst (-50 dBFS) | `make test` (`tx_top_load/accuracy`) |
 | Loopback into the receiver, all five modulations | every symbol returned after lock | 10 channels lock within 99 to 293 records, 0 symbol errors over 261 to 633 symbols each after lock | `make test` (`tx_loopback/loopback_all`, reduced builds) |
 | Accuracy of the model's chosen widths, -50 to -6 dBFS | 55 dB | 58.7 dB worst | `make model-tx-study` |
-| Full-size synthesis at 384 MHz, slow corner | no negative slack | 477,594 cells, +48 ps estimated, -249.7 ps on the bare netlist (bank MAC lane) | `make synth-tx` |
+| Full-size synthesis at 384 MHz, slow corner | no negative slack | not met, 499,559 cells, 1,510,282 um2, -892.5 ps estimated and -1,223.8 ps on the bare netlist, both on the scheduler's path from `slot_head` to `old_valid` | `make synth-tx` |
 
 The transmitter's own known issues are listed below, each with its best
 figure and the make target that measured it, or the reason it has none.
 
-- The bare full-size netlist misses the clock by up to 249.7 ps in the MAC
-  lanes of the bank, the modulator's interpolation product and the butterflies
-  of the 1,024-point and 128-point instances, while the estimate of the layout
-  meets it with 48 ps to spare (`make synth-tx`). The transmitter has no
-  layout run yet (`make pnr` lays out the receiver's units only).
+- At full size the estimate misses the clock by 892.5 ps and the bare netlist
+  by 1,223.8 ps on one path of the scheduler, from the issue unit's
+  `slot_head` to `old_valid`, which also missed it by 636 ps before the
+  modulator, bank and transforms were pipelined (`make synth-tx`). Synthesis
+  then builds the rest of the design for the longer period, so that run times
+  no other unit at the clock. Synthesized alone, the modulator (+218.3 ps) and the 128-point
+  transform (+7.3 ps) meet the clock on the bare netlist, the bank misses it
+  by 13.8 ps in one partial product of a MAC lane and the 1,024-point
+  transform by 112.1 ps on the difference that a butterfly writes back into
+  its FIFO (`make synth-tx_modulator`, `make synth-tx_fft128`, `make
+  synth-tx_pfb`, `make synth-tx_fft1024`). The transmitter has no layout run
+  yet (`make pnr` lays out the receiver's units only).
 - No SymbiYosys proof covers the transmitter, and its formal build only
   lints: the bank and the modulator keep their full-size timing there, and the
   properties that the scheduler checker states in simulation are not yet in a
