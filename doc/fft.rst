@@ -103,19 +103,31 @@ requantizer adds the kept LSB of its input to the constant.
 ------------------
 
 With ``PIPELINE`` at 1 every butterfly stage registers the FIFO head, the
-rotated operand and the butterfly and subtract selects when it pops, and
-forms the rounded and saturated sum in the next clock. The selects then no
-longer pass through the adder, whose inputs they fan out to in the same
-clock otherwise. The difference still goes back into the FIFO in the clock
-of the butterfly, so the FIFO, its drain and its framing rules are unchanged,
-and every output point leaves one clock later. Each twiddle multiplier also
-holds its data and table operands twice, once for each of the two products
-that read them. These copies carry the ``keep`` attribute, because synthesis
-would otherwise merge them.
+rotated operand masked by the butterfly select, and the negation of the
+operand when it pops, and forms the rounded and saturated sum in the next
+clock. The selects then no longer pass through the adder, whose inputs they
+fan out to in the same clock otherwise. The negation is held once for the
+lower and once for the upper half of the word. The difference still goes
+back into the FIFO in the clock of the butterfly, so the FIFO, its drain and
+its framing rules are unchanged, and every output point leaves one clock
+later. Each twiddle multiplier also holds each data part once for each
+twiddle part that multiplies it, and each twiddle part once for each of its
+four partial products. These copies carry the ``keep`` attribute, because
+synthesis would otherwise merge them.
 
-The register costs ``4W + 7`` flops in every stage and ``2W + 2 TWIDDLE_W``
-in every twiddle multiplier, and one clock of latency in every stage
-(section 5). The values are the same as with ``PIPELINE`` at 0.
+The register costs ``4W + 8`` flops in every stage, ``2W + 6 TWIDDLE_W`` more
+flops in every twiddle multiplier, and one clock of latency in every stage
+(section 5). The output values are the same as with ``PIPELINE`` at 0. The
+table gives the cost and the worst bare slack of the transmitter's
+128-point and 1,024-point sets, each synthesized alone.
+
+===========  ================  ================  ================  ==========================
+Set          Cells             Registers         Bare worst (ps)   Make target
+             off / on          off / on          off / on
+===========  ================  ================  ================  ==========================
+128-point    42,183 / 47,424   9,431 / 10,585    -180.9 / +7.3     ``make synth-tx_fft128``
+1,024-point  66,060 / 74,608   14,362 / 16,149   -260.9 / -112.1   ``make synth-tx_fft1024``
+===========  ================  ================  ================  ==========================
 
 The receiver's instances keep ``PIPELINE`` at 0. Their latencies enter the
 receiver's admission constants (Channel Scheduler, section 4.4.4), the
