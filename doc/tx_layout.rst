@@ -43,7 +43,8 @@ Endpoints below 0 ps, bare          1,811         2,379         ``make synth-tx`
 Both runs miss the clock by the estimate on the same path of the scheduler,
 from the issue unit's ``slot_head`` to ``old_valid``, which no change of
 section 1.3 touches. The last run that met the clock (477,594 cells, +48.4 ps
-by the estimate) was made before the scheduler's plan switch was changed.
+by the estimate) was made before the scheduler took its present issue lead
+and plan handling.
 Where one path misses the clock by far, synthesis no longer aims at the
 clock for the rest of the design but at the period in reach, and builds
 every other path for that period. The figures of the other instances then
