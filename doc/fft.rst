@@ -99,6 +99,44 @@ then leaves the low ``T - 1`` bits all ones, and the carry into the high part
 gains one when the LSB that is kept would otherwise be odd. The output
 requantizer adds the kept LSB of its input to the constant.
 
+1.5 Stage Register
+------------------
+
+With ``PIPELINE`` at 1 every butterfly stage registers the FIFO head, the
+rotated operand masked by the butterfly select, and the negation of the
+operand when it pops, and forms the rounded and saturated sum in the next
+clock. The selects then no longer pass through the adder, whose inputs they
+fan out to in the same clock otherwise. The negation is held once for the
+lower and once for the upper half of the word. The difference still goes
+back into the FIFO in the clock of the butterfly, so the FIFO, its drain and
+its framing rules are unchanged, and every output point leaves one clock
+later. Each twiddle multiplier also holds each data part once for each
+twiddle part that multiplies it, and each twiddle part once for each of its
+four partial products. These copies carry the ``keep`` attribute, because
+synthesis would otherwise merge them.
+
+The register costs ``4W + 8`` flops in every stage, ``2W + 6 TWIDDLE_W`` more
+flops in every twiddle multiplier, and one clock of latency in every stage
+(section 5). The output values are the same as with ``PIPELINE`` at 0. The
+table gives the cost and the worst bare slack of the transmitter's
+128-point and 1,024-point sets, each synthesized alone.
+
+===========  ================  ================  ================  ==========================
+Set          Cells             Registers         Bare worst (ps)   Make target
+             off / on          off / on          off / on
+===========  ================  ================  ================  ==========================
+128-point    42,183 / 47,424   9,431 / 10,585    -180.9 / +7.3     ``make synth-tx_fft128``
+1,024-point  66,060 / 74,608   14,362 / 16,149   -260.9 / -112.1   ``make synth-tx_fft1024``
+===========  ================  ================  ================  ==========================
+
+The receiver's instances keep ``PIPELINE`` at 0. Their latencies enter the
+receiver's admission constants (Channel Scheduler, section 4.4.4), the
+scheduler's formal harnesses and the timing of its top-level tests. With the
+register, the first bin read of a walk would come 10 clocks later and the
+19 clocks that ``ADMIT_READY_CLOCKS`` adds would shrink to 9, so the
+receiver's tests and proofs must be run again before it is switched on
+there.
+
 2 Parameters
 ============
 
@@ -118,12 +156,14 @@ Parameter          Meaning
 ``TAG_W``          Width of the tag carried with each transform
 ``ROUND_EVEN``     1 to round ties to even in every ``rq`` step, 0 (default) for
                    round half up
+``PIPELINE``       1 to register the operands of every butterfly sum (section 1.5),
+                   0 (default) for none
 =================  ==============================================================
 
 The receiver's chain uses three parameter sets, given in the next table, all
 with ``ROUND_EVEN`` at 0. Every width and mask is taken from ``gdc_pkg``. The
 transmitter's sets are given in the Transmitter Datapath Arithmetic, sections
-5, 7 and 10, and all three set ``ROUND_EVEN`` to 1.
+5, 7 and 10, and all three set ``ROUND_EVEN`` to 1 and ``PIPELINE`` to 1.
 
 ===========  =========  ===========  ==============  ============  ===========  =============
 Instance     INVERSE    W_IN         W, SHIFTS       W_OUT         OUT_SHIFT    NATURAL_ORDER
@@ -196,7 +236,7 @@ transform follows. With ``T = (L - 1) / 2`` twiddle multipliers (integer
 division),
 
 ``LATENCY = POINTS + L + 5T + 1``, plus ``POINTS + RAM_READ_LATENCY + 1`` when
-``NATURAL_ORDER`` is 1.
+``NATURAL_ORDER`` is 1, plus ``L`` when ``PIPELINE`` is 1.
 
 The latencies of the three instances are given in the following table. The
 last column holds the clocks from the first input point of a transform to its
@@ -213,7 +253,9 @@ Instance     Last input to last output       First input to last output, no gaps
 
 A spectrum that the 1,024-point instance writes at the bin index is
 therefore complete 2,078 clocks after its forward job starts, when the job
-reads one sample per clock.
+reads one sample per clock. The transmitter's instances, with ``PIPELINE`` at
+1, take 290 (128-point), 548 (256-point) and 1,065 (1,024-point) clocks from
+the last input to the last output.
 
 The tag queue holds ``2^ceil(log2(LATENCY / POINTS + 2))`` tags, which covers
 one transform being taken in and every transform still inside the engine.

@@ -49,7 +49,8 @@ module tb_tx_place;
     .SHIFTS        (32'(TX_FFT1024_SHIFTS)),
     .NATURAL_ORDER (1'b0),
     .TAG_W         (TX_BLOCK_TAG_W),
-    .ROUND_EVEN    (TX_FFT_EVEN)
+    .ROUND_EVEN    (TX_FFT_EVEN),
+    .PIPELINE      (1'b1)
   ) u_fft (
     .clk   (clk),
     .rst_n (rst_n),

@@ -142,7 +142,8 @@ module gdc_tx_top
     .SHIFTS        (32'(TX_FFT128_SHIFTS)),
     .NATURAL_ORDER (1'b1),
     .TAG_W         (TX_CHAN_TAG_W),
-    .ROUND_EVEN    (TX_FFT_EVEN)
+    .ROUND_EVEN    (TX_FFT_EVEN),
+    .PIPELINE      (1'b1)
   ) u_fft128 (
     .clk   (clk),
     .rst_n (rst_n),
@@ -169,7 +170,8 @@ module gdc_tx_top
     .SHIFTS        (32'(TX_FFT1024_SHIFTS)),
     .NATURAL_ORDER (1'b0),
     .TAG_W         (TX_BLOCK_TAG_W),
-    .ROUND_EVEN    (TX_FFT_EVEN)
+    .ROUND_EVEN    (TX_FFT_EVEN),
+    .PIPELINE      (1'b1)
   ) u_fft1024 (
     .clk   (clk),
     .rst_n (rst_n),
