@@ -208,10 +208,10 @@ The constants are local to ``gdc_tx_scheduler_admit`` and are derived from
 =====  ================================================  ======  ========  ========
 Name   Meaning                                           Full    Reduced   Formal
 =====  ================================================  ======  ========  ========
-TS     Slot at the consumer's fastest rate,              1,916   15,328    1,408
+TS     Slot at the consumer's fastest rate,              1,916   15,328    128
        ``TX_SLOT_PFB_FRAMES * 958`` (formal:
        ``TX_SLOT_PFB_FRAMES * TX_PFB_FRAME_CLOCKS``)
-TD     Deadline, the lead of ``TX_LEAD *                 27,689  27,689    2,784
+TD     Deadline, the lead of ``TX_LEAD *                 27,689  27,689    224
        TX_SLOT_PFB_FRAMES`` PFB frames at 958 clocks
        less 2,967 (formal: at the bank's fastest
        less 32)
@@ -334,7 +334,8 @@ after the plan boundary of frame ``n``. The build then takes at most 8,580
 clocks, or twice that when a rise of ``run`` makes it build again (section
 5.2), and the plan is applied at the next issue slot 0, at most a frame later.
 A commit therefore ends within a frame, ``TX_LEAD`` slots and 17,200 clocks.
-Frames here are frames of the bank's timeline, 512 ticks each, because a
+Frames here are frames of the bank's timeline, ``TX_FRAME_PFB_FRAMES`` ticks
+each (512, or 8 in the formal build), because a
 consumer that stops pulling stops the ticks and with them the issue slots. In
 the full build the bound is less than 1.1 frames of the timeline at the
 nominal rate, well inside the bound of three frames.
@@ -558,10 +559,12 @@ access completes after the clearing walk.
 
 The unit builds in the full, reduced and formal configurations of
 ``gdc_pkg``. It counts no time of its own except the job pacing. The formal
-build's slot of 128 PFB frames is long for a proof depth. A formal harness
-that scales the bank to a slot of 2 PFB frames needs a PFB frame of at least
-64 clocks for a block of 8 channels to meet ``TD`` with a walk step of 11
-clocks.
+build has a frame of 8 PFB frames (``TX_FRAME_PFB_FRAMES = 2 * SUBBANDS``), so
+a slot is 2 PFB frames as in the full build, and ``TX_PFB_FRAME_CLOCKS`` is 64.
+A block of 8 channels then completes 196 clocks after its slot
+(``TR + 8 * TJ + TW + TP + TI + TO``) against a ``TD`` of 224 with a walk step
+of 11 clocks, and a frame lasts 512 clocks at the bank's fastest. The proofs
+that use this time base are described in the transmitter design, section 6.
 
 12 Timing
 =========

@@ -29,7 +29,13 @@ package gdc_tx_pkg;
   localparam int TX_BANK_LANES      = 4;
   localparam int TX_BANK_HISTORY    = TX_BANK_PRODUCTS;
 
+  // The formal build has slots of 2 PFB frames, so that a proof depth holds
+  // several frames
+`ifdef GDC_FORMAL
+  localparam int TX_FRAME_PFB_FRAMES = 2 * SUBBANDS;
+`else
   localparam int TX_FRAME_PFB_FRAMES = 512;
+`endif
   localparam int TX_SLOT_PFB_FRAMES  = TX_FRAME_PFB_FRAMES / SUBBANDS;
   localparam int TX_SLOTS            = SUBBANDS;
   localparam int TX_PFB_FRAME_W      = $clog2(TX_FRAME_PFB_FRAMES);
@@ -56,10 +62,11 @@ package gdc_tx_pkg;
   localparam int TX_INVERSE_QUEUE_DEPTH = 32;
 
   // Formal build time base: the bank makes a PFB frame in this many clocks
-  // at the most, in place of the 768 of its MAC schedule
+  // at the most, in place of the 768 of its MAC schedule. 64 clocks let a
+  // block of 8 channels meet the deadline at a walk step of 11 clocks.
 `ifdef GDC_FORMAL
   localparam bit TX_TIME_SCALED        = 1'b1;
-  localparam int TX_PFB_FRAME_CLOCKS   = 11;
+  localparam int TX_PFB_FRAME_CLOCKS   = 64;
   localparam int TX_CHANNEL_JOB_CLOCKS = 2;
   localparam int TX_INVERSE_JOB_CLOCKS = 12;
 `else
