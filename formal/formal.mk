@@ -20,7 +20,9 @@ FORMAL_RUNS ?= record_fifo:prove \
                scheduler:bmc \
                scheduler:flight \
                scheduler:admitted \
-               scheduler:restart
+               scheduler:restart \
+               tx_scheduler:flight \
+               tx_scheduler:scenario
 
 # Deeper bounded runs, too slow for every merge and kept out of make formal
 FORMAL_DEEP_RUNS    ?= scheduler:admitted_deep \
