@@ -266,6 +266,9 @@ check, and the selection of the updated word.
   none twice;
 * every written record enabled, of the current generation and inside the
   window;
+* every record queued or dropped at its update four clocks after its
+  transfer, a drop counted by ``drop_pulse`` and its event, and an absent
+  block fetched as zero;
 * ``ahead`` never above 8, and ``level`` never above 8.
 
 10 Verification

@@ -27,6 +27,7 @@ module gdc_tx_input_checker
   input tx_job_desc_t                       fetch_desc,
   input logic [TX_SEQUENCE_W-1:0]           fetch_base,
   input logic [TX_FETCH_BLOCKS-1:0]         fetch_present,
+  input tx_block_t                          fetch_blocks [TX_FETCH_BLOCKS],
   input logic                               retire_valid,
   input logic [TX_QUEUE_BLOCK_W:0]          retire_advance,
   input logic                               done_valid,
@@ -41,6 +42,10 @@ module gdc_tx_input_checker
   input logic [CHANNEL_FIELD_W-1:0]         request_channel,
   input logic [TX_SEQUENCE_W-1:0]           request_sequence,
 
+  input logic                               record_fire,
+  input logic                               update_record,
+  input logic                               drop_pulse,
+  input logic                               event_valid,
   input logic                               update_valid,
   input logic                               record_accept,
   input logic                               record_enabled,
@@ -162,6 +167,22 @@ module gdc_tx_input_checker
   a_record_in_window : assert property (@(posedge clk) disable iff (!rst_n)
     record_accept |-> record_enabled && (record_generation == state_generation)
                    && (32'(record_offset) < TX_QUEUE_BLOCKS));
+
+  // Every record is queued or dropped at its update, and a drop is counted
+  a_record_decided : assert property (@(posedge clk) disable iff (!rst_n)
+    record_fire |-> ##4 update_record);
+
+  a_drop_counted : assert property (@(posedge clk) disable iff (!rst_n)
+    update_record && !record_accept |=> drop_pulse && event_valid);
+
+  a_accept_silent : assert property (@(posedge clk) disable iff (!rst_n)
+    update_record && record_accept |=> !drop_pulse);
+
+  // An absent block leaves as zero, so no stale queue word is fetched
+  for (genvar index = 0; index < TX_FETCH_BLOCKS; index++) begin : g_fetch
+    a_absent_zero : assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_valid && !fetch_present[index] |-> (fetch_blocks[index] == '0));
+  end
 
   a_requests_in_window : assert property (@(posedge clk) disable iff (!rst_n)
     update_valid |-> 32'(state_ahead) <= TX_QUEUE_BLOCKS);
