@@ -78,6 +78,33 @@ module gdc_tx_scheduler_checker
   assign issue_active = (issue_plan == active_buffer);
   assign frame_offset = $signed(issue_frame - activation_frame);
 
+  // Block order and the frame of each channel's next job
+  logic                 block_started;
+  logic [CHANNEL_W-1:0] block_last;
+  logic [CHANNELS-1:0]  enabled_since_job;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      block_started     <= 1'b0;
+      block_last        <= '0;
+      enabled_since_job <= '0;
+    end else begin
+      if (inverse_push) begin
+        block_started <= 1'b0;
+      end else if (issue_load && !retry_pass) begin
+        block_started <= 1'b1;
+        block_last    <= issue_channel;
+      end
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        if (!active_enabled[channel] || run_rise) begin
+          enabled_since_job[channel] <= 1'b0;
+        end else if (issue_load && (issue_channel == CHANNEL_W'(channel))) begin
+          enabled_since_job[channel] <= 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       issued_in_run      <= '0;
@@ -136,6 +163,17 @@ module gdc_tx_scheduler_checker
   // A retry pass takes only channels passed over by the first pass
   a_retry_after_rest : assert property (@(posedge clk) disable iff (!rst_n)
     entry_read && retry_pass |-> channel_deferred);
+
+  // The first pass of a block loads its list in channel order
+  a_list_order : assert property (@(posedge clk) disable iff (!rst_n)
+    issue_load && !retry_pass && block_started |-> (issue_channel > block_last));
+
+  // A channel enabled throughout gets a job in every frame, also across a
+  // move between sub-bands
+  a_frame_in_turn : assert property (@(posedge clk) disable iff (!rst_n)
+    issue_load && issued_in_run[issue_channel] && enabled_since_job[issue_channel]
+    && active_enabled[issue_channel]
+    |-> (issue_frame == last_frame[issue_channel] + 1'b1));
 
   a_job_stable : assert property (@(posedge clk) disable iff (!rst_n)
     job_valid && !job_ready |=> job_valid && $stable(job_desc));
