@@ -9,7 +9,6 @@ module gdc_formal_tx_input
   parameter int RETIRE_LIMIT = 24
 ) (
   input logic                       clk,
-  input logic                       rst_n,
   input logic                       record_valid_free,
   input logic [3:0]                 record_channel_free,
   input logic [TX_GENERATION_W-1:0] record_generation_free,
@@ -95,33 +94,22 @@ module gdc_formal_tx_input
   // Reset and plan
   // ===========================================================================
 
-  // The enabled channels are chosen once, as one active plan
-  always_ff @(posedge clk) begin
-    if (!reset_n) begin
-      enabled <= enabled_choice;
-    end
-  end
-
+  // Reset is asserted in the first clock alone. It is made here rather than
+  // assumed on an input, so that the engine folds it into constants.
   logic started = 1'b0;
 
   always_ff @(posedge clk) begin
     started <= 1'b1;
   end
 
-`ifdef GDC_FORMAL_SCENARIO
-  // The scripted trace makes its own reset, so that no input is left free
   assign reset_n = started;
-`else
-  assign reset_n = rst_n;
 
-  always_comb begin
-    if (!started) begin
-      assume (!rst_n);
-    end else begin
-      assume (rst_n);
+  // The enabled channels are chosen once, as one active plan
+  always_ff @(posedge clk) begin
+    if (!reset_n) begin
+      enabled <= enabled_choice;
     end
   end
-`endif
 
   // ===========================================================================
   // Records

@@ -11,7 +11,6 @@ module gdc_formal_tx_scheduler
   parameter int EXPECTED_DEPTH = 8
 ) (
   input logic                     clk,
-  input logic                     rst_n,
   input logic                     run_free,
   input logic                     commit_free,
   input logic                     chan_start_free,
@@ -141,27 +140,15 @@ module gdc_formal_tx_scheduler
   // Reset
   // ===========================================================================
 
-  // The scripted trace makes its own reset, so that no input is left free
-  // and the engine folds the trace into constants
+  // Reset is asserted in the first clock alone. It is made here rather than
+  // assumed on an input, so that the engine folds it into constants.
   logic started = 1'b0;
 
   always_ff @(posedge clk) begin
     started <= 1'b1;
   end
 
-`ifdef GDC_FORMAL_SCENARIO
   assign reset_n = started;
-`else
-  assign reset_n = rst_n;
-
-  always_comb begin
-    if (!started) begin
-      assume (!rst_n);
-    end else begin
-      assume (rst_n);
-    end
-  end
-`endif
 
   // ===========================================================================
   // Bank stub
@@ -584,7 +571,12 @@ module gdc_formal_tx_scheduler
     end
   end
 `else
+  // The timed runs keep the script's ticks and leave the rest free
+`ifdef GDC_FORMAL_TICKS
+  assign tick_choice             = 1'b1;
+`else
   assign tick_choice             = tick_free;
+`endif
   assign ready_choice            = ready_free;
   assign inverse_ready_choice    = inverse_ready_free;
   assign done_choice             = done_free;
