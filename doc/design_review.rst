@@ -328,8 +328,10 @@ so.
        are set at that point.
      - Scheduler test ``move_t2`` (moves both ways, with the commit ending in
        and just before the last lead slots) and the checker's
-       ``a_activation_boundary``. No top-level test of these moves is written
-       yet, and no formal run covers the transmitter.
+       ``a_activation_boundary``. The scripted trace of ``make formal``
+       (tx_scheduler-scenario) moves a channel in flight between sub-bands and
+       checks one job in every frame for it. No top-level test of these moves
+       is written yet.
    * - T3
      - Reset clears no RAM, so the first inverse job added an unwritten tail
        and the bank summed unwritten history. A sub-band's last channel
@@ -354,8 +356,10 @@ so.
      - ``dv/tx_input`` ``misbehave`` (old generations, blocks past the
        window, duplicates, disabled channels) and ``meet``, and the top-level
        ``reset_mid`` test, whose first record after reset is dropped and
-       counted. No top-level test of late records across a restart is
-       written yet.
+       counted. The scripted trace of ``make formal`` (tx_input-scenario)
+       drops a record of the old generation after a restart and checks that
+       a marked block is fetched only while it is in the window. No
+       top-level test of late records across a restart is written yet.
    * - T5
      - On single-port macros, placement needed 256 clocks per job, a clearing
        pass cost as much as the inverse job, and the overlap-add buffer needed

@@ -263,3 +263,207 @@ The purity figure depends on the channel level, because the rounding of the
 1,024-point and 256-point transforms leaves a fixed spur at each sub-band
 centre. The tests measure it at unity gain and scale, about -25 dBFS for one
 25 kbaud channel.
+
+6 Formal Proofs
+===============
+
+The transmit scheduler and the symbol input are checked with SymbiYosys on
+the formal build (``+define+GDC_FORMAL``, 4 sub-bands and 8 channels). Each
+proof set has one harness in ``formal/`` and one ``.sby`` file, in the manner
+of the receiver's Formal Proofs. ``make formal`` runs the sets listed here
+beside the receiver's and writes one line per run to
+``build/results/formal.txt``.
+
+6.1 Time Base
+-------------
+
+The formal build scales the bank's timeline in ``gdc_tx_pkg``. Its constants
+are listed in the table with those of the full build.
+
+=========================  ======  ======  ==============================================
+Constant                   Formal  Full    Use
+=========================  ======  ======  ==============================================
+``TX_FRAME_PFB_FRAMES``    8       512     PFB frames in a frame, ``2 * SUBBANDS`` in
+                                           the formal build
+``TX_SLOT_PFB_FRAMES``     2       2       PFB frames in a slot
+``TX_PFB_FRAME_CLOCKS``    64      768     Fastest PFB frame of the bank
+``TX_LEAD``                2       16      Issue lead in slots
+``TX_CHANNEL_JOB_CLOCKS``  2       128     Issue pacing of channel jobs
+``TX_INVERSE_JOB_CLOCKS``  12      1,024   Inverse job input
+=========================  ======  ======  ==============================================
+
+A slot of the formal build is 128 clocks and a frame 512 clocks at the
+bank's fastest. The load check takes its slot of 128 clocks and its deadline
+of 224 clocks from these values (Transmit Scheduler and Context Manager,
+section 4.3.3). The properties of the scheduler set do not depend on the pace
+of the bank, so its harness lets the bank tick at any spacing of at least 16
+clocks. That spacing takes in the bank's 64 clocks and every slower pace, and
+the scripted trace ticks every 16 clocks so that two plan boundaries fall
+within its depth. No property of these sets depends on a deadline.
+
+6.2 Environment
+---------------
+
+The proof sets and their environments are listed below.
+
+============  ================================  ==================================================
+Set           Units under proof                 Environment
+============  ================================  ==================================================
+tx_scheduler  ``gdc_tx_scheduler`` with its     Bank stub, job ready, done reports, inverse
+              shadow table, builder, plan       ready, spectrum releases, CHAN writes, COMMIT
+              buffers, load check, issue and    pulses and RUN from the solver, or scripted
+              status
+tx_input      ``gdc_tx_input`` with its         Records, jobs, fetch ready, job ends and the
+              arbiter, retire buffer, poster    enabled channels from the solver, or scripted,
+              and request FIFO                  with one record marked
+============  ================================  ==================================================
+
+In the scheduler set a done report names a channel whose job has been taken
+and comes within 64 clocks of it. A spectrum is released once, after its
+inverse job has been taken. CHAN writes are made one at a time and never meet
+a COMMIT. They set ``ENABLE``, ``MOD`` (0 to 7), ``SUBBAND`` (0 to 7), the two
+low bits of ``FINE_FREQ`` and a ``RATE_STEP`` of 0, the lowest, the highest or
+the lowest plus one, so that a commit can fail each range check. STATUS reads
+and the event output are tied off.
+
+The scheduler script writes channel 0 into the sub-band of issue slot 3 and
+channel 1 into that of slot 0, both with the lowest rate step, and commits
+with RUN at 0. RUN is set once the plan is applied. The second commit moves
+channel 0 to the sub-band of slot 0 and changes the ``FINE_FREQ`` bits of
+channel 1. In the scenario run the bank ticks every 16 clocks, ready is held
+high, every done report comes 48 clocks after its job and every spectrum is
+released 8 clocks after its inverse job is taken, so channel 0 is still in
+flight from slot 3 when the walk of slot 0 reaches it.
+
+In the input set the enabled channels are chosen at reset, records go to
+channels 0, 1 and 8 (out of range) with sequence numbers below 16, and jobs go
+to channels 0 and 1, one per channel until its done report. A job end follows
+its fetch within 24 clocks, moves the window by at most 4 blocks and is never
+sent into a full retire buffer. The request port is always ready. The marked
+record is the only one with symbol bit 0 set, so a fetched block with that bit
+can only be the marked one. The input script sends blocks 0 and 1 (the mark)
+of channel 0, a duplicate of block 1, records for channel 8, for block 12 and
+for an old generation of channel 1, then a job of channel 0 that consumes
+blocks 0 and 1, a restarting job, and a record of the old generation after
+it.
+
+Each harness asserts reset in the first clock itself rather than assuming it
+on an input, so that the engine folds it into constants, and the scripted
+runs leave no input free. Memories start with any content in every run.
+
+6.3 Properties
+--------------
+
+The properties are immediate assertions in the harnesses and concurrent
+assertions in the bound checkers, which run in every unit and top-level test
+that binds them. The table maps each property onto both.
+
+===================================  ===================================  ===============================
+Property                             Harness assertions                   Concurrent assertions
+===================================  ===================================  ===============================
+Every slot's block gets one job per  ``a_job_enabled``,                   ``a_one_job_per_frame``,
+enabled channel, in list order,      ``a_job_contiguous``,                ``a_list_order``,
+then its inverse job                 ``a_job_once``, ``a_list_order``,    ``a_retry_after_rest``,
+                                     ``a_list_order_retry``,              ``a_inverse_count``,
+                                     ``a_inverse_of_block``,              ``a_inverse_full_block``,
+                                     ``a_block_in_order``,                ``a_inverse_empty``
+                                     ``a_block_complete``,                (``gdc_tx_scheduler_checker``)
+                                     ``a_inverse_empty``
+No channel has two jobs in flight    ``a_one_in_flight``, ``a_inv_*``     ``a_no_two_in_flight``
+A commit changes every affected      ``a_activation_boundary``,           ``a_activation_boundary``,
+channel at one plan boundary, and a  ``a_job_fields``,                    ``a_epoch_of_job``,
+moved channel gets one job in every  ``a_frame_after_last``,              ``a_active_plan_only``,
+frame                                ``a_frame_no_gap``,                  ``a_frame_in_turn``,
+                                     ``a_restart_exact``                  ``a_restart_*``
+Every accepted record's block is     ``a_mark_decided``,                  ``a_record_decided``,
+fetched while it is in the window,   ``a_mark_drop_counted``,             ``a_drop_counted``,
+or dropped and counted with its      ``a_mark_drop_reason``,              ``a_accept_silent``,
+reason, and no block is fetched      ``a_mark_in_range``,                 ``a_record_in_window``,
+after it has left the window         ``a_mark_fetched``, ``a_tag_held``,  ``a_absent_zero``
+                                     ``a_absent_zero``                    (``gdc_tx_input_checker``)
+No spectrum overwritten before its   None                                 ``a_inverse_owns_spectrum``
+inverse job has read it, no                                               (``gdc_tx_place_checker``),
+half-block read before it is                                              ``a_read_after_write``
+written, and only valid history                                           (``gdc_tx_subband_checker``),
+                                                                          ``a_frame_written``
+                                                                          (``gdc_tx_pfb_checker``)
+===================================  ===================================  ===============================
+
+The scheduler harness keeps its own shadow table, the committed, active and
+previous plans and the issue timeline, and queues each issue slot until its
+block is closed by an inverse job. A slot is taken as settled three clocks
+after its tick, when an activation at it has been seen, and a settled slot
+whose plan has no channel in its sub-band is dropped from the queue. A block
+may pass a lower channel of its list only if that channel has been in flight
+since the previous block closed. The restart reference follows the restart
+rule (Transmit Scheduler and Context Manager, section 7).
+
+The ``a_inv_*`` assertions tie the unit's in-flight marks to the jobs that the
+harness holds in flight and to the descriptor waiting on ``job``, and state
+that the walk loads only a channel that it found free. They make
+``a_one_in_flight`` inductive.
+
+6.4 Runs and Results
+--------------------
+
+The runs of ``make formal`` are listed below by target, with their depth in
+clocks from reset and the CPU time of the run and of its cover task, as the
+targets recorded them in ``build/timing/formal.tsv`` on the shared machine.
+
+================================  ========  =====  ==============================  ========
+Target                            Engine    Depth  Result                          CPU
+================================  ========  =====  ==============================  ========
+``formal-tx_scheduler-flight``    smtbmc    8      ``a_one_in_flight`` and         18 s
+                                  bitwuzla         ``a_inv_*`` proved, unbounded
+``formal-tx_scheduler-scenario``  abc bmc3  372    No failure along the scripted   30 s and
+                                                   trace, covers met by clock 367  134 s
+``formal-tx_input-scenario``      abc bmc3  72     No failure along the scripted   10 s and
+                                                   trace, covers met by clock 65   8 s
+================================  ========  =====  ==============================  ========
+
+The five processes take about 200 s of CPU time together, most of it in the
+cover task of the scheduler set, whose trace is written out clock by clock.
+
+6.5 Covers
+----------
+
+Every cover is a cover statement in its harness and a bit of a sticky
+register. The cover task of a run drives the script of its set and asserts
+that not every cover has been met (``a_reach_covers``), as in the receiver's
+Formal Proofs, section 5. The covers and the clock at which the scripted
+trace meets each are listed below.
+
+=======================  ==================  =====  ================================================
+Cover                    Run                 Clock  Event
+=======================  ==================  =====  ================================================
+``c_restart_taken``      tx_scheduler        180    A job carries a restart, the first after the
+                                                    rise of RUN
+``c_second_boundary``    tx_scheduler        324    The second plan boundary with a plan active
+``c_moved_applied``      tx_scheduler        324    A commit that moves a channel between
+                                                    sub-bands is applied at that boundary
+``c_retried``            tx_scheduler        367    A channel passed over while in flight is
+                                                    retried after a higher channel of its block
+``c_moved_paid``         tx_scheduler        367    The moved channel gets its job of the new plan
+``c_mark_fetched``       tx_input            31     The marked block leaves in a fetch
+``c_mark_passed``        tx_input            36     A job end moves the window past it
+``c_restart_fetch``      tx_input            59     A restarting job is fetched after that
+``c_generation_drop``    tx_input            65     A record of the old generation is dropped
+=======================  ==================  =====  ================================================
+
+The first commit of the scheduler script is applied at clock 126 with RUN at
+0, and the second is requested at clock 133 and applied at the boundary of
+issue frame 2.
+
+6.6 Limits
+----------
+
+That no channel has two jobs in flight is proved unbounded over every trace
+of the scheduler set's environment. The other properties are checked along
+the scripted traces only, which reach every cover above. The runs over every
+trace of the free environments and of the scheduler script with free timing
+are listed in the known issues with the depth that they reached. The input
+set checks a record that is accepted before the job that reads its position
+has read its window. A record accepted after it is passed over by that job's
+advance without being fetched or counted as a drop. No harness covers the
+pool, the half-blocks of the sub-band buffer or the bank's history, which are
+checked by the concurrent assertions alone.

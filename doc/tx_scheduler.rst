@@ -594,6 +594,10 @@ Property                      Statement
 ``a_done_of_in_flight``       A done report names a channel with a job in flight
 ``a_retry_after_rest``        A retry pass takes only channels passed over by the first
                               pass of the list
+``a_list_order``              The first pass of a block loads its channels in list
+                              (channel) order
+``a_frame_in_turn``           A channel enabled in the active plan since its last job gets
+                              its next job in the next issue frame, also after a move
 ``a_job_stable``              A job descriptor is held until taken
 ``a_job_under_run``           No job is loaded while ``run`` is 0
 ``a_inverse_after_jobs``      An inverse job is queued only after the block's last channel

@@ -118,8 +118,11 @@ test passes (87,819 clocks, about 5 minutes).
 duplicated from the symbol engine's record port to the output stream, and
 that no channel has two jobs in flight. The other scheduler properties are
 checked by bounded runs whose cover tasks must reach a job, a restart, a
-retry and a plan switch within their depth (see the known issues). `make
-formal-deep` runs three deeper bounded runs. `make mutants` runs 45 planted
+retry and a plan switch within their depth (see the known issues). For the
+transmitter it proves the same for the in-flight marks of its scheduler and
+checks its job issue, plan boundary and symbol input along scripted traces
+(Transmitter Design, section 6). `make formal-deep` runs three deeper bounded
+runs. `make mutants` runs 45 planted
 faults, 30 in the receiver (20 killed by their tests, 8 proved equivalent, 2
 waived) and 15 in the transmitter (12 killed, 3 proved equivalent).
 
@@ -170,6 +173,14 @@ not fail CI.
   passed in 3,367 s. Without the restart and progress assertions, which other
   runs check along the same trace, it reached clock 230 in the last run
   (`make formal-scheduler-scenario`).
+- The transmit scheduler's job, order, frame and commit-boundary assertions
+  and the symbol input's marked-record assertions are checked along one
+  scripted trace each, to 372 and 72 clocks (`make formal`). Over every trace
+  of the scheduler's register script with free job timing they hold to
+  217 clocks, and over every trace of the input's free environment to 20
+  clocks. The spectrum pool, the sub-band
+  buffer's half-blocks and the bank's history have no formal harness and are
+  checked by the bound assertions in simulation.
 - The credit-hold bound that the load check assumes is asserted at its
   specified value only in the top-level tests. The scheduler testbenches use
   a bound of 16 frames because their engine model holds credits longer, and
