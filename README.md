@@ -121,10 +121,10 @@ checked by bounded runs whose cover tasks must reach a job, a restart, a
 retry and a plan switch within their depth (see the known issues). For the
 transmitter it proves the same for the in-flight marks of its scheduler and
 checks its job issue, plan boundary and symbol input along scripted traces
-(Transmitter Design, section 6). `make formal-deep` runs three deeper bounded
-runs. `make mutants` runs 45 planted
-faults, 30 in the receiver (20 killed by their tests, 8 proved equivalent, 2
-waived) and 15 in the transmitter (12 killed, 3 proved equivalent).
+(Transmitter Design, section 6). `make formal-deep` runs three deeper
+bounded runs. `make mutants` runs 45 planted faults, 30 in the receiver (20
+killed by their tests, 8 proved equivalent, 2 waived) and 15 in the
+transmitter (12 killed, 3 proved equivalent).
 
 ## Known Issues
 
@@ -176,11 +176,12 @@ not fail CI.
 - The transmit scheduler's job, order, frame and commit-boundary assertions
   and the symbol input's marked-record assertions are checked along one
   scripted trace each, to 372 and 72 clocks (`make formal`). Over every trace
-  of the scheduler's register script with free job timing they hold to
-  217 clocks, and over every trace of the input's free environment to 20
-  clocks. The spectrum pool, the sub-band
-  buffer's half-blocks and the bank's history have no formal harness and are
-  checked by the bound assertions in simulation.
+  of the scheduler's register script with free job timing they hold to 217
+  clocks (sby task `timed`), and over every trace of the input's free
+  environment to 20 clocks (sby task `free`), both outside `make formal`. The
+  spectrum pool, the sub-band buffer's half-blocks and the bank's history
+  have no formal harness and are checked by the bound assertions in
+  simulation.
 - The credit-hold bound that the load check assumes is asserted at its
   specified value only in the top-level tests. The scheduler testbenches use
   a bound of 16 frames because their engine model holds credits longer, and
