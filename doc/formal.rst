@@ -13,7 +13,9 @@ taken as done, so a slot lasts 22 clocks and a frame 88 (section 2.1). The
 datapath is left out and replaced by an abstract environment. Each proof set
 has one harness in ``formal/`` and one ``.sby`` file. ``make formal`` runs
 every proof set and writes one line per run to ``build/results/formal.txt``,
-and ``make formal-deep`` adds deeper bounded runs (section 4).
+and ``make formal-deep`` adds deeper bounded runs (section 4). The
+transmitter's proof sets, which ``make formal`` runs as well, are described
+in the Transmitter Design, section 6.
 
 1 Proof Sets
 ============
