@@ -459,9 +459,12 @@ issue frame 2.
 
 That no channel has two jobs in flight is proved unbounded over every trace
 of the scheduler set's environment. The other properties are checked along
-the scripted traces only, which reach every cover above. The runs over every
-trace of the free environments and of the scheduler script with free timing
-are listed in the known issues with the depth that they reached. The input
+the scripted traces only, which reach every cover above. Three tasks of the
+``.sby`` files go further over every trace but stay outside ``make formal``:
+``timed`` keeps the scheduler script's registers and ticks and leaves job
+ready, done reports and releases free, ``driven`` frees the ticks as well, and
+``free`` leaves the whole environment of a set free. The known issues give
+the depth that each reached. The input
 set checks a record that is accepted before the job that reads its position
 has read its window. A record accepted after it is passed over by that job's
 advance without being fetched or counted as a drop. No harness covers the
