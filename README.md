@@ -176,7 +176,7 @@ not fail CI.
 - The transmit scheduler's job, order, frame and commit-boundary assertions
   and the symbol input's marked-record assertions are checked along one
   scripted trace each, to 372 and 72 clocks (`make formal`). Over every trace
-  of the scheduler's register script with free job timing they hold to 219
+  of the scheduler's register script with free job timing they hold to 237
   clocks (sby task `timed`), and over every trace of the input's free
   environment to 20 clocks (sby task `free`), both outside `make formal`. The
   spectrum pool, the sub-band buffer's half-blocks and the bank's history
