@@ -157,6 +157,7 @@ class SymbolState:
         self.psiprev = 0
         self.lmetric = 0
         self.dwell = 0
+        self.tdwell = 0
         self.acquire = 0
         self.timing_lock = 0
         self.trace = None
@@ -316,14 +317,21 @@ def differential(z, zprev, p=FULL):
     return (w_re, w_im), (w_re - w_im, w_re + w_im)
 
 
-def hysteresis(flag, set_now, clear_now, threshold):
+def timing_lock_update(flag, dwell, tmetric, threshold):
+    """Flag and dwell after one record, from the record's new tmetric.
+
+    The flag sets on the first record at its level, and clears only after
+    LOCK_DWELL successive records below three quarters of it.
+    """
     if threshold == 0:
-        return 0
-    if set_now:
-        return 1
-    if clear_now:
-        return 0
-    return flag
+        return 0, 0
+    if not flag:
+        return int(tmetric >= threshold), 0
+    if tmetric >= threshold - (threshold >> 2):
+        return 1, 0
+    if dwell == LOCK_DWELL - 1:
+        return 0, 0
+    return 1, dwell + 1
 
 
 def carrier_lock_update(flag, dwell, lmetric, threshold, order_exponent):
@@ -464,17 +472,17 @@ def _on_time(state, q, channel, overload, cfg, p, mod):
     state.skip_seen = 0
     state.stuff_seen = 0
 
-    # Timing lock, held while an interpolant is beyond the AGC's range, which
-    # BPSK reaches in one part at twice the level of the other modulations
+    # Timing lock with dwell on clear, held while an interpolant is beyond the
+    # AGC's range, which BPSK reaches in one part at twice the level of the others
     level = cfg.timing_lock_threshold
     timing_range = TIMING_RANGE << 1 if exponent == 1 else TIMING_RANGE
     if max(abs(part) for part in q + state.ymid) < timing_range:
         timing = abs(q[0]) + abs(q[1]) - abs(state.ymid[0]) - abs(state.ymid[1])
         state.tmetric += rq(timing - state.tmetric, 6, TMETRIC_W)
-        state.timing_lock = hysteresis(state.timing_lock, state.tmetric >= level,
-                                       state.tmetric < level - (level >> 2), level)
+        state.timing_lock, state.tdwell = timing_lock_update(state.timing_lock, state.tdwell,
+                                                             state.tmetric, level)
     elif level == 0:
-        state.timing_lock = 0
+        state.timing_lock, state.tdwell = 0, 0
 
     # Carrier lock with dwell, held off in a gear without integral term
     cosine = QUARTER_TURN - abs(psi)

@@ -27,7 +27,8 @@ def test_config_defaults_are_reset_values():
 
 def test_restart_values_and_status_bits():
     state = symbol.SymbolState()
-    assert (state.psiprev, state.lmetric, state.dwell) == (0, 0, 0) and state.zprev == (0, 0)
+    assert (state.psiprev, state.lmetric, state.dwell, state.tdwell) == (0, 0, 0, 0)
+    assert state.zprev == (0, 0)
     state.timing_lock, state.carrier_lock = 1, 1
     state.gain, state.freq, state.dropped = -0x1234, 0x12345, 7
     word0, word1 = state.status_words()
@@ -130,10 +131,20 @@ def test_first_differential_record_is_zero():
 # Lock flags and loops
 # -----------------------------------------------------------------------------
 
-def test_hysteresis_and_zero_threshold():
-    assert symbol.hysteresis(0, True, False, 0) == 0
-    assert symbol.hysteresis(1, False, False, 100) == 1
-    assert symbol.hysteresis(1, False, True, 100) == 0
+def test_timing_lock_sets_at_once_and_clears_after_dwell():
+    assert symbol.timing_lock_update(0, 0, 767, 768) == (0, 0)
+    assert symbol.timing_lock_update(0, 0, 768, 768) == (1, 0)
+
+    # Clear below three quarters of the set level, after LOCK_DWELL records
+    flag, dwell = 1, 0
+    for count in range(symbol.LOCK_DWELL - 1):
+        flag, dwell = symbol.timing_lock_update(flag, dwell, 575, 768)
+        assert (flag, dwell) == (1, count + 1)
+    assert symbol.timing_lock_update(flag, dwell, 575, 768) == (0, 0)
+
+    # A record at the clear level starts the count again
+    assert symbol.timing_lock_update(1, 40, 576, 768) == (1, 0)
+    assert symbol.timing_lock_update(1, 40, 5000, 0) == (0, 0)
 
 
 def test_carrier_lock_dwell():
