@@ -609,12 +609,14 @@ module gdc_carrier
     .load_timing_metric    (load_state.timing_metric),
     .load_lock_metric      (load_state.lock_metric),
     .load_dwell            (load_state.dwell),
+    .load_timing_dwell     (load_state.timing_dwell),
     .load_timing_lock      (load_state.timing_lock),
     .load_carrier_lock     (load_state.carrier_lock),
     .store_slot            (store_slot),
     .store_timing_metric   (store_state.timing_metric),
     .store_lock_metric     (store_state.lock_metric),
     .store_dwell           (store_state.dwell),
+    .store_timing_dwell    (store_state.timing_dwell),
     .store_timing_lock     (store_state.timing_lock),
     .store_carrier_lock    (store_state.carrier_lock)
   );

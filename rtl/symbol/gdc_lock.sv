@@ -36,12 +36,14 @@ module gdc_lock
   input  logic signed [TIMING_METRIC_W-1:0]  load_timing_metric,
   input  logic signed [LOCK_METRIC_W-1:0]    load_lock_metric,
   input  logic [DWELL_W-1:0]                 load_dwell,
+  input  logic [DWELL_W-1:0]                 load_timing_dwell,
   input  logic                               load_timing_lock,
   input  logic                               load_carrier_lock,
   input  slot_t                              store_slot,
   output logic signed [TIMING_METRIC_W-1:0]  store_timing_metric,
   output logic signed [LOCK_METRIC_W-1:0]    store_lock_metric,
   output logic [DWELL_W-1:0]                 store_dwell,
+  output logic [DWELL_W-1:0]                 store_timing_dwell,
   output logic                               store_timing_lock,
   output logic                               store_carrier_lock
 );
@@ -71,6 +73,7 @@ module gdc_lock
   logic signed [TIMING_METRIC_W-1:0] timing_metric [ENGINE_SLOTS];
   logic signed [LOCK_METRIC_W-1:0]   lock_metric [ENGINE_SLOTS];
   logic [DWELL_W-1:0]                dwell [ENGINE_SLOTS];
+  logic [DWELL_W-1:0]                timing_dwell [ENGINE_SLOTS];
   logic [ENGINE_SLOTS-1:0]           timing_flag;
   logic [ENGINE_SLOTS-1:0]           carrier_flag;
 
@@ -79,6 +82,7 @@ module gdc_lock
   assign store_timing_metric    = timing_metric[store_slot];
   assign store_lock_metric      = lock_metric[store_slot];
   assign store_dwell            = dwell[store_slot];
+  assign store_timing_dwell     = timing_dwell[store_slot];
   assign store_timing_lock      = timing_flag[store_slot];
   assign store_carrier_lock     = carrier_flag[store_slot];
 
@@ -284,8 +288,8 @@ module gdc_lock
   // ===========================================================================
 
   // A record with an interpolant part of twice the AGC output level or more,
-  // four times for BPSK, leaves the timing metric and flag alone, which keeps
-  // an AGC that is still settling on a burst from setting the flag
+  // four times for BPSK, leaves the timing metric, dwell and flag alone,
+  // which keeps an AGC that is still settling on a burst from setting the flag
   always_ff @(posedge clk) begin
     if (timing_valid_5 && in_range_5) begin
       timing_metric[timing_slot_5] <= timing_next;
@@ -299,8 +303,8 @@ module gdc_lock
     end
   end
 
-  // A flag changes after LOCK_DWELL successive records on the other side of
-  // its level. A record of a gear without integral term never counts.
+  // The carrier flag changes after LOCK_DWELL successive records on the other
+  // side of its level. A record of a gear without integral term never counts.
   logic counts_5;
 
   assign counts_5 = !carrier_hold_5 && (carrier_flag[carrier_slot_5] ? below_5 : above_5);
@@ -318,6 +322,29 @@ module gdc_lock
     end
   end
 
+  // The timing flag sets on the first record at its level and clears after
+  // LOCK_DWELL successive records below its clear level
+  logic timing_above_6;
+  logic timing_counts_6;
+  logic timing_last_6;
+
+  assign timing_above_6  = THRESHOLD_W'(timing_next_6) >= timing_set;
+  assign timing_counts_6 = timing_flag[timing_slot_6] && (THRESHOLD_W'(timing_next_6) < timing_clear);
+  assign timing_last_6   = timing_dwell[timing_slot_6] == DWELL_LAST;
+
+  always_ff @(posedge clk) begin
+    if (timing_valid_6 && (!timing_enable || in_range_6)) begin
+      if (!timing_enable || !timing_counts_6 || timing_last_6) begin
+        timing_dwell[timing_slot_6] <= '0;
+      end else begin
+        timing_dwell[timing_slot_6] <= timing_dwell[timing_slot_6] + 1'b1;
+      end
+    end
+    if (load_valid) begin
+      timing_dwell[load_slot] <= load_timing_dwell;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       timing_flag  <= '0;
@@ -328,9 +355,9 @@ module gdc_lock
           timing_flag[timing_slot_6] <= 1'b0;
         end else if (!in_range_6) begin
           timing_flag[timing_slot_6] <= timing_flag[timing_slot_6];
-        end else if (THRESHOLD_W'(timing_next_6) >= timing_set) begin
-          timing_flag[timing_slot_6] <= 1'b1;
-        end else if (THRESHOLD_W'(timing_next_6) < timing_clear) begin
+        end else if (!timing_flag[timing_slot_6]) begin
+          timing_flag[timing_slot_6] <= timing_above_6;
+        end else if (timing_counts_6 && timing_last_6) begin
           timing_flag[timing_slot_6] <= 1'b0;
         end
       end

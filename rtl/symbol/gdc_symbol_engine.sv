@@ -232,6 +232,7 @@ module gdc_symbol_engine
       load_carrier.phase          = staging[2][59:36];
       load_timing.window[1]       = staging[3][35:0];
       load_carrier.timing_lock    = staging[2][60];
+      load_carrier.timing_dwell   = {staging[3][63:61], staging[2][63:61]};
       load_carrier.frequency      = staging[3][59:36];
       load_carrier.carrier_lock   = staging[3][60];
       load_timing.window[2]       = staging[4][35:0];
@@ -480,10 +481,10 @@ module gdc_symbol_engine
       BEAT_W'(1): store_data = {2'b00, dropped[store_slot], store_timing.stuff_seen,
                                 store_timing.skip_seen, store_timing.control,
                                 store_timing.integral};
-      BEAT_W'(2): store_data = {3'h0, store_carrier.timing_lock, store_carrier.phase,
-                                store_timing.window[0]};
-      BEAT_W'(3): store_data = {3'h0, store_carrier.carrier_lock, store_carrier.frequency,
-                                store_timing.window[1]};
+      BEAT_W'(2): store_data = {store_carrier.timing_dwell[2:0], store_carrier.timing_lock,
+                                store_carrier.phase, store_timing.window[0]};
+      BEAT_W'(3): store_data = {store_carrier.timing_dwell[5:3], store_carrier.carrier_lock,
+                                store_carrier.frequency, store_timing.window[1]};
       BEAT_W'(4): store_data = {2'b00, store_carrier.folded[7:0], store_carrier.previous.re,
                                 store_timing.window[2]};
       BEAT_W'(5): store_data = {2'b00, store_carrier.folded[15:8], store_carrier.previous.im,

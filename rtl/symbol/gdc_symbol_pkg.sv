@@ -62,6 +62,7 @@ package gdc_symbol_pkg;
     logic signed [TIMING_METRIC_W-1:0]  timing_metric;
     logic signed [LOCK_METRIC_W-1:0]    lock_metric;
     logic [DWELL_W-1:0]                 dwell;
+    logic [DWELL_W-1:0]                 timing_dwell;
     logic [ACQUIRE_W-1:0]               acquire;
     logic                               timing_lock;
     logic                               carrier_lock;
