@@ -380,6 +380,14 @@ channels lock at records 149 to 302. Without the hold, the model clears the
 timing flag after its first set in 13 of 24 such channels (the 8 of the test
 and 16 more with other seeds), in runs outside the make targets.
 
+The held records still drive the Gardner detector, so after silence the
+timing integrator can start far from its settled value, and the metric can
+then sit near its set level for a few hundred records while the timing loop
+converges. The timing flag therefore clears only after 64 successive records
+below its clear level (Symbol Engine section, Lock Detectors). The dwell
+leaves every lock time of this section as it was, because the flag still
+sets on the first record at its level.
+
 **Carrier offset at 300 symbols.** The model ran the 12 cases of 8PSK at
 10 dB (both rate offsets, both carrier signs, the three rate columns) at
 carrier offsets of 0, 25, 50, 100, 150, 200 and 300 Hz over 400 symbols

@@ -132,6 +132,7 @@ Field                Bits     Format      Restart      Meaning
 ``psiprev``          16       signed      0            Folded angle of the previous record
 ``lmetric``          16       signed      0            Carrier lock metric
 ``dwell``            6        unsigned    0            Records counted against the carrier lock flag
+``tdwell``           6        unsigned    0            Records counted against the timing lock flag
 ``acquire``          12       unsigned    0            Schedule count (section 7)
 ``timing_lock``      1                    0            Timing lock flag
 ``carrier_lock``     1                    0            Carrier lock flag
@@ -147,8 +148,8 @@ Beat  Bits
       ``restart_pending`` [62]
 1     ``integ`` [21:0], ``v`` [43:22], ``skip_seen`` [44], ``stuff_seen`` [45],
       ``dropped`` [61:46]
-2     ``h0`` [35:0], ``theta`` [59:36], ``timing_lock`` [60]
-3     ``h1`` [35:0], ``freq`` [59:36], ``carrier_lock`` [60]
+2     ``h0`` [35:0], ``theta`` [59:36], ``timing_lock`` [60], ``tdwell`` [2:0] at [63:61]
+3     ``h1`` [35:0], ``freq`` [59:36], ``carrier_lock`` [60], ``tdwell`` [5:3] at [63:61]
 4     ``h2`` [35:0], ``zprev.re`` [53:36], ``psiprev`` [7:0] at [61:54]
 5     ``h3`` [35:0], ``zprev.im`` [53:36], ``psiprev`` [15:8] at [61:54]
 6     ``ymid`` [35:0], ``lmetric`` [51:36], ``dwell`` [57:52], ``acquire`` [11:8] at [61:58]
@@ -504,14 +505,24 @@ L1 norm. With ``q`` and ``ymid`` of section 6,
 
 ``tmetric <- tmetric + rq(tm - tmetric, 6, 20)``
 
-With ``L = timing_lock_threshold``, the flag is then set when
-``tmetric >= L`` and cleared when ``tmetric < L - (L >> 2)``, and otherwise
-kept.
+With ``L = timing_lock_threshold``, the set level is ``L`` and the clear
+level is ``Lc = L - (L >> 2)``, and the new ``tmetric`` is compared with them.
+
+* While ``timing_lock`` is 0, a record with ``tmetric >= L`` sets it.
+* While ``timing_lock`` is 1, a record with ``tmetric < Lc`` counts. A record
+  that counts with ``tdwell`` = ``LOCK_DWELL - 1`` (63) clears the flag and
+  sets ``tdwell`` to 0, and any other record that counts increments ``tdwell``.
+* Every other record sets ``tdwell`` to 0.
+
+The flag therefore sets on the first record at its level and clears only
+after ``LOCK_DWELL`` (64) successive records below ``Lc``. A threshold of 0
+holds ``timing_lock`` and ``tdwell`` at 0.
 
 A record in which any part of ``q`` or ``ymid`` has a magnitude of
 ``TIMING_RANGE`` (2^14, twice the AGC output level) or more, or of
 ``2 * TIMING_RANGE`` or more for BPSK (``m`` of 1), updates neither
-``tmetric`` nor the flag, except that a threshold of 0 still clears the flag.
+``tmetric``, ``tdwell`` nor the flag, except that a threshold of 0 still
+clears the flag and ``tdwell``.
 BPSK carries its power in one part, whose peaks pass 2^14 in about one record
 in ten at 10 dB.
 After silence the AGC gain has risen far above its settled value, and the
@@ -519,6 +530,17 @@ first records of a burst then leave the AGC several times too large. The
 metric scales with the amplitude, so without the hold it can cross its set
 level before the timing loop has converged and fall back once the gain has
 settled, which is a false timing lock.
+
+The dwell is on the clear side only, so the flag sets as early as a plain
+threshold would. A burst after silence still drives the Gardner detector with
+its held records, so the timing integrator can start several times beyond its
+settled value and converge over hundreds of records. The metric then sits
+near ``L`` while the timing loop converges, and its noise over the time
+constant of 64 records is larger than the gap between ``L`` and ``Lc`` at the
+reset threshold. Without the dwell the flag sets and then drops in such a
+clean signal. QPSK channel 21 at 25 kbaud of the loopback testbench did so,
+with the flag set at record 204 and held only from record 270
+(``python3 dv/run_tests.py tx_loopback`` before the dwell).
 
 **Carrier lock.** The metric is the mean of a triangle cosine of the folded
 angle, which is 16,384 for a symbol on a constellation point and falls
@@ -662,7 +684,7 @@ Carrier ``freq``                  19, 47  48       Next on-time interpolant, clo
 Record count ``acquire``          19      20       Next on-time interpolant
 Differential ``zprev``            28      28       Next on-time interpolant
 Folded angle ``psiprev``          42      42       Next on-time interpolant
-Timing lock flag                  19      25       Next on-time interpolant
+Timing lock flag, ``tdwell``      19, 25  25       Next on-time interpolant
 Carrier lock flag, ``dwell``      19, 47  47       Next on-time interpolant
 Timing metric ``tmetric``         22      24       Next on-time interpolant
 Carrier metric ``lmetric``        43, 45  45       Next on-time interpolant
