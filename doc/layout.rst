@@ -140,8 +140,34 @@ The Gardner product now takes two clocks, the products of the upper ten and
 lower nine bits of the gap and then their sum (Symbol Engine section,
 Pipeline). The loop's delay allows it with no change to the model, because the
 timing filter output is now written at clock 27 and first read by the NCO at
-clock 33, as before. The figures of this section were measured before that
-change and have not been measured again.
+clock 33, as before. The figures of the table above were measured before that
+change and have not been measured again for the whole receiver.
+
+``make synth-symbol`` synthesizes the symbol engine alone at full size,
+behind its wrapper and with the same SDC, after the Gardner split and the
+timing lock dwell. The table gives its results.
+
+=====================================  ==========================================  ====================
+Figure                                 Result                                      Make target
+=====================================  ==========================================  ====================
+Cells, registers                       90,446, 18,535                              ``make synth-symbol``
+Area                                   15,667 um\ :sup:`2`                         ``make synth-symbol``
+Worst slack, estimate                  +7 ps (AGC power, ``u_agc.square_im_1``     ``make synth-symbol``
+                                       to ``u_agc.power_2``)
+Worst slack, bare netlist              -171.7 ps (Farrow product,                  ``make synth-symbol``
+                                       ``u_farrow_re.mu_line`` to
+                                       ``u_farrow_re.product_6``), not met
+Total negative slack, bare netlist     -4,542.9 ps                                 ``make synth-symbol``
+Gardner term, bare netlist             +15.5 ps (``u_timing.term_im_22`` to        ``make synth-symbol``
+                                       ``u_timing.detector_23``)
+=====================================  ==========================================  ====================
+
+The Gardner term no longer limits the unit. Its first clock shows +65.7 ps
+on the bare netlist (``u_timing.middle_20`` to ``u_timing.upper_im_21``).
+The same mid-interpolant register still drives the products of the
+cross-product frequency detector in the carrier loop, whose worst bare slack
+is -42.0 ps (``u_carrier.on_mid_im_im_21``). The worst bare paths are now the
+Farrow products and the AGC squares, which the estimate meets.
 
 The bare netlist still misses the clock in seven instances. The table gives
 the worst bare slack of each instance below 0 ps. Each is a product or a sum
