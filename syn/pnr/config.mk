@@ -1,5 +1,5 @@
 # =============================================================================
-# config.mk : layout of one receiver unit on ASAP7
+# config.mk : layout of one unit on ASAP7
 # =============================================================================
 
 export PLATFORM = asap7
@@ -12,14 +12,14 @@ PNR_HOME := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
 include $(PNR_HOME)/../units.mk
 
-# The reduced receiver is past 40,000 cells, so each unit is laid out alone
-# behind its flat-port wrapper, with the one receiver SDC.
+# Each reduced block is past 40,000 cells, so each unit is laid out alone
+# behind its flat-port wrapper, with the SDC of its block.
 PNR_UNIT ?= fft256
 
 export DESIGN_NAME     = $(SYN_TOP_$(PNR_UNIT))
 export DESIGN_NICKNAME = gdc_$(PNR_UNIT)
 
-export SDC_FILE = $(abspath $(PNR_HOME)/../gdc_top.sdc)
+export SDC_FILE = $(abspath $(PNR_HOME)/../../$(SYN_SDC_$(call syn_block,$(PNR_UNIT))))
 
 # =============================================================================
 # Macros and corners
@@ -48,7 +48,7 @@ export GDS_ALLOW_EMPTY = fake.*
 # =============================================================================
 
 export CORE_UTILIZATION  = 45
-export CORE_ASPECT_RATIO = 1
+export CORE_ASPECT_RATIO = $(or $(ASPECT_RATIO_$(PNR_UNIT)),1)
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = $(or $(PLACE_DENSITY_$(PNR_UNIT)),0.60)
 export MACRO_PLACE_HALO  = 2 2
@@ -57,6 +57,11 @@ export MACRO_PLACE_HALO  = 2 2
 # buffers, and at 0.60 the rows beside its input ports were too full for them,
 # so one port path missed hold at BC.
 PLACE_DENSITY_scheduler = 0.50
+
+# The symbol input holds two 2048x39 macros of 166.6 um height beside only
+# 8,000 cells, so a square core at 45 % is too short for them and the core is
+# drawn twice as high as it is wide.
+ASPECT_RATIO_tx_input = 2
 
 # Hold is over-fixed by 30 ps, because detailed routing later takes up to
 # about 22 ps off the register to macro paths at the fast corner. The
