@@ -124,13 +124,19 @@ synth-tx:
 	  { echo "fail synth gdc_tx_top (see $(SYNTH_DIR)/tx/synth.log)"; exit 1; }
 	$(call synth_check,$(SYNTH_DIR)/tx,gdc_tx_top)
 
+# Sources of a unit by its block, rx or tx, as syn/units.mk gives them
+unit_full     = $(SYN_FULL_$(call syn_block,$(1)))
+unit_reduced  = $(SYN_REDUCED_$(call syn_block,$(1)))
+unit_sdc      = $(SYN_SDC_$(call syn_block,$(1)))
+unit_wrappers = $(addprefix -v ,$(wildcard $(SYN_WRAPPERS_$(call syn_block,$(1)))))
+
 # One unit at full size behind its wrapper
 synth-units: $(addprefix synth-,$(SYN_UNITS))
 
 $(addprefix synth-,$(SYN_UNITS)): synth-%:
 	@mkdir -p $(SYNTH_DIR)/$*
-	@$(GATESYN) $(SYNTH_SCRIPT) $(SYN_TOP_$*) $(SYNTH_DIR)/$* $(SYNTH_SDC) -f rtl/gdc_full.f \
-	  $(addprefix -v ,$(wildcard syn/wrappers/gdc_syn_*.sv)) $(SYNTH_DEFINES) -threads $(SYNTH_THREADS) \
+	@$(GATESYN) $(SYNTH_SCRIPT) $(SYN_TOP_$*) $(SYNTH_DIR)/$* $(call unit_sdc,$*) -f $(call unit_full,$*) \
+	  $(call unit_wrappers,$*) $(SYNTH_DEFINES) -threads $(SYNTH_THREADS) \
 	  $(addprefix -G ,$(SYN_PARAMS_$*)) > $(SYNTH_DIR)/$*/synth.log 2>&1 || \
 	  { echo "fail synth $* (see $(SYNTH_DIR)/$*/synth.log)"; exit 1; }
 	$(call synth_check,$(SYNTH_DIR)/$*,$*)
@@ -146,7 +152,7 @@ $(addprefix synth-,$(SYN_UNITS)): synth-%:
 PNR_DIR    := $(abspath $(BUILD))/pnr
 PNR_UNITS  ?= $(SYN_UNITS)
 PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
-NUM_CORES  ?= 3
+NUM_CORES  ?= 2
 PNR_RESULT  = $(PNR_DIR)/$(1)/results/asap7/gdc_$(1)/base
 
 .PHONY: equiv gate $(addprefix equiv-,$(SYN_UNITS))
@@ -165,8 +171,8 @@ pnr:
 $(addprefix pnr-,$(SYN_UNITS)): pnr-%:
 	@mkdir -p $(PNR_DIR)/$*/synth $(RESULTS)
 	@echo "fail pnr $*: did not finish" > $(RESULTS)/pnr-$*.txt
-	@$(GATESYN) $(SYNTH_SCRIPT) $(SYN_TOP_$*) $(PNR_DIR)/$*/synth $(SYNTH_SDC) -f rtl/gdc_reduced.f \
-	  $(addprefix -v ,$(wildcard syn/wrappers/gdc_syn_*.sv)) $(SYNTH_DEFINES) -threads $(SYNTH_THREADS) \
+	@$(GATESYN) $(SYNTH_SCRIPT) $(SYN_TOP_$*) $(PNR_DIR)/$*/synth $(call unit_sdc,$*) -f $(call unit_reduced,$*) \
+	  $(call unit_wrappers,$*) $(SYNTH_DEFINES) -threads $(SYNTH_THREADS) \
 	  -stages $(PNR_DIR)/$*/synth/stages \
 	  $(addprefix -G ,$(SYN_PARAMS_$*)) > $(PNR_DIR)/$*/synth/synth.log 2>&1 || \
 	  { echo "fail pnr $*: synthesis (see $(PNR_DIR)/$*/synth/synth.log)" | tee $(RESULTS)/pnr-$*.txt; exit 1; }
@@ -219,7 +225,7 @@ $(addprefix equiv-,$(SYN_UNITS)): equiv-%:
 	  { echo "fail equiv $*: no routed netlist or synthesis stages (run make pnr-$*)" \
 	    | tee $(RESULTS)/equiv-$*.txt; exit 1; }
 	@$(GATESYN) ref --top $(SYN_TOP_$*) $(addprefix --lib ,$(EQUIV_LIBS)) -D GDC_MACROS \
-	  -f rtl/gdc_reduced.f $(addprefix -v ,$(wildcard syn/wrappers/gdc_syn_*.sv)) \
+	  -f $(call unit_reduced,$*) $(call unit_wrappers,$*) \
 	  $(addprefix -G ,$(SYN_PARAMS_$*)) -o $(PNR_DIR)/$*/equiv/in/ref.v \
 	  --findings $(PNR_DIR)/$*/equiv/in/findings.txt > $(PNR_DIR)/$*/equiv/ref.log 2>&1 || \
 	  { echo "fail equiv $*: reference (see $(PNR_DIR)/$*/equiv/ref.log)" | tee $(RESULTS)/equiv-$*.txt; exit 1; }
@@ -247,31 +253,69 @@ $(addprefix equiv-,$(SYN_UNITS)): equiv-%:
 # Gate-level test
 # =============================================================================
 
-# The reduced top is synthesized and run in Poppy with the kit's cell models
+# The reduced tops are synthesized and run in Poppy with the kit's cell models
 # and the testbench's macro models. Timing checks are off, and registers start
 # at X.
-GATE_DIR   := $(abspath $(BUILD))/gate
-GATE_CELLS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
-GATE_TESTS ?= reset_x registers
-GATE_LIMIT ?= 1800
+GATE_DIR      := $(abspath $(BUILD))/gate
+GATE_CELLS    := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+GATE_TESTS    ?= reset_x registers
+GATE_TX_TESTS ?= registers
+GATE_LIMIT    ?= 1800
+
+.PHONY: gate-rx gate-tx
 
 gate:
+	@mkdir -p $(RESULTS)
+	@status=0; \
+	$(MAKE) --no-print-directory gate-rx || status=1; \
+	$(MAKE) --no-print-directory gate-tx || status=1; \
+	cat $(RESULTS)/gate-rx.txt $(RESULTS)/gate-tx.txt > $(RESULTS)/gate.txt; \
+	exit $$status
+
+# Receiver: reset_x needs no vectors, the other tests take them from the model
+gate-rx:
 	@mkdir -p $(GATE_DIR)/synth $(RESULTS)
-	@: > $(RESULTS)/gate.txt
+	@: > $(RESULTS)/gate-rx.txt
 	@$(GATESYN) $(SYNTH_SCRIPT) gdc_top $(GATE_DIR)/synth $(SYNTH_SDC) -f rtl/gdc_reduced.f \
 	  $(SYNTH_DEFINES) -threads $(SYNTH_THREADS) > $(GATE_DIR)/synth/synth.log 2>&1 || \
-	  { echo "fail gate: synthesis (see $(GATE_DIR)/synth/synth.log)" | tee $(RESULTS)/gate.txt; exit 1; }
+	  { echo "fail gate: synthesis (see $(GATE_DIR)/synth/synth.log)" | tee $(RESULTS)/gate-rx.txt; exit 1; }
 	$(call synth_check,$(GATE_DIR)/synth,gdc_top reduced)
 	@for test in $(GATE_TESTS); do \
 	  log=$(GATE_DIR)/$$test.log; \
 	  if [ $$test != reset_x ] && ! $(PYTHON) dv/top/vectors.py --build reduced --out $(GATE_DIR)/vectors \
 	       --test $$test > $(GATE_DIR)/vectors-$$test.log 2>&1; then \
-	    echo "fail gate top/$$test: vectors (see $(GATE_DIR)/vectors-$$test.log)" >> $(RESULTS)/gate.txt; \
+	    echo "fail gate top/$$test: vectors (see $(GATE_DIR)/vectors-$$test.log)" >> $(RESULTS)/gate-rx.txt; \
 	  elif timeout $(GATE_LIMIT) $(SIM4) -f dv/top/tb_gate.f $(GATE_DIR)/synth/gdc_top.v $(GATE_CELLS) \
 	       -nospecify --top tb_top --seed 8 +test=$$test +vectors=$(GATE_DIR)/vectors > $$log 2>&1 \
 	       && grep -q "^TEST PASSED $$test" $$log; then \
-	    echo "pass gate top/$$test" >> $(RESULTS)/gate.txt; \
-	  else echo "fail gate top/$$test (see $$log)" >> $(RESULTS)/gate.txt; fi; \
+	    echo "pass gate top/$$test" >> $(RESULTS)/gate-rx.txt; \
+	  else echo "fail gate top/$$test (see $$log)" >> $(RESULTS)/gate-rx.txt; fi; \
 	done
-	@$(CHECK_RESULTS) $(RESULTS)/gate.txt
-	@cat $(RESULTS)/gate.txt
+	@$(CHECK_RESULTS) $(RESULTS)/gate-rx.txt
+	@cat $(RESULTS)/gate-rx.txt
+
+# Transmitter: registers needs no vectors. Its bench asserts that no control
+# output is unknown in any clock after reset, so a pass also covers the reset
+# from X.
+GATE_TX_DIR := $(GATE_DIR)/tx
+
+gate-tx:
+	@mkdir -p $(GATE_TX_DIR)/synth $(RESULTS)
+	@: > $(RESULTS)/gate-tx.txt
+	@$(GATESYN) $(SYNTH_SCRIPT) gdc_tx_top $(GATE_TX_DIR)/synth syn/gdc_tx_top.sdc -f rtl/gdc_tx_reduced.f \
+	  $(SYNTH_DEFINES) -threads $(SYNTH_THREADS) > $(GATE_TX_DIR)/synth/synth.log 2>&1 || \
+	  { echo "fail gate: synthesis (see $(GATE_TX_DIR)/synth/synth.log)" | tee $(RESULTS)/gate-tx.txt; exit 1; }
+	$(call synth_check,$(GATE_TX_DIR)/synth,gdc_tx_top reduced)
+	@for test in $(GATE_TX_TESTS); do \
+	  log=$(GATE_TX_DIR)/$$test.log; \
+	  if [ $$test != registers ] && ! $(PYTHON) dv/tx_top/vectors.py --build reduced --out $(GATE_TX_DIR)/vectors \
+	       --test $$test > $(GATE_TX_DIR)/vectors-$$test.log 2>&1; then \
+	    echo "fail gate tx_top/$$test: vectors (see $(GATE_TX_DIR)/vectors-$$test.log)" >> $(RESULTS)/gate-tx.txt; \
+	  elif timeout $(GATE_LIMIT) $(SIM4) -f dv/tx_top/tb_gate.f $(GATE_TX_DIR)/synth/gdc_tx_top.v $(GATE_CELLS) \
+	       -nospecify --top tb_tx_top --seed 8 +test=$$test +vectors=$(GATE_TX_DIR)/vectors > $$log 2>&1 \
+	       && grep -q "^TEST PASSED $$test" $$log; then \
+	    echo "pass gate tx_top/$$test" >> $(RESULTS)/gate-tx.txt; \
+	  else echo "fail gate tx_top/$$test (see $$log)" >> $(RESULTS)/gate-tx.txt; fi; \
+	done
+	@$(CHECK_RESULTS) $(RESULTS)/gate-tx.txt
+	@cat $(RESULTS)/gate-tx.txt
