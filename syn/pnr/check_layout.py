@@ -19,7 +19,7 @@ METRIC_LIMITS = [
     ("globalroute__design__violations",            "5_1_grt.json",   0),
 ]
 
-SIGNOFF_LINE = re.compile(r"^(?:=== corner (\w+)|=== end|worst slack (max|min) (-?[\d.]+|INF))$")
+SIGNOFF_LINE = re.compile(r"^(?:=== corner (\w+)|=== end|(worst|total) slack (max|min) (-?[\d.]+|INF))$")
 
 # A router violation opens with its type, and its details are indented
 DRC_TYPE = re.compile(r"^violation type: (.+)$")
@@ -34,7 +34,8 @@ def read_metrics(path, failures):
 
 
 def read_signoff(path, failures):
-    """Worst setup and hold slack of each corner, in picoseconds."""
+    """Worst setup and hold slack of each corner, in picoseconds, and the
+    total negative slack where the report gives it."""
     slacks = {}
     if not path.is_file():
         failures.append(f"{path.name} missing")
@@ -53,8 +54,10 @@ def read_signoff(path, failures):
             if corner is None:
                 failures.append(f"{path.name}:{number}: slack outside a corner section")
                 continue
-            kind = "setup" if match.group(2) == "max" else "hold"
-            slacks[corner][kind] = float("inf") if match.group(3) == "INF" else float(match.group(3))
+            kind = "setup" if match.group(3) == "max" else "hold"
+            if match.group(2) == "total":
+                kind += "_tns"
+            slacks[corner][kind] = float("inf") if match.group(4) == "INF" else float(match.group(4))
         else:
             ended = True
     if not ended:
@@ -94,7 +97,8 @@ def main():
     final = read_metrics(logs / "6_report.json", failures)
     for metric, label in (("finish__design__instance__count__stdcell", "cells"),
                           ("finish__design__instance__count__macros", "macros"),
-                          ("finish__design__instance__area", "area")):
+                          ("finish__design__instance__area", "area"),
+                          ("finish__design__instance__utilization", "density")):
         if metric in final:
             figures.append(f"{label}={float(final[metric]):g}")
         elif final:
@@ -110,6 +114,9 @@ def main():
             figures.append(f"{kind}_{name}={value:g}")
             if value < 0:
                 failures.append(f"{kind} slack {value:g} ps at {name}")
+            total = slacks.get(name, {}).get(f"{kind}_tns")
+            if total is not None:
+                figures.append(f"{kind}_tns_{name}={total:g}")
 
     # Router violations, from the report and from the metrics
     drc = count_drc(reports / "5_route_drc.rpt", failures)
