@@ -174,6 +174,9 @@ module gdc_tx_scheduler_issue
   logic [CHANNELS-1:0]          in_flight;
   logic [CHANNELS-1:0]          flight_plan;
   logic [FLIGHT_W-1:0]          flight_count [2];
+  logic [FLIGHT_W-1:0]          flight_kept  [2];
+  logic [FLIGHT_W-1:0]          flight_less  [2];
+  logic                         done_plan;
   logic [PACE_W-1:0]            pace;
   logic                         pace_done;
   logic                         read_back;
@@ -403,6 +406,15 @@ module gdc_tx_scheduler_issue
   // In-flight marks and pool
   // ===========================================================================
 
+  // Both counts are formed before the done lookup settles, so the done port
+  // reaches the count through a select alone and not through the adder
+  assign done_plan = flight_plan[done.channel];
+
+  for (genvar buffer = 0; buffer < 2; buffer++) begin : g_flight
+    assign flight_kept[buffer] = flight_count[buffer] + FLIGHT_W'(issue_load && (walk.plan == 1'(buffer)));
+    assign flight_less[buffer] = flight_kept[buffer] - 1'b1;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_flight       <= '0;
@@ -412,9 +424,8 @@ module gdc_tx_scheduler_issue
       pool_held       <= '0;
     end else begin
       for (int buffer = 0; buffer < 2; buffer++) begin
-        flight_count[buffer] <= flight_count[buffer]
-                              + FLIGHT_W'(issue_load && (walk.plan == 1'(buffer)))
-                              - FLIGHT_W'(done.valid && (flight_plan[done.channel] == 1'(buffer)));
+        flight_count[buffer] <= (done.valid && (done_plan == 1'(buffer))) ? flight_less[buffer]
+                                                                         : flight_kept[buffer];
       end
       if (done.valid) begin
         in_flight[done.channel] <= 1'b0;
