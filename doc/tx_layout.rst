@@ -131,3 +131,94 @@ in the receiver's FFT engine, which the transmitter instantiates unchanged.
 The receiver's own full-size synthesis shows the same kind of miss there
 (Synthesis and Layout, section 5). The bare figure is not met. The estimate
 is met with 48.4 ps to spare.
+
+2 Layout
+========
+
+2.1 Units
+---------
+
+The transmitter is laid out in its reduced build (32 sub-bands, 256
+channels) by ``make pnr``, unit by unit behind flat-port wrappers, with the
+layout settings of the receiver (Synthesis and Layout, section 2) and the
+constraints of ``syn/gdc_tx_top.sdc``. Every input and output has a maximum
+delay of 1,040 ps and a minimum delay of 50 ps, except ``rst_n`` with a
+maximum of 600 ps. A unit passes on the sign-off checks of the receiver:
+every net routed, no router DRC or antenna violation, no negative setup or
+hold slack at WC or BC, and a routed netlist that the equivalence checker
+proves equal to the RTL of the unit.
+
+The transmitter's 128-point and 1,024-point FFT instances differ from the
+receiver's in direction and in word lengths, so each is laid out as a unit of
+its own (``tx_fft128``, ``tx_fft1024``). The 256-point instance lies inside
+the synthesis bank and is laid out with ``tx_pfb``. The units are listed
+below with their wrappers.
+
+================  ========================  ==========================================
+Unit              Wrapper                   Contents
+================  ========================  ==========================================
+``tx_regs``       ``gdc_syn_tx_regs``       Register file and event queue
+``tx_input``      ``gdc_syn_tx_input``      Symbol queues, request FIFO, retire buffer
+``tx_scheduler``  ``gdc_syn_tx_scheduler``  Shadow table, plans, issue and status
+``tx_place``      ``gdc_syn_tx_place``      Profile product, placement and pool
+``tx_subband``    ``gdc_syn_tx_subband``    Overlap-add buffer
+``tx_modulator``  ``gdc_syn_tx_modulator``  Mapper, pulse shaper, gain and mix
+``tx_pfb``        ``gdc_syn_tx_pfb``        256-point FFT, history and bank
+``tx_fft128``     ``gdc_syn_tx_fft``        128-point forward FFT
+``tx_fft1024``    ``gdc_syn_tx_fft``        1,024-point inverse FFT
+================  ========================  ==========================================
+
+The symbol input holds two 2,048 x 39 macros of 166.6 um height beside about
+8,000 cells, so a square core at the utilization of 45 % is too short for
+them. Its core is drawn twice as high as it is wide.
+
+2.2 Results
+-----------
+
+The table gives the result of ``make pnr`` for each unit that has been laid
+out: the standard cells after routing, the macros, the area of cells and
+macros, the density of the core, the worst setup and hold slack at each
+corner, the total negative slack over both corners, the router DRC
+violations and the equivalence of the routed netlist with the RTL. ``make
+pnr-UNIT`` reruns one unit and ``make equiv-UNIT`` its equivalence.
+
+================  ======  ======  ========  =======  ========  =======  ========  =======  ======  ===  ===============
+Unit              Cells   Macros  Area um2  Density  Setup WC  Hold WC  Setup BC  Hold BC  TNS     DRC  Equivalence
+================  ======  ======  ========  =======  ========  =======  ========  =======  ======  ===  ===============
+``tx_regs``       18,323  0       2,366     0.51     +328.9    +70.3    +732.3    +29.6    0       0    proved
+``tx_input``      19,983  8       10,420    0.48     +632.8    +71.2    +781.8    +20.3    0       0    proved
+``tx_place``      51,644  36      18,492    0.49     +412.2    +69.8    +667.5    +22.1    0       0    proved
+``tx_scheduler``  86,318  9       40,050    0.48     -68.1     +52.6    +809.5    +16.9    -202.9  0    proved
+================  ======  ======  ========  =======  ========  =======  ========  =======  ======  ===  ===============
+
+Slacks are in picoseconds. Every unit in the table reached GDS with every net
+routed, no antenna violation and no global route overflow. The register file,
+the symbol input and the placement unit pass every sign-off check. The
+scheduler misses setup at WC on six endpoints (section 2.3), and its row is
+the first of its two attempts.
+
+The other units have no result yet. The modulator and the synthesis bank
+wait for the pipelined products of their full-size synthesis, and the
+overlap-add buffer for a possible change of its word width, so the figures of
+a layout of their present text would not stand. The run of ``tx_fft128`` was
+stopped in detailed placement to free its place for the second scheduler
+attempt, and ``tx_fft1024`` has not been run.
+
+2.3 Scheduler Port Path
+-----------------------
+
+In the first layout of ``tx_scheduler`` the six endpoints below 0 ps at WC
+are bits of ``u_issue.flight_count``, reached from the input port
+``done_channel``. The worst path (-68.1 ps) runs from ``done_channel[2]``
+through a chain of 16 hold buffers on the port (630 ps at WC), the lookup
+of ``flight_plan[done.channel]`` and then the adder of the count. The hold
+chain is long because the scheduler's clock tree is deep and the port's
+minimum delay is 50 ps, as in the receiver's scheduler (Synthesis and
+Layout, section 4).
+
+The count is now formed twice ahead of the lookup, as the count with the
+issue added and as that value less one, and the done lookup selects between
+them. This takes the adder of about 520 ps off the port path and changes no
+value in any clock. The routed netlist of the first attempt, made from the
+earlier text, was proved equal to the changed RTL by ``make
+equiv-tx_scheduler``.

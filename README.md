@@ -93,14 +93,16 @@ and 8PSK at 16 dB within 860, and after 256 symbols of fade within 243 and 93
 ## Sign-off
 
 `make pnr` lays out the reduced build unit by unit from one configuration and
-one SDC, because the reduced receiver is about 340,000 cells. All eleven
-units reach GDS with every net routed, no router DRC violation and no negative
+one SDC for each block, because the reduced receiver is about 340,000 cells.
+All eleven receiver units reach GDS with every net routed, no router DRC violation and no negative
 setup or hold slack at the WC and BC corners, and the equivalence checker
 proves every routed netlist equal to its RTL. The least margins are +17.8 ps
 of setup at WC and +6.1 ps of hold at BC, both in the scheduler, which is
 placed at a lower density than the other units so that its hold repair
 finds room. The figures of each unit are in the synthesis and layout
-section of the specification.
+section of the specification. The transmitter's units are laid out the same
+way (transmitter synthesis and layout section), and their state is given
+with the transmitter's known issues.
 
 `make synth` synthesizes the full-size receiver. The estimate of the layout
 meets the clock with 0.02 ps to spare, on a half-band product of channel
@@ -259,8 +261,15 @@ figure and the make target that measured it, or the reason it has none.
 - The bare full-size netlist misses the clock by up to 249.7 ps in the MAC
   lanes of the bank, the modulator's interpolation product and the butterflies
   of the 1,024-point and 128-point instances, while the estimate of the layout
-  meets it with 48 ps to spare (`make synth-tx`). The transmitter has no
-  layout run yet (`make pnr` lays out the receiver's units only).
+  meets it with 48 ps to spare (`make synth-tx`).
+- Of the nine transmitter units of `make pnr`, the register file, the symbol
+  input and the placement unit pass every sign-off check. The scheduler's
+  first attempt missed setup by 68.1 ps at WC (TNS -202.9 ps) on the path from
+  `done_channel` to the in-flight count, which the RTL now takes through a
+  select in place of the adder; its second attempt has no result yet. The
+  modulator, the synthesis bank, the overlap-add buffer and the two FFT
+  instances have no layout result (transmitter synthesis and layout section
+  2, `make pnr`).
 - No SymbiYosys proof covers the transmitter, and its formal build only
   lints: the bank and the modulator keep their full-size timing there, and the
   properties that the scheduler checker states in simulation are not yet in a
