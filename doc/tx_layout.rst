@@ -222,3 +222,22 @@ them. This takes the adder of about 520 ps off the port path and changes no
 value in any clock. The routed netlist of the first attempt, made from the
 earlier text, was proved equal to the changed RTL by ``make
 equiv-tx_scheduler``.
+
+3 Gate-Level Test
+=================
+
+``make gate`` synthesizes the reduced ``gdc_tx_top`` after the receiver and
+runs the top-level test ``registers`` on its netlist in the four-state
+simulator, with the platform's cell models, the testbench's macro models and
+no timing. Every register starts at X. The test needs no vectors. It reads
+the reset value of every register, checks the read-only and read-write bits,
+the index registers, the interrupts and the event queue, refuses a prototype
+write while ``CTRL.RUN`` is set, and runs the output with no plan until the
+consumer underflows. The testbench asserts in every clock after reset that
+``s_axis_tready``, ``m_req_tvalid``, ``m_axis_tvalid``, ``pready``,
+``pslverr`` and ``irq`` are known, so a pass also shows that the transmitter
+leaves reset from X with every control output known.
+
+The reduced transmitter synthesizes to 352,566 cells (83,544 registers). The
+run of ``registers`` on this netlist had not ended when these results were
+written, so the gate-level test has no result yet.

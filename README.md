@@ -355,7 +355,7 @@ make ci
 | `make synth-tx`      | Full-size synthesis and timing estimate of the transmitter     |
 | `make pnr`           | Layout, layout checks and equivalence of each reduced unit     |
 | `make equiv`         | Equivalence of each routed netlist with its RTL                |
-| `make gate`          | Reset and register tests of the synthesized reduced top from an unknown state |
+| `make gate`          | Reset and register tests of the synthesized reduced tops from an unknown state |
 
 `make ci` runs lint and the tests, which collect coverage as they run, and
 then the four-state tests, elaboration, the coverage report, the mutants and
