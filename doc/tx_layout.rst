@@ -218,10 +218,26 @@ Layout, section 4).
 
 The count is now formed twice ahead of the lookup, as the count with the
 issue added and as that value less one, and the done lookup selects between
-them. This takes the adder of about 520 ps off the port path and changes no
-value in any clock. The routed netlist of the first attempt, made from the
-earlier text, was proved equal to the changed RTL by ``make
-equiv-tx_scheduler``.
+them, so the adder (about 520 ps at WC in the failing path) lies off the
+port path. No value changes in any clock. The routed netlist of the first
+attempt, made from the earlier text, was proved equal to the changed RTL by
+the equivalence step of ``make pnr-tx_scheduler``.
+
+The table gives the synthesis figures of the path before and after the
+change, from the synthesis step of ``make pnr-tx_scheduler``. The second
+layout attempt had not ended when these results were written.
+
+=========================================  ==========  ==========
+Figure                                     Before      After
+=========================================  ==========  ==========
+Estimate, ``done_channel`` to the count    +265.8 ps   +304.1 ps
+Bare netlist, worst count endpoint         +110.1 ps   above +200
+Estimate, worst path of the unit           +41.7 ps    +72.9 ps
+=========================================  ==========  ==========
+
+The estimate counts no hold buffer, so it does not show the 630 ps of the
+hold chain, and the gain that the layout will see is not known until the
+second attempt ends.
 
 3 Gate-Level Test
 =================

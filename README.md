@@ -266,7 +266,9 @@ figure and the make target that measured it, or the reason it has none.
   input and the placement unit pass every sign-off check. The scheduler's
   first attempt missed setup by 68.1 ps at WC (TNS -202.9 ps) on the path from
   `done_channel` to the in-flight count, which the RTL now takes through a
-  select in place of the adder; its second attempt has no result yet. The
+  select in place of the adder. Synthesis estimates that path at +304.1 ps
+  against +265.8 ps before, and the second layout attempt has no result yet
+  (`make pnr-tx_scheduler`). The
   modulator, the synthesis bank, the overlap-add buffer and the two FFT
   instances have no layout result (transmitter synthesis and layout section
   2, `make pnr`).
