@@ -227,13 +227,13 @@ The table gives the synthesis figures of the path before and after the
 change, from the synthesis step of ``make pnr-tx_scheduler``. The second
 layout attempt had not ended when these results were written.
 
-=========================================  ==========  ==========
+=========================================  ==========  =============
 Figure                                     Before      After
-=========================================  ==========  ==========
+=========================================  ==========  =============
 Estimate, ``done_channel`` to the count    +265.8 ps   +304.1 ps
-Bare netlist, worst count endpoint         +110.1 ps   above +200
+Bare netlist, worst count endpoint         +110.1 ps   above +200 ps
 Estimate, worst path of the unit           +41.7 ps    +72.9 ps
-=========================================  ==========  ==========
+=========================================  ==========  =============
 
 The estimate counts no hold buffer, so it does not show the 630 ps of the
 hold chain, and the gain that the layout will see is not known until the
