@@ -254,6 +254,7 @@ consumer underflows. The testbench asserts in every clock after reset that
 ``pslverr`` and ``irq`` are known, so a pass also shows that the transmitter
 leaves reset from X with every control output known.
 
-The reduced transmitter synthesizes to 352,566 cells (83,544 registers). The
-run of ``registers`` on this netlist had not ended when these results were
-written, so the gate-level test has no result yet.
+The reduced transmitter synthesizes to 352,566 cells (83,544 registers), from
+the scheduler text before the change of section 2.3. The run of
+``registers`` on this netlist had not ended when these results were written,
+so the gate-level test has no result yet.

@@ -272,6 +272,9 @@ figure and the make target that measured it, or the reason it has none.
   modulator, the synthesis bank, the overlap-add buffer and the two FFT
   instances have no layout result (transmitter synthesis and layout section
   2, `make pnr`).
+- The transmitter's gate-level run of `registers` on the reduced netlist
+  (352,566 cells) had not ended when these results were written, so it has
+  no result (`make gate`).
 - No SymbiYosys proof covers the transmitter, and its formal build only
   lints: the bank and the modulator keep their full-size timing there, and the
   properties that the scheduler checker states in simulation are not yet in a
