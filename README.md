@@ -269,10 +269,10 @@ figure and the make target that measured it, or the reason it has none.
   setup by 68.1 ps at WC (TNS -202.9 ps) on the path from `done_channel` to
   the in-flight count, which the RTL now takes through a select in place of
   the adder. Synthesis estimates that path at +304.1 ps against +265.8 ps
-  before, and the second layout attempt has no result yet (`make pnr-
-  tx_scheduler`). The modulator, the synthesis bank and the two FFT instances
-  have no layout result (transmitter synthesis and layout section 2, `make
-  pnr`).
+  before, and the second layout attempt has no result yet (`make
+  pnr-tx_scheduler`). The modulator, the synthesis bank and the two FFT
+  instances have no layout result (transmitter synthesis and layout section 2,
+  `make pnr`).
 - The transmitter's gate-level run of `registers` on the reduced netlist
   (352,566 cells) had not ended when these results were written, so it has
   no result (`make gate`).
