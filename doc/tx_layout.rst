@@ -189,16 +189,15 @@ Unit              Cells   Macros  Area um2  Density  Setup WC  Hold WC  Setup BC
 ``tx_input``      19,983  8       10,420    0.48     +632.8    +71.2    +781.8    +20.3    0       0    proved
 ``tx_place``      51,644  36      18,492    0.49     +412.2    +69.8    +667.5    +22.1    0       0    proved
 ``tx_scheduler``  86,318  9       40,050    0.48     -68.1     +52.6    +809.5    +16.9    -202.9  0    proved
-``tx_subband``    59,732  48      165,735   0.46     +24.8     +70.8    +837.3    +20.2    0       0    no result yet
+``tx_subband``    59,732  48      165,735   0.46     +24.8     +70.8    +837.3    +20.2    0       0    proved
 ================  ======  ======  ========  =======  ========  =======  ========  =======  ======  ===  ===============
 
 Slacks are in picoseconds. Every unit in the table reached GDS with every net
 routed, no antenna violation and no global route overflow. The register file,
-the symbol input and the placement unit pass every sign-off check. The
-overlap-add buffer passes the layout checks, with its least setup slack on
-the port path from ``timeline_running`` to ``u_subband.ready``, and its
-equivalence run had not ended when these results were written. Its word
-width may still change, and its figures are then to be measured again. The
+the symbol input, the placement unit and the overlap-add buffer pass every
+sign-off check. The least setup slack of the overlap-add buffer lies on the
+port path from ``timeline_running`` to ``u_subband.ready``. Its word width
+may still change, and its figures are then to be measured again. The
 scheduler misses setup at WC on six endpoints (section 2.3), and its row is
 the first of its two attempts.
 
@@ -259,6 +258,6 @@ consumer underflows. The testbench asserts in every clock after reset that
 leaves reset from X with every control output known.
 
 The reduced transmitter synthesizes to 352,566 cells (83,544 registers), from
-the scheduler text before the change of section 2.3. The run of
-``registers`` on this netlist had not ended when these results were written,
-so the gate-level test has no result yet.
+the scheduler text before the change of section 2.3. ``registers``
+passes on this netlist after 85,144 clocks with no error, so every control
+output was known in every clock after reset.

@@ -263,19 +263,14 @@ figure and the make target that measured it, or the reason it has none.
   of the 1,024-point and 128-point instances, while the estimate of the layout
   meets it with 48 ps to spare (`make synth-tx`).
 - Of the nine transmitter units of `make pnr`, the register file, the symbol
-  input and the placement unit pass every sign-off check. The overlap-add
-  buffer passes the layout checks (+24.8 ps of setup at WC) but its
-  equivalence run has no result yet. The scheduler's first attempt missed
-  setup by 68.1 ps at WC (TNS -202.9 ps) on the path from `done_channel` to
-  the in-flight count, which the RTL now takes through a select in place of
-  the adder. Synthesis estimates that path at +304.1 ps against +265.8 ps
-  before, and the second layout attempt has no result yet (`make
-  pnr-tx_scheduler`). The modulator, the synthesis bank and the two FFT
-  instances have no layout result (transmitter synthesis and layout section 2,
-  `make pnr`).
-- The transmitter's gate-level run of `registers` on the reduced netlist
-  (352,566 cells) had not ended when these results were written, so it has
-  no result (`make gate`).
+  input, the placement unit and the overlap-add buffer pass every sign-off
+  check. The scheduler's first attempt missed setup by 68.1 ps at WC (TNS
+  -202.9 ps) on the path from `done_channel` to the in-flight count, which the
+  RTL now takes through a select in place of the adder. Synthesis estimates
+  that path at +304.1 ps against +265.8 ps before, and the second layout
+  attempt has no result yet (`make pnr-tx_scheduler`). The modulator, the
+  synthesis bank and the two FFT instances have no layout result (transmitter
+  synthesis and layout section 2, `make pnr`).
 - No SymbiYosys proof covers the transmitter, and its formal build only
   lints: the bank and the modulator keep their full-size timing there, and the
   properties that the scheduler checker states in simulation are not yet in a
