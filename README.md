@@ -290,8 +290,9 @@ figure and the make target that measured it, or the reason it has none.
   test`, `dv/tx_place`). Reset with traffic runs at the top level in
   mid-burst only (`tx_top/reset_mid`, `tx_top/random_ram`), not while a
   commit is pending or the request FIFO is full.
-- No four-state run covers the transmitter's top level. The unit testbenches
-  run in the four-state simulator (`make test4`).
+- The transmitter's top level runs in the four-state simulator only as the
+  gate-level `registers` test on the reduced netlist (`make gate`). The unit
+  testbenches run there too (`make test4`).
 - The load check admits the receiver's plans with up to 36 channels in a
   sub-band, including the 6.25 kHz raster, but rejects some that the receiver
   admits with more, for example 51 channels in each of five consecutive slots
