@@ -93,14 +93,16 @@ and 8PSK at 16 dB within 860, and after 256 symbols of fade within 243 and 93
 ## Sign-off
 
 `make pnr` lays out the reduced build unit by unit from one configuration and
-one SDC, because the reduced receiver is about 340,000 cells. All eleven
-units reach GDS with every net routed, no router DRC violation and no negative
+one SDC for each block, because the reduced receiver is about 340,000 cells.
+All eleven receiver units reach GDS with every net routed, no router DRC violation and no negative
 setup or hold slack at the WC and BC corners, and the equivalence checker
 proves every routed netlist equal to its RTL. The least margins are +17.8 ps
 of setup at WC and +6.1 ps of hold at BC, both in the scheduler, which is
 placed at a lower density than the other units so that its hold repair
 finds room. The figures of each unit are in the synthesis and layout
-section of the specification.
+section of the specification. The transmitter's units are laid out the same
+way (transmitter synthesis and layout section), and their state is given
+with the transmitter's known issues.
 
 `make synth` synthesizes the full-size receiver. The estimate of the layout
 meets the clock with 0.02 ps to spare, on a half-band product of channel
@@ -278,8 +280,16 @@ figure and the make target that measured it, or the reason it has none.
   by 13.8 ps in one partial product of a MAC lane and the 1,024-point
   transform by 112.1 ps on the difference that a butterfly writes back into
   its FIFO (`make synth-tx_modulator`, `make synth-tx_fft128`, `make
-  synth-tx_pfb`, `make synth-tx_fft1024`). The transmitter has no layout run
-  yet (`make pnr` lays out the receiver's units only).
+  synth-tx_pfb`, `make synth-tx_fft1024`).
+- Of the nine transmitter units of `make pnr`, the register file, the symbol
+  input, the placement unit and the overlap-add buffer pass every sign-off
+  check. The scheduler's first attempt missed setup by 68.1 ps at WC (TNS
+  -202.9 ps) on the path from `done_channel` to the in-flight count, which the
+  RTL now takes through a select in place of the adder. Synthesis estimates
+  that path at +304.1 ps against +265.8 ps before, and the second layout
+  attempt has no result yet (`make pnr-tx_scheduler`). The modulator, the
+  synthesis bank and the two FFT instances have no layout result (transmitter
+  synthesis and layout section 2, `make pnr`).
 - No SymbiYosys proof covers the transmitter, and its formal build only
   lints: the bank and the modulator keep their full-size timing there, and the
   properties that the scheduler checker states in simulation are not yet in a
@@ -299,8 +309,9 @@ figure and the make target that measured it, or the reason it has none.
   test`, `dv/tx_place`). Reset with traffic runs at the top level in
   mid-burst only (`tx_top/reset_mid`, `tx_top/random_ram`), not while a
   commit is pending or the request FIFO is full.
-- No four-state run covers the transmitter's top level. The unit testbenches
-  run in the four-state simulator (`make test4`).
+- The transmitter's top level runs in the four-state simulator only as the
+  gate-level `registers` test on the reduced netlist (`make gate`). The unit
+  testbenches run there too (`make test4`).
 - The load check admits the receiver's plans with up to 36 channels in a
   sub-band, including the 6.25 kHz raster, but rejects some that the receiver
   admits with more, for example 51 channels in each of five consecutive slots
@@ -368,7 +379,7 @@ make ci
 | `make synth-tx`      | Full-size synthesis and timing estimate of the transmitter     |
 | `make pnr`           | Layout, layout checks and equivalence of each reduced unit     |
 | `make equiv`         | Equivalence of each routed netlist with its RTL                |
-| `make gate`          | Reset and register tests of the synthesized reduced top from an unknown state |
+| `make gate`          | Reset and register tests of the synthesized reduced tops from an unknown state |
 
 `make ci` runs lint and the tests, which collect coverage as they run, and
 then the four-state tests, elaboration, the coverage report, the mutants and
