@@ -205,7 +205,7 @@ Unit              Cells   Macros  Area um2  Density  Setup WC  Hold WC  Setup BC
 ``tx_regs``       18,323  0       2,366     0.51     +328.9    +70.3    +732.3    +29.6    0       0    proved
 ``tx_input``      19,983  8       10,420    0.48     +632.8    +71.2    +781.8    +20.3    0       0    proved
 ``tx_place``      51,644  36      18,492    0.49     +412.2    +69.8    +667.5    +22.1    0       0    proved
-``tx_scheduler``  86,318  9       40,050    0.48     -68.1     +52.6    +809.5    +16.9    -202.9  0    proved
+``tx_scheduler``  86,237  9       40,049    0.48     -61.1     +54.3    +809.1    +17.3    -126.8  0    proved
 ``tx_subband``    59,732  48      165,735   0.46     +24.8     +70.8    +837.3    +20.2    0       0    proved
 ================  ======  ======  ========  =======  ========  =======  ========  =======  ======  ===  ===============
 
@@ -213,16 +213,16 @@ Slacks are in picoseconds. Every unit in the table reached GDS with every net
 routed, no antenna violation and no global route overflow. The register file,
 the symbol input, the placement unit and the overlap-add buffer pass every
 sign-off check. The least setup slack of the overlap-add buffer lies on the
-port path from ``timeline_running`` to ``u_subband.ready``. Its word width
-may still change, and its figures are then to be measured again. The
-scheduler misses setup at WC on six endpoints (section 2.3), and its row is
-the first of its two attempts.
+port path from ``timeline_running`` to ``u_subband.ready``. Its row was
+measured with the earlier 22-bit sub-band samples (384 macros at full size),
+before the words were narrowed to 19 bits, so it is to be measured again. The
+scheduler misses setup at WC on the port path of section 2.3, and its row is
+its second attempt.
 
-The other units have no result yet. The modulator and the synthesis bank
-wait for the pipelined products of their full-size synthesis, so the figures
-of a layout of their present text would not stand. The run of ``tx_fft128`` was
-stopped in detailed placement to free its place for the second scheduler
-attempt, and ``tx_fft1024`` has not been run.
+The other units have no result. The modulator, the synthesis bank and the
+two transform instances were not laid out after their products were
+pipelined and their butterflies registered. ``tx_fft128`` was stopped in
+detailed placement on the earlier text, and ``tx_fft1024`` has not been run.
 
 2.3 Scheduler Port Path
 -----------------------
@@ -244,8 +244,7 @@ attempt, made from the earlier text, was proved equal to the changed RTL by
 the equivalence step of ``make pnr-tx_scheduler``.
 
 The table gives the synthesis figures of the path before and after the
-change, from the synthesis step of ``make pnr-tx_scheduler``. The second
-layout attempt had not ended when these results were written.
+change, from the synthesis step of ``make pnr-tx_scheduler``.
 
 =========================================  ==========  =============
 Figure                                     Before      After
@@ -256,8 +255,17 @@ Estimate, worst path of the unit           +41.7 ps    +72.9 ps
 =========================================  ==========  =============
 
 The estimate counts no hold buffer, so it does not show the 630 ps of the
-hold chain, and the gain that the layout will see is not known until the
-second attempt ends.
+hold chain. The second layout attempt, on the changed RTL, still misses
+setup at WC by 61.05 ps (TNS -126.8 ps) on the same path from
+``done_channel[2]`` to ``u_issue.flight_count[1][8]``, with hold met (+54.3 ps
+at WC, +17.3 ps at BC), BC setup at +809.1 ps, no DRC violation and the
+routed netlist proved equal to the RTL (``make pnr-tx_scheduler``). The
+select took about 7 ps off the path, because the hold chain and the lookup
+that follows the port make up most of it. Registering ``done_channel`` at the
+scheduler's port would remove the path from the port, at the cost of one
+clock of the release of a channel's in-flight mark, which the load check's
+constants would then have to cover. That change was not made, and the unit
+is left with the figures of its second attempt.
 
 3 Gate-Level Test
 =================

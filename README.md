@@ -152,6 +152,17 @@ not fail CI.
 - A QPSK signal with 8PSK configured sets carrier lock at 16 dB, because QPSK
   points are 8PSK points and the decisions are correct
   (`loops/no_lock_qpsk_as_8psk`, `make test`).
+- Noise alone sets the timing lock flag in every channel of
+  `loops/no_lock_noise`, in 7,662 of its 30,068 records (1,667 before the
+  flag had its 64-record clear dwell), because the timing metric's noise
+  passes the set level. Carrier lock never sets on noise, so firmware must
+  take carrier lock as the sign of a signal (`make test`).
+- The Gardner detector still runs on the saturated records that the timing
+  lock detector holds, so after silence before a burst the timing integrator
+  can start far from its settled value. In the loopback testbench QPSK
+  channel 21 has it at about 14,600 against a settled 3,100 when timing lock
+  sets, and the loop settles over some 800 records with no symbol error
+  (`tx_loopback/loopback_all`, `make test`).
 - The scheduler's order, frame, restart and commit-boundary assertions hold
   over every trace only to 48 clocks in the issue set and 72 clocks in the
   scheduler set (0.5 and 0.8 formal frames, `make formal`). Past that they
@@ -175,15 +186,6 @@ not fail CI.
   passed in 3,367 s. Without the restart and progress assertions, which other
   runs check along the same trace, it reached clock 230 in the last run
   (`make formal-scheduler-scenario`).
-- The transmit scheduler's job, order, frame and commit-boundary assertions
-  and the symbol input's marked-record assertions are checked along one
-  scripted trace each, to 372 and 72 clocks (`make formal`). Over every trace
-  of the scheduler's register script with free job timing they hold to 237
-  clocks (sby task `timed`), and over every trace of the input's free
-  environment to 20 clocks (sby task `free`), both outside `make formal`. The
-  spectrum pool, the sub-band buffer's half-blocks and the bank's history
-  have no formal harness and are checked by the bound assertions in
-  simulation.
 - The credit-hold bound that the load check assumes is asserted at its
   specified value only in the top-level tests. The scheduler testbenches use
   a bound of 16 frames because their engine model holds credits longer, and
@@ -212,8 +214,10 @@ in answer to its own block requests, and delivers 51.2 Msample/s of complex
 baseband on an AXI4-Stream output that the DAC transport pulls at its own
 rate. It runs on the same 384 MHz clock, has its own APB4 register file and
 interrupt, and reuses the receiver's FFT engine, RAM wrappers, sine and cosine
-module, event queue, shadow table, plan builder and plan buffers. The
-receiver is unchanged by it.
+module, event queue, register access, prototype memory, run control and
+profile port, and the scheduler's shadow table, plan builder, plan buffers,
+commit control, restart marks and events (Transmitter Design, section 6).
+The receiver keeps its behaviour, clock for clock.
 
 ```
  AXI4-S records ──> symbol queues ──> modulator ──> FFT 128 forward ──> placement and pool
@@ -262,7 +266,7 @@ make target that measured it.
 | 6.25 kHz raster, 2,048 channels at 6.25 kbaud in sub-bands 64 to 127, two frames after fill | admitted, no underrun, drop, overrun or underflow | admitted, 0 underruns, 0 dropped records, 0 overruns, 0 underflows, every channel 16 symbols of 16, every sample bit-exact | `make test` (`tx_top_load/raster`) |
 | Spectral purity, one channel at each of 64 positions, windows 12.5 kHz or more beyond the band edge | 75 dB | 80.1 dB worst (sub-band 192, bin offset 255, at unity gain and scale) | `make test` (`tx_top_load/purity`) |
 | Accuracy, -50 to -6 dBFS, in the channel's band against the double-precision model | 55 dB | 60.8 dB worst (-50 dBFS, `OUT_SCALE` 0x2000) | `make test` (`tx_top_load/accuracy`) |
-| Loopback into the receiver, all five modulations | every symbol returned after lock | 10 channels lock within 99 to 293 records, 0 symbol errors over 261 to 633 symbols each after lock | `make test` (`tx_loopback/loopback_all`, reduced builds) |
+| Loopback into the receiver, all five modulations | every symbol returned after lock | 10 channels lock within 96 to 225 records and hold both flags from then on, 0 symbol errors over 260 to 606 symbols each after lock, every record equal to the models' | `make test` (`tx_loopback/loopback_all`, reduced builds) |
 | Accuracy of the model's chosen widths, -50 to -6 dBFS | 55 dB | 66.5 dB worst | `make model-tx-study` |
 | Sub-band buffer in macros of 2,048 x 39 bits | 85% of their bits used | 192 macros, 97% used (384 at 56% with 22-bit samples) | `make model-tx-study` |
 | Full-size synthesis at 384 MHz, slow corner | no negative slack | not met, 499,559 cells, 1,510,282 um2, -892.5 ps estimated and -1,223.8 ps on the bare netlist, both on the scheduler's path from `slot_head` to `old_valid` | `make synth-tx` |
@@ -275,40 +279,35 @@ figure and the make target that measured it, or the reason it has none.
   `slot_head` to `old_valid`, which also missed it by 636 ps before the
   modulator, bank and transforms were pipelined (`make synth-tx`). Synthesis
   then builds the rest of the design for the longer period, so that run times
-  no other unit at the clock. Synthesized alone, the modulator (+218.3 ps) and the 128-point
-  transform (+7.3 ps) meet the clock on the bare netlist, the bank misses it
-  by 13.8 ps in one partial product of a MAC lane and the 1,024-point
-  transform by 112.1 ps on the difference that a butterfly writes back into
-  its FIFO (`make synth-tx_modulator`, `make synth-tx_fft128`, `make
-  synth-tx_pfb`, `make synth-tx_fft1024`).
+  no other unit at the clock. Synthesized alone, the modulator (+218.3 ps)
+  and the 128-point transform (+7.3 ps) meet the clock on the bare netlist,
+  the bank misses it by 13.8 ps in one partial product of a MAC lane and the
+  1,024-point transform by 112.1 ps on the difference that a butterfly writes
+  back into its FIFO (`make synth-tx_modulator`, `make synth-tx_fft128`,
+  `make synth-tx_pfb`, `make synth-tx_fft1024`).
 - Of the nine transmitter units of `make pnr`, the register file, the symbol
-  input, the placement unit and the overlap-add buffer pass every sign-off
-  check. The scheduler's first attempt missed setup by 68.1 ps at WC (TNS
-  -202.9 ps) on the path from `done_channel` to the in-flight count, which the
-  RTL now takes through a select in place of the adder. Synthesis estimates
-  that path at +304.1 ps against +265.8 ps before, and the second layout
-  attempt has no result yet (`make pnr-tx_scheduler`). The modulator, the
-  synthesis bank and the two FFT instances have no layout result (transmitter
-  synthesis and layout section 2, `make pnr`).
-- No SymbiYosys proof covers the transmitter, and its formal build only
-  lints: the bank and the modulator keep their full-size timing there, and the
-  properties that the scheduler checker states in simulation are not yet in a
-  proof harness. Transmitter line and branch coverage is measured with the
-  rest of the RTL, every transmitter file at 90.0% or more of its lines and
-  branches (`make coverage`).
-- The loopback test fails its own stricter check that no lock flag clears
-  after lock: by the receiver model of the bench, QPSK channel 21 sets timing
-  lock at record 204 and clears it once at record 248, with no symbol error,
-  because its timing lock metric sits near its set level
-  (`tx_loopback/loopback_all`, `make test`, in `dv/known_issues.txt`). The
-  false timing lock that it set earlier, while the AGC settled after the
-  silence before the burst, is removed (`loops/burst_after_silence`).
-- A dropped sub-band block is not forced at the top level, because only a
-  consumer faster than the specification's bound can make a block late there,
-  so the flush after a drop is checked in the unit testbenches only (`make
-  test`, `dv/tx_place`). Reset with traffic runs at the top level in
-  mid-burst only (`tx_top/reset_mid`, `tx_top/random_ram`), not while a
-  commit is pending or the request FIFO is full.
+  input and the placement unit pass every sign-off check. The overlap-add
+  buffer passed with its earlier 22-bit samples and has not been laid out
+  with the 19-bit words. The scheduler misses setup at WC by 61.1 ps (TNS
+  -126.8 ps) after two attempts, on the port path from `done_channel`
+  through the hold buffers of the port to the in-flight count, with hold,
+  DRC and equivalence clean (`make pnr-tx_scheduler`, transmitter synthesis
+  and layout section 2.3). The modulator, the synthesis bank and the two
+  transform instances have no layout result.
+- The transmit scheduler's job, order, frame and commit-boundary assertions
+  and the symbol input's marked-record assertions are checked along one
+  scripted trace each, to 372 and 72 clocks (`make formal`). Over every trace
+  of the scheduler's register script with free job timing they hold to 237
+  clocks (sby task `timed`), and over every trace of the input's free
+  environment to 20 clocks (sby task `free`), both outside `make formal`. The
+  spectrum pool, the sub-band buffer's half-blocks and the bank's history
+  have no formal harness and are checked by the bound assertions in
+  simulation.
+- A record accepted after the job that reads its block has taken its window
+  state, and before that job ends, is cleared by the job's advance without
+  being fetched or counted as a dropped record, so only the modulator's
+  underrun count shows it. This was found by reasoning on the symbol input's
+  proof harness, which exempts the case, and no test builds it.
 - The transmitter's top level runs in the four-state simulator only as the
   gate-level `registers` test on the reduced netlist (`make gate`). The unit
   testbenches run there too (`make test4`).
