@@ -34,12 +34,12 @@ free: abc bmc3
 reach: abc bmc3
 
 [script]
-flight: read_slang -D GDC_FORMAL --top gdc_formal_tx_scheduler gdc_pkg.sv gdc_tx_pkg.sv gdc_access_if.sv gdc_event_if.sv gdc_tx_job_if.sv gdc_tx_done_if.sv gdc_tx_inverse_if.sv gdc_tx_timeline_if.sv gdc_ram_sp.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_plans.sv gdc_tx_scheduler_admit.sv gdc_tx_scheduler_issue.sv gdc_tx_scheduler_status.sv gdc_tx_scheduler.sv gdc_formal_tx_scheduler.sv
-free: read_slang -D GDC_FORMAL --top gdc_formal_tx_scheduler gdc_pkg.sv gdc_tx_pkg.sv gdc_access_if.sv gdc_event_if.sv gdc_tx_job_if.sv gdc_tx_done_if.sv gdc_tx_inverse_if.sv gdc_tx_timeline_if.sv gdc_ram_sp.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_plans.sv gdc_tx_scheduler_admit.sv gdc_tx_scheduler_issue.sv gdc_tx_scheduler_status.sv gdc_tx_scheduler.sv gdc_formal_tx_scheduler.sv
-driven: read_slang -D GDC_FORMAL -D GDC_FORMAL_SCRIPT --top gdc_formal_tx_scheduler gdc_pkg.sv gdc_tx_pkg.sv gdc_access_if.sv gdc_event_if.sv gdc_tx_job_if.sv gdc_tx_done_if.sv gdc_tx_inverse_if.sv gdc_tx_timeline_if.sv gdc_ram_sp.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_plans.sv gdc_tx_scheduler_admit.sv gdc_tx_scheduler_issue.sv gdc_tx_scheduler_status.sv gdc_tx_scheduler.sv gdc_formal_tx_scheduler.sv
-timed: read_slang -D GDC_FORMAL -D GDC_FORMAL_SCRIPT -D GDC_FORMAL_TICKS --top gdc_formal_tx_scheduler gdc_pkg.sv gdc_tx_pkg.sv gdc_access_if.sv gdc_event_if.sv gdc_tx_job_if.sv gdc_tx_done_if.sv gdc_tx_inverse_if.sv gdc_tx_timeline_if.sv gdc_ram_sp.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_plans.sv gdc_tx_scheduler_admit.sv gdc_tx_scheduler_issue.sv gdc_tx_scheduler_status.sv gdc_tx_scheduler.sv gdc_formal_tx_scheduler.sv
-scenario: read_slang -D GDC_FORMAL -D GDC_FORMAL_SCRIPT -D GDC_FORMAL_SCENARIO --top gdc_formal_tx_scheduler gdc_pkg.sv gdc_tx_pkg.sv gdc_access_if.sv gdc_event_if.sv gdc_tx_job_if.sv gdc_tx_done_if.sv gdc_tx_inverse_if.sv gdc_tx_timeline_if.sv gdc_ram_sp.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_plans.sv gdc_tx_scheduler_admit.sv gdc_tx_scheduler_issue.sv gdc_tx_scheduler_status.sv gdc_tx_scheduler.sv gdc_formal_tx_scheduler.sv
-reach: read_slang -D GDC_FORMAL -D GDC_FORMAL_SCRIPT -D GDC_FORMAL_SCENARIO -D GDC_FORMAL_REACH --top gdc_formal_tx_scheduler gdc_pkg.sv gdc_tx_pkg.sv gdc_access_if.sv gdc_event_if.sv gdc_tx_job_if.sv gdc_tx_done_if.sv gdc_tx_inverse_if.sv gdc_tx_timeline_if.sv gdc_ram_sp.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_plans.sv gdc_tx_scheduler_admit.sv gdc_tx_scheduler_issue.sv gdc_tx_scheduler_status.sv gdc_tx_scheduler.sv gdc_formal_tx_scheduler.sv
+flight: read_slang -D GDC_FORMAL --top gdc_formal_tx_scheduler gdc_pkg.sv gdc_tx_pkg.sv gdc_access_if.sv gdc_event_if.sv gdc_tx_job_if.sv gdc_tx_done_if.sv gdc_tx_inverse_if.sv gdc_tx_timeline_if.sv gdc_ram_sp.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_plans.sv gdc_scheduler_commit.sv gdc_scheduler_marks.sv gdc_scheduler_events.sv gdc_tx_scheduler_admit.sv gdc_tx_scheduler_issue.sv gdc_tx_scheduler_status.sv gdc_tx_scheduler.sv gdc_formal_tx_scheduler.sv
+free: read_slang -D GDC_FORMAL --top gdc_formal_tx_scheduler gdc_pkg.sv gdc_tx_pkg.sv gdc_access_if.sv gdc_event_if.sv gdc_tx_job_if.sv gdc_tx_done_if.sv gdc_tx_inverse_if.sv gdc_tx_timeline_if.sv gdc_ram_sp.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_plans.sv gdc_scheduler_commit.sv gdc_scheduler_marks.sv gdc_scheduler_events.sv gdc_tx_scheduler_admit.sv gdc_tx_scheduler_issue.sv gdc_tx_scheduler_status.sv gdc_tx_scheduler.sv gdc_formal_tx_scheduler.sv
+driven: read_slang -D GDC_FORMAL -D GDC_FORMAL_SCRIPT --top gdc_formal_tx_scheduler gdc_pkg.sv gdc_tx_pkg.sv gdc_access_if.sv gdc_event_if.sv gdc_tx_job_if.sv gdc_tx_done_if.sv gdc_tx_inverse_if.sv gdc_tx_timeline_if.sv gdc_ram_sp.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_plans.sv gdc_scheduler_commit.sv gdc_scheduler_marks.sv gdc_scheduler_events.sv gdc_tx_scheduler_admit.sv gdc_tx_scheduler_issue.sv gdc_tx_scheduler_status.sv gdc_tx_scheduler.sv gdc_formal_tx_scheduler.sv
+timed: read_slang -D GDC_FORMAL -D GDC_FORMAL_SCRIPT -D GDC_FORMAL_TICKS --top gdc_formal_tx_scheduler gdc_pkg.sv gdc_tx_pkg.sv gdc_access_if.sv gdc_event_if.sv gdc_tx_job_if.sv gdc_tx_done_if.sv gdc_tx_inverse_if.sv gdc_tx_timeline_if.sv gdc_ram_sp.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_plans.sv gdc_scheduler_commit.sv gdc_scheduler_marks.sv gdc_scheduler_events.sv gdc_tx_scheduler_admit.sv gdc_tx_scheduler_issue.sv gdc_tx_scheduler_status.sv gdc_tx_scheduler.sv gdc_formal_tx_scheduler.sv
+scenario: read_slang -D GDC_FORMAL -D GDC_FORMAL_SCRIPT -D GDC_FORMAL_SCENARIO --top gdc_formal_tx_scheduler gdc_pkg.sv gdc_tx_pkg.sv gdc_access_if.sv gdc_event_if.sv gdc_tx_job_if.sv gdc_tx_done_if.sv gdc_tx_inverse_if.sv gdc_tx_timeline_if.sv gdc_ram_sp.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_plans.sv gdc_scheduler_commit.sv gdc_scheduler_marks.sv gdc_scheduler_events.sv gdc_tx_scheduler_admit.sv gdc_tx_scheduler_issue.sv gdc_tx_scheduler_status.sv gdc_tx_scheduler.sv gdc_formal_tx_scheduler.sv
+reach: read_slang -D GDC_FORMAL -D GDC_FORMAL_SCRIPT -D GDC_FORMAL_SCENARIO -D GDC_FORMAL_REACH --top gdc_formal_tx_scheduler gdc_pkg.sv gdc_tx_pkg.sv gdc_access_if.sv gdc_event_if.sv gdc_tx_job_if.sv gdc_tx_done_if.sv gdc_tx_inverse_if.sv gdc_tx_timeline_if.sv gdc_ram_sp.sv gdc_scheduler_shadow.sv gdc_scheduler_builder.sv gdc_scheduler_plans.sv gdc_scheduler_commit.sv gdc_scheduler_marks.sv gdc_scheduler_events.sv gdc_tx_scheduler_admit.sv gdc_tx_scheduler_issue.sv gdc_tx_scheduler_status.sv gdc_tx_scheduler.sv gdc_formal_tx_scheduler.sv
 prep -top gdc_formal_tx_scheduler
 memory_map
 opt -fast
@@ -63,6 +63,9 @@ rtl/ram/gdc_ram_sp.sv
 rtl/scheduler/gdc_scheduler_shadow.sv
 rtl/scheduler/gdc_scheduler_builder.sv
 rtl/scheduler/gdc_scheduler_plans.sv
+rtl/scheduler/gdc_scheduler_commit.sv
+rtl/scheduler/gdc_scheduler_marks.sv
+rtl/scheduler/gdc_scheduler_events.sv
 rtl/tx/scheduler/gdc_tx_scheduler_admit.sv
 rtl/tx/scheduler/gdc_tx_scheduler_issue.sv
 rtl/tx/scheduler/gdc_tx_scheduler_status.sv
