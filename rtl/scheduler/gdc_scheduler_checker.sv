@@ -96,7 +96,7 @@ module gdc_scheduler_checker
   logic [CHANNELS-1:0] due_next;
   logic [CHANNELS-1:0] due_new_next;
 
-  assign restart_select = CHANNELS'(handshake && job_desc.restart) << job_desc.channel;
+  assign restart_select = (handshake && job_desc.restart) ? CHANNELS'(1) << job_desc.channel : '0;
 
   always_comb begin
     due_next     = restart_due & ~restart_select;

@@ -48,8 +48,10 @@ module gdc_scheduler_marks
   logic [CHANNELS-1:0] status_arm;
   logic [CHANNELS-1:0] status_clear;
 
-  assign issue_select  = CHANNELS'(issue_load) << issue_channel;
-  assign store_select  = CHANNELS'(status_store) << status_store_channel;
+  // The channel is decoded only under its valid, so that a channel number
+  // left unknown between jobs leaves the marks known in the four-state runs
+  assign issue_select  = issue_load ? CHANNELS'(1) << issue_channel : '0;
+  assign store_select  = status_store ? CHANNELS'(1) << status_store_channel : '0;
   assign change_select = activate ? changed : '0;
 
   always_comb begin
