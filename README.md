@@ -114,7 +114,12 @@ large fan-out (see the known issues).
 `make gate` synthesizes the reduced top and runs the top-level tests
 `reset_x` and `registers` on the netlist in the four-state simulator from an
 unknown state. Every control output is known after reset, and the register
-test passes (87,819 clocks, about 5 minutes).
+test passes (87,819 clocks, about 5 minutes). It does the same for the
+reduced transmitter with its `registers` test, which checks in every clock
+after reset that every control output is known, and passes (85,144 clocks).
+The transmitter's netlist for that run was synthesized before the last change
+of its scheduler's in-flight count, which the equivalence step of `make
+pnr-tx_scheduler` proved equal to the earlier text.
 
 `make formal` proves without a depth limit that records are neither lost nor
 duplicated from the symbol engine's record port to the output stream, and
@@ -124,9 +129,11 @@ retry and a plan switch within their depth (see the known issues). For the
 transmitter it proves the same for the in-flight marks of its scheduler and
 checks its job issue, plan boundary and symbol input along scripted traces
 (Transmitter Design, section 7). `make formal-deep` runs three deeper
-bounded runs. `make mutants` runs 45 planted faults, 30 in the receiver (20
-killed by their tests, 8 proved equivalent, 2 waived) and 15 in the
-transmitter (12 killed, 3 proved equivalent).
+bounded runs. `make mutants` runs 45 planted faults, 30 in the receiver (21
+killed by their tests, 8 proved equivalent, 1 waived) and 15 in the
+transmitter (10 killed, 3 proved equivalent, 2 surviving, see the
+transmitter's known issues). These are deliberate test bugs, each applied to
+a copy of the RTL.
 
 ## Known Issues
 
@@ -261,7 +268,7 @@ make target that measured it.
 
 | Target                                   | Required                 | Measured                                             | Make target |
 |------------------------------------------|--------------------------|------------------------------------------------------|-------------|
-| Output bit-exact against the model, all five modulations, 6.25 to 25 kbaud, odd sub-bands and bin offsets, wrap past bin 0, nominal and jittered consumer, reset in mid-traffic, bursts, held and stale records, a full request FIFO, commits under traffic, clipping | every sample | every sample of 1.6 to 3.1 million clocks per test bit-exact | `make test` (`tx_top/mixed`, `tx_top/jitter`, `tx_top/reset_mid`, `tx_top/random_ram`, `tx_top/bursts`, `tx_top/commits`, `tx_top/clip`, `tx_top/pool_wait`) |
+| Output bit-exact against the model, all five modulations, 6.25 to 25 kbaud, odd sub-bands and bin offsets, wrap past bin 0, nominal and jittered consumer, reset in mid-traffic, bursts, held and stale records, a full request FIFO, commits under traffic, clipping, a block dropped late under a consumer 15% faster than its bound, reset with a commit pending and with the request FIFO full | every sample | every sample of 1.2 to 3.1 million clocks per test bit-exact | `make test` (`tx_top/mixed`, `tx_top/jitter`, `tx_top/reset_mid`, `tx_top/random_ram`, `tx_top/bursts`, `tx_top/commits`, `tx_top/clip`, `tx_top/pool_wait`, `tx_top/overrun`, `tx_top/reset_commit`, `tx_top/reset_full`) |
 | Throughput, 2,048 channels at 25 kbaud, host answering within one frame, nominal and jittered consumer, four frames after fill | no underrun, drop, overrun or underflow, symbols within one | 0 underruns, 0 dropped records, 0 overruns, 0 underflows, every channel 128 symbols of 128, every sample bit-exact | `make test` (`tx_top_load/throughput`, `tx_top_load/throughput_jitter`) |
 | 6.25 kHz raster, 2,048 channels at 6.25 kbaud in sub-bands 64 to 127, two frames after fill | admitted, no underrun, drop, overrun or underflow | admitted, 0 underruns, 0 dropped records, 0 overruns, 0 underflows, every channel 16 symbols of 16, every sample bit-exact | `make test` (`tx_top_load/raster`) |
 | Spectral purity, one channel at each of 64 positions, windows 12.5 kHz or more beyond the band edge | 75 dB | 80.1 dB worst (sub-band 192, bin offset 255, at unity gain and scale) | `make test` (`tx_top_load/purity`) |
@@ -303,6 +310,13 @@ figure and the make target that measured it, or the reason it has none.
   spectrum pool, the sub-band buffer's half-blocks and the bank's history
   have no formal harness and are checked by the bound assertions in
   simulation.
+- Mutants M38 (the overlap-add buffer's reset of `started`) and M39 (the
+  job issue's `had_jobs` mark) survived their tests in their first run after
+  the sub-band words were narrowed and the scheduler's control moved into
+  shared modules. The cause was not analysed (`make mutants`).
+- Three cover points are hit by no test: a request taken out of a full
+  request FIFO, a burst-end event read by the host, and two scheduler events
+  waiting at once (`make coverage`).
 - A record accepted after the job that reads its block has taken its window
   state, and before that job ends, is cleared by the job's advance without
   being fetched or counted as a dropped record, so only the modulator's
@@ -380,12 +394,30 @@ make ci
 | `make equiv`         | Equivalence of each routed netlist with its RTL                |
 | `make gate`          | Reset and register tests of the synthesized reduced tops from an unknown state |
 
-`make ci` runs lint and the tests, which collect coverage as they run, and
-then the four-state tests, elaboration, the coverage report, the mutants and
-the proofs side by side. The last run of `.ci/run` from a clean clone with an
-empty HOME took 42 minutes on an 8-core machine and counted 690 checks passed
-and 1 failed. The failure was the coverage step's missing database of the
-loopback bench, whose only test fails as a known issue, and it is now listed
-in the known issues too. With that line the same results count 690 passed and
-0 failed. The team's tool commands live in `tools/`, whose
+`make ci` starts the proofs, lint, elaboration and the top-level four-state
+resets at once. The two-state tests collect coverage as they run, the
+top-level benches and the unit benches side by side with the longest
+top-level tests first, and the mutants and the four-state unit tests start
+when the unit benches are done. The coverage report comes last. Every job
+count follows `nproc`, and the limits of tests and proofs are on CPU time.
+`make ci` ends with a time report in `build/timing/report.txt`, and section 9
+of the test plan gives the schedule, the limits and the CPU time of each
+piece.
+
+The CI aims at 30 minutes on 8 cores and 90 minutes on 2. Neither is met
+yet. The last run of `.ci/run` from a clean clone with an empty HOME, on an
+8-core machine that also ran a layout and a few proofs and tests beside it,
+took 4,302 s (72 minutes) and 21,434 s of CPU time, of which the top-level
+tests with their builds and vectors took 11,315 s and the mutants 3,568 s.
+That sum bounds any schedule from below at about 45 minutes on 8 cores and
+179 minutes on 2. No run held to 2 cores has been made. Its critical path
+ended with the equivalence proof of mutant M51, which took 1,736 s of CPU
+time against about 150 s before the formal build's transmit time base and
+the scheduler's in-flight count changed. It counted 802 checks passed and 31
+failed. The commits after it fix 26 of the failures (23 four-state runs of
+`tx_scheduler`, whose 62 scheduler tests now pass in both simulators, the two
+transmit scheduler proofs, which now pass, and mutant M32, which follows its
+renamed line and is killed), and the other five are listed as known issues
+(mutants M38 and M39, three cover points).
+The team's tool commands live in `tools/`, whose
 README gives the versions and the step each tool runs.
