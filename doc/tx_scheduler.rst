@@ -411,6 +411,10 @@ waits for the release.
 Every issue slot start while ``run`` is 1 and a plan is active is queued with
 its sub-band ``rev(u)``, issue frame and plan buffer in a queue of 32 entries.
 Slots are walked one at a time in order. A fall of ``run`` empties the queue.
+The queue keeps a count of its slots for each plan buffer, raised by a push
+and lowered by a pop of that buffer and cleared with the queue, and a buffer
+with a nonzero count is in use (section 5.3). The counts are registers, so
+the plan release reads no logic over the queue's entries.
 Under an admitted plan a walk starts at most ``TD - TP - TI - TO - TJ``
 (24,871) clocks after its slot in the load check's time, which is at most
 27,806 clocks in the bank's time, so with slots crowded to 1,536 clocks fewer
@@ -619,6 +623,8 @@ Property                      Statement
 ``a_release_held``            A release names a held spectrum
 ``a_job_spectrum_held``       A channel job's spectrum is held
 ``a_slot_queue_room``         No issue slot finds the slot queue full
+``a_queued_plan``             The count of queued slots of each plan buffer equals the
+                              number of entries of that buffer from the queue's head
 ``a_activation_boundary``     A plan activates at issue slot 0 with ``run`` at 1, or at
                               once when idle with ``run`` at 0
 ``a_epoch_of_job``            While the old plan is held, a job reads the new plan exactly

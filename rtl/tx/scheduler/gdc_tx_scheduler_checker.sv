@@ -6,7 +6,8 @@ module gdc_tx_scheduler_checker
   import gdc_pkg::*;
   import gdc_tx_pkg::*;
 #(
-  parameter int SLOT_QUEUE_DEPTH = TX_SLOT_QUEUE_DEPTH
+  parameter int SLOT_QUEUE_DEPTH = TX_SLOT_QUEUE_DEPTH,
+  parameter int SLOT_ENTRY_W     = 1 + SUBBAND_W + FRAME_NUMBER_W
 ) (
   input logic                      clk,
   input logic                      rst_n,
@@ -51,6 +52,9 @@ module gdc_tx_scheduler_checker
   input logic [TX_POOL_BUF_W-1:0]  pool_pick,
   input logic                      slot_push,
   input logic [$clog2(SLOT_QUEUE_DEPTH):0] slot_count,
+  input logic [$clog2(SLOT_QUEUE_DEPTH)-1:0] slot_head,
+  input logic [SLOT_ENTRY_W-1:0]   slot_queue [SLOT_QUEUE_DEPTH],
+  input logic [$clog2(SLOT_QUEUE_DEPTH):0] queued_plan [2],
   input logic                      entry_read,
   input logic                      retry_pass,
   input logic                      channel_deferred,
@@ -211,6 +215,27 @@ module gdc_tx_scheduler_checker
 
   a_job_spectrum_held : assert property (@(posedge clk) disable iff (!rst_n)
     job_valid |-> pool_held[job_desc.spectrum]);
+
+  // Queued slots of each plan, counted over the queue from its head. The plan
+  // is the top bit of a queue entry.
+  logic [$clog2(SLOT_QUEUE_DEPTH):0] queue_plan_count [2];
+
+  always_comb begin
+    queue_plan_count[0] = '0;
+    queue_plan_count[1] = '0;
+    for (int index = 0; index < SLOT_QUEUE_DEPTH; index++) begin
+      if (($clog2(SLOT_QUEUE_DEPTH) + 1)'(index) < slot_count) begin
+        if (slot_queue[$clog2(SLOT_QUEUE_DEPTH)'(slot_head + $clog2(SLOT_QUEUE_DEPTH)'(index))][SLOT_ENTRY_W-1]) begin
+          queue_plan_count[1] = queue_plan_count[1] + 1'b1;
+        end else begin
+          queue_plan_count[0] = queue_plan_count[0] + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_queued_plan : assert property (@(posedge clk) disable iff (!rst_n)
+    (queued_plan[0] == queue_plan_count[0]) && (queued_plan[1] == queue_plan_count[1]));
 
   a_slot_queue_room : assert property (@(posedge clk) disable iff (!rst_n)
     slot_push |-> (slot_count < ($clog2(SLOT_QUEUE_DEPTH) + 1)'(SLOT_QUEUE_DEPTH)));

@@ -87,7 +87,11 @@ module gdc_tx_scheduler_issue
   logic [SLOT_PTR_W-1:0]   slot_tail;
   logic [SLOT_PTR_W:0]     slot_count;
   logic                    slot_pop;
+  logic                    slot_accept;
+  logic [SLOT_PTR_W:0]     queued_plan [2];
   logic [1:0]              slot_plan_queued;
+
+  assign slot_accept = slot_push && (slot_count != (SLOT_PTR_W + 1)'(SLOT_QUEUE_DEPTH));
 
   // RUN at 0 discards the slots not yet walked
   always_ff @(posedge clk) begin
@@ -103,28 +107,26 @@ module gdc_tx_scheduler_issue
       slot_tail  <= '0;
       slot_count <= '0;
     end else begin
-      if (slot_push && (slot_count != (SLOT_PTR_W + 1)'(SLOT_QUEUE_DEPTH))) begin
+      if (slot_accept) begin
         slot_queue[slot_tail] <= '{plan: slot_plan, subband: slot_subband, frame: slot_frame};
         slot_tail             <= slot_tail + 1'b1;
       end
       if (slot_pop) begin
         slot_head <= slot_head + 1'b1;
       end
-      slot_count <= slot_count + (SLOT_PTR_W + 1)'(slot_push && (slot_count != (SLOT_PTR_W + 1)'(SLOT_QUEUE_DEPTH)))
-                              - (SLOT_PTR_W + 1)'(slot_pop);
+      slot_count <= slot_count + (SLOT_PTR_W + 1)'(slot_accept) - (SLOT_PTR_W + 1)'(slot_pop);
     end
   end
 
   // Queued slots of each plan buffer, for the plan release
-  logic [SLOT_PTR_W:0] queued_plan [2];
-
-  always_comb begin
-    queued_plan[0] = '0;
-    queued_plan[1] = '0;
-    for (int index = 0; index < SLOT_QUEUE_DEPTH; index++) begin
-      if ((SLOT_PTR_W + 1)'(index) < slot_count) begin
-        queued_plan[slot_queue[SLOT_PTR_W'(slot_head + SLOT_PTR_W'(index))].plan]
-          = queued_plan[slot_queue[SLOT_PTR_W'(slot_head + SLOT_PTR_W'(index))].plan] + 1'b1;
+  always_ff @(posedge clk) begin
+    for (int buffer = 0; buffer < 2; buffer++) begin
+      if (!rst_n || !run) begin
+        queued_plan[buffer] <= '0;
+      end else begin
+        queued_plan[buffer] <= queued_plan[buffer]
+                             + (SLOT_PTR_W + 1)'(slot_accept && (slot_plan == 1'(buffer)))
+                             - (SLOT_PTR_W + 1)'(slot_pop && (index_buffer == 1'(buffer)));
       end
     end
   end
