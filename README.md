@@ -413,7 +413,10 @@ That sum bounds any schedule from below at about 45 minutes on 8 cores and
 179 minutes on 2. No run held to 2 cores has been made. Its critical path
 ended with the equivalence proof of mutant M51, which took 1,736 s of CPU
 time against about 150 s before the formal build's transmit time base and
-the scheduler's in-flight count changed. It counted 802 checks passed and 31
+the scheduler's in-flight count changed. That proof now compares the
+slot queue of the job issue alone, whose per-plan counts of queued slots
+are registers, and takes 41 s of CPU time (`make mutants`, mutant
+equivalence section of the mutants README). It counted 802 checks passed and 31
 failed. The commits after it fix 26 of the failures (23 four-state runs of
 `tx_scheduler`, whose 62 scheduler tests now pass in both simulators, the two
 transmit scheduler proofs, which now pass, and mutant M32, which follows its
