@@ -317,7 +317,10 @@ restart. M49 spaces the
 channel-job loads two clocks further apart than the product, and the new
 assertion ``a_pace_range`` of the transmit scheduler checker, which holds the
 pacing counter between 1 and ``TX_CHANNEL_JOB_CLOCKS``, fails on it in
-``full_load``.
+``full_load``. M39 inverts the mark of a sub-band whose last block had
+channel jobs, so no empty inverse job is ever queued. It is killed by
+``tx_scheduler/empty_block``, which expects the empty inverse job of a
+sub-band that loses its only channels after the first frame has walked it.
 
 8 Loop Tests
 ============

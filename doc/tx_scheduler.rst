@@ -692,8 +692,9 @@ Test                   Case
                        before them
 ``retry_in_flight``    Two channels of slot 255 move to slot 0 while their jobs are in
                        flight (done after 3,000 clocks), and are retried after the rest
-``disable_enable``     Disable of a sub-band's only channels (one empty inverse job), and
-                       enable again with restarts
+``disable_enable``     Disable of the only channels of the sub-band of slot 5, and enable
+                       again with restarts. The first frame starts at slot ``TX_LEAD`` and
+                       does not walk slot 5, so no empty inverse job is due
 ``run_toggle``         RUN falls and rises twice, every enabled channel restarts once,
                        and a change made while stopped
 ``overload_reject``    64 channels in each of slots 60 to 63, then 36 in each of slots 0
@@ -711,6 +712,9 @@ Test                   Case
                        rejected from plan A's carried state
 ``run_quick_toggle``   ``run`` falls and rises 10 clocks later while spectra are held,
                        and ``running`` waits until the earlier run has drained
+``empty_block``        Disable of the only channels of the sub-band of slot 128 after the
+                       first frame has walked it (one empty inverse job), and enable
+                       again with restarts
 ``restart_rule``       Gain, fine frequency, bin offset, profile and sub-band changes
                        under traffic carry no restart and keep STATUS, while modulation
                        and rate-step changes and a re-enable restart once and blank it
@@ -729,7 +733,7 @@ Test                   Case
                        done after 400 to 2,700 clocks
 =====================  ==================================================================
 
-All 23 tests passed in their last run (``make test``). ``random_bounded``
+All 24 tests passed in their last run (``make test``). ``random_bounded``
 found 442 bounded plans and switches that the receiver admits, none rejected
 by the reference, with the latest completion 18,842 clocks after its slot
 against the deadline of 27,689, and ``t7_pool_wait`` saw the walk of slot 4

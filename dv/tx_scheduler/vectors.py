@@ -980,6 +980,25 @@ def test_random_bounded(script):
     script.wait_slot(2, END_SLOT)
 
 
+def test_empty_block(script):
+    """The only channels of a sub-band walked in the first frame are disabled,
+    so its next block is an empty inverse job, and then enabled again."""
+    table = light_plan(script)
+    subband = rev(128)
+    fewer = {channel: entry for channel, entry in table.items() if entry.subband != subband}
+    script.load(table)
+    script.commit()
+    script.run(1)
+    script.wait_slot(0, 100)
+    script.load(fewer)
+    script.commit()
+    script.wait_slot(2, 100)
+    script.load(table)
+    script.commit()
+    script.check(0, 4)
+    script.wait_slot(5, END_SLOT)
+
+
 TESTS = {
     "full_load": test_full_load,
     "raster": test_raster,
@@ -998,6 +1017,7 @@ TESTS = {
     "dense_fast": test_dense_fast,
     "run_during_build": test_run_during_build,
     "run_quick_toggle": test_run_quick_toggle,
+    "empty_block": test_empty_block,
 }
 
 RANDOM_TESTS = 6

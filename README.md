@@ -131,7 +131,7 @@ checks its job issue, plan boundary and symbol input along scripted traces
 (Transmitter Design, section 7). `make formal-deep` runs three deeper
 bounded runs. `make mutants` runs 45 planted faults, 30 in the receiver (21
 killed by their tests, 8 proved equivalent, 1 waived) and 15 in the
-transmitter (10 killed, 3 proved equivalent, 2 surviving, see the
+transmitter (11 killed, 3 proved equivalent, 1 surviving, see the
 transmitter's known issues). These are deliberate test bugs, each applied to
 a copy of the RTL.
 
@@ -310,10 +310,9 @@ figure and the make target that measured it, or the reason it has none.
   spectrum pool, the sub-band buffer's half-blocks and the bank's history
   have no formal harness and are checked by the bound assertions in
   simulation.
-- Mutants M38 (the overlap-add buffer's reset of `started`) and M39 (the
-  job issue's `had_jobs` mark) survived their tests in their first run after
-  the sub-band words were narrowed and the scheduler's control moved into
-  shared modules. The cause was not analysed (`make mutants`).
+- Mutant M38 (the overlap-add buffer's reset of `started`) survived its test
+  in its first run after the sub-band words were narrowed. The cause was not
+  analysed (`make mutants`).
 - Three cover points are hit by no test: a request taken out of a full
   request FIFO, a burst-end event read by the host, and two scheduler events
   waiting at once (`make coverage`).
@@ -413,14 +412,15 @@ That sum bounds any schedule from below at about 45 minutes on 8 cores and
 179 minutes on 2. No run held to 2 cores has been made. Its critical path
 ended with the equivalence proof of mutant M51, which took 1,736 s of CPU
 time against about 150 s before the formal build's transmit time base and
-the scheduler's in-flight count changed. That proof now compares the
-slot queue of the job issue alone, whose per-plan counts of queued slots
-are registers, and takes 41 s of CPU time (`make mutants`, mutant
-equivalence section of the mutants README). It counted 802 checks passed and 31
-failed. The commits after it fix 26 of the failures (23 four-state runs of
+the scheduler's in-flight count changed. The run counted 802 checks passed
+and 31 failed. The commits after it fix 26 of the failures (23 four-state runs of
 `tx_scheduler`, whose 62 scheduler tests now pass in both simulators, the two
 transmit scheduler proofs, which now pass, and mutant M32, which follows its
-renamed line and is killed), and the other five are listed as known issues
-(mutants M38 and M39, three cover points).
+renamed line and is killed). Of the other five, mutant M39 is now killed by
+the new scheduler test `empty_block`, and mutant M38 and three cover points
+are listed as known issues. The M51 proof now compares the slot queue of the
+job issue alone, whose per-plan counts of queued slots are registers, and
+takes 41 s of CPU time (`make mutants`, Mutants, section Equivalent
+mutants).
 The team's tool commands live in `tools/`, whose
 README gives the versions and the step each tool runs.
