@@ -26,23 +26,26 @@ the figure to compare with a layout. The bare figure times the netlist as
 synthesized, with ideal clocks and unbuffered nets.
 
 The table gives the figures of the RTL before and after the changes of
-section 1.3. Both runs read the same text of every other unit.
+section 1.3, and after the per-plan slot counts of the scheduler (section
+1.5). The first two runs read the same text of every other unit.
 
-==================================  ============  ============  ==================
-Figure                              Before        After         Make target
-==================================  ============  ============  ==================
-Cells                               479,150       499,559       ``make synth-tx``
-Registers                           113,956       119,223       ``make synth-tx``
-Area (um\ :sup:`2`)                 1,507,351     1,510,282     ``make synth-tx``
-Worst slack, estimate (ps)          -636          -892.5        ``make synth-tx``
-Worst slack, bare netlist (ps)      -1,145.3      -1,223.8      ``make synth-tx``
-Total negative slack, bare (ps)     -280,981      -206,841      ``make synth-tx``
-Endpoints below 0 ps, bare          1,811         2,379         ``make synth-tx``
-==================================  ============  ============  ==================
+==================================  ============  ============  ============  ==================
+Figure                              Before        After         Slot counts   Make target
+==================================  ============  ============  ============  ==================
+Cells                               479,150       499,559       494,387       ``make synth-tx``
+Registers                           113,956       119,223       117,049       ``make synth-tx``
+Area (um\ :sup:`2`)                 1,507,351     1,510,282     865,253       ``make synth-tx``
+Worst slack, estimate (ps)          -636          -892.5        +1            ``make synth-tx``
+Worst slack, bare netlist (ps)      -1,145.3      -1,223.8      -257.5        ``make synth-tx``
+Total negative slack, bare (ps)     -280,981      -206,841      -11,024       ``make synth-tx``
+Endpoints below 0 ps, bare          1,811         2,379         85            ``make synth-tx``
+==================================  ============  ============  ============  ==================
 
-Both runs miss the clock by the estimate on the same path of the scheduler,
-from the issue unit's ``slot_head`` to ``old_valid``, which no change of
-section 1.3 touches. The last run that met the clock (477,594 cells, +48.4 ps
+The first two runs miss the clock by the estimate on the same path of the
+scheduler, from the issue unit's ``slot_head`` to ``old_valid``, which no
+change of section 1.3 touches. The third run meets the clock by the
+estimate, with 1 ps to spare on the write-back of stage 9 of the 1,024-point
+transform into its FIFO. The last run that met the clock (477,594 cells, +48.4 ps
 by the estimate) was made before the scheduler took its present issue lead
 and plan handling.
 Where one path misses the clock by far, synthesis no longer aims at the
@@ -52,19 +55,20 @@ move with that period, as the table below shows, and the effect of the
 changes is measured on each unit alone (section 1.2).
 
 The table gives the worst bare endpoint of each instance below +200 ps in
-both runs. ``u_input`` is at +34.1 ps before and +25.2 ps after, and
+the three runs, with the endpoint of the third. ``u_input`` is at +34.1 ps,
++25.2 ps and +188.5 ps, ``u_subband`` is at +131.3 ps in the third run, and
 ``u_regs`` has no endpoint below +200 ps.
 
-===============  ===========  ==========  ==================================================
-Instance         Before (ps)  After (ps)  Endpoint after
-===============  ===========  ==========  ==================================================
-``u_scheduler``  -1,145.3     -1,223.8    ``old_valid``, from ``u_issue.slot_head``
-``u_pfb``        -474.4       -454.4      ``g_lane[0].u_lane.recent_im``, accumulation
-``u_modulator``  -384.5       -349.3      ``u_shaper.u_sincos.sine_slope_3``
-``u_place``      -184.4       -344.1      ``product_im``, profile product
-``u_fft1024``    -440.7       -278.7      ``g_stage[5].u_stage``, FIFO write-back
-``u_fft128``     -501.9       -245.5      ``g_stage[3].g_twiddle.u_twiddle.out_re``
-===============  ===========  ==========  ==================================================
+===============  ===========  ==========  ============  ==============================================
+Instance         Before (ps)  After (ps)  Counts (ps)   Endpoint of the third run
+===============  ===========  ==========  ============  ==============================================
+``u_scheduler``  -1,145.3     -1,223.8    above +200    None below +200 ps
+``u_pfb``        -474.4       -454.4      -81.7         ``scaled_high_re``, output scale
+``u_modulator``  -384.5       -349.3      -124.3        ``u_shaper.u_sincos.cosine_slope_3``
+``u_place``      -184.4       -344.1      +30.1         ``product_re``, profile product
+``u_fft1024``    -440.7       -278.7      -257.5        ``g_stage[7].g_twiddle.u_twiddle.out_re``
+``u_fft128``     -501.9       -245.5      -131.7        ``g_stage[5].g_twiddle.u_twiddle.out_re``
+===============  ===========  ==========  ============  ==============================================
 
 1.2 Units
 ---------
@@ -144,10 +148,30 @@ the depth of the products. In the unit runs the modulator and the 128-point
 transform meet the clock on the bare netlist, the bank misses it by 13.8 ps
 and the 1,024-point transform by 112.1 ps.
 
-The full-size run is held back by the scheduler path of section 1.1, which
-misses the clock by 892.5 ps by the estimate and 1,223.8 ps on the bare
-netlist. Until that path is pipelined, ``make synth-tx`` does not time the
-other units at the clock.
+With the per-plan slot counts of section 1.5 the full-size run meets the
+clock by the estimate, so synthesis times every unit at the clock. The bare
+netlist misses it by up to 257.5 ps, on twiddle products of the two
+inverse-direction transforms, the shaper's sine and cosine slopes and the
+bank's output scale (``make synth-tx``).
+
+1.5 Scheduler Slot Counts
+-------------------------
+
+The scheduler released a plan buffer when no queued slot used it, and it
+counted the queued slots of each buffer by a sum over the whole slot queue
+from ``slot_head``. That sum formed the path of section 1.1. The job issue
+now keeps the count of each buffer in a register, raised by a push and
+lowered by a pop of that buffer and cleared with the queue, so every value
+of ``plan_busy`` is unchanged in every clock. The checker asserts that the
+counts equal the sum over the queue (``a_queued_plan``).
+
+The scheduler synthesized alone at full size behind its wrapper meets the
+clock by the estimate with 7.2 ps to spare, and its bare netlist misses it by
+98.3 ps. Both worst paths run from the ``done_channel`` port to
+``u_issue.flight_count``, because the wrapper gives the port an input delay
+of 1,040 ps (``make synth-tx_scheduler``, on the text before the done
+register of section 2.3). In the top level the done report comes from a
+register, and the scheduler has no endpoint below +200 ps.
 
 2 Layout
 ========

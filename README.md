@@ -276,17 +276,17 @@ make target that measured it.
 | Loopback into the receiver, all five modulations | every symbol returned after lock | 10 channels lock within 96 to 225 records and hold both flags from then on, 0 symbol errors over 260 to 606 symbols each after lock, every record equal to the models' | `make test` (`tx_loopback/loopback_all`, reduced builds) |
 | Accuracy of the model's chosen widths, -50 to -6 dBFS | 55 dB | 66.5 dB worst | `make model-tx-study` |
 | Sub-band buffer in macros of 2,048 x 39 bits | 85% of their bits used | 192 macros, 97% used (384 at 56% with 22-bit samples) | `make model-tx-study` |
-| Full-size synthesis at 384 MHz, slow corner | no negative slack | not met, 499,559 cells, 1,510,282 um2, -892.5 ps estimated and -1,223.8 ps on the bare netlist, both on the scheduler's path from `slot_head` to `old_valid` | `make synth-tx` |
+| Full-size synthesis at 384 MHz, slow corner | no negative slack | 494,387 cells, 865,253 um2, +1 ps estimated (write-back of the 1,024-point transform's stage 9), -257.5 ps on the bare netlist (a twiddle product of its stage 7) | `make synth-tx` |
 
 The transmitter's own known issues are listed below, each with its best
 figure and the make target that measured it, or the reason it has none.
 
-- At full size the estimate misses the clock by 892.5 ps and the bare netlist
-  by 1,223.8 ps on one path of the scheduler, from the issue unit's
-  `slot_head` to `old_valid`, which also missed it by 636 ps before the
-  modulator, bank and transforms were pipelined (`make synth-tx`). Synthesis
-  then builds the rest of the design for the longer period, so that run times
-  no other unit at the clock. Synthesized alone, the modulator (+218.3 ps)
+- At full size the estimate meets the clock with 1 ps to spare, and the bare
+  netlist misses it by up to 257.5 ps in 85 endpoints, on twiddle products of
+  the 1,024-point and 128-point transforms, the shaper's sine and cosine
+  slopes and the bank's output scale (`make synth-tx`). The scheduler has no
+  endpoint below +200 ps since its counts of queued slots became registers.
+  Synthesized alone, the modulator (+218.3 ps)
   and the 128-point transform (+7.3 ps) meet the clock on the bare netlist,
   the bank misses it by 13.8 ps in one partial product of a MAC lane and the
   1,024-point transform by 112.1 ps on the difference that a butterfly writes
