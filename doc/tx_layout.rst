@@ -229,19 +229,18 @@ Unit              Cells   Macros  Area um2  Density  Setup WC  Hold WC  Setup BC
 ``tx_regs``       18,323  0       2,366     0.51     +328.9    +70.3    +732.3    +29.6    0       0    proved
 ``tx_input``      19,983  8       10,420    0.48     +632.8    +71.2    +781.8    +20.3    0       0    proved
 ``tx_place``      51,644  36      18,492    0.49     +412.2    +69.8    +667.5    +22.1    0       0    proved
-``tx_scheduler``  86,237  9       40,049    0.48     -61.1     +54.3    +809.1    +17.3    -126.8  0    proved
+``tx_scheduler``  85,336  9       39,987    0.48     +296.3    +33.6    +979.1    +22.3    0       0    proved
 ``tx_subband``    59,732  48      165,735   0.46     +24.8     +70.8    +837.3    +20.2    0       0    proved
 ================  ======  ======  ========  =======  ========  =======  ========  =======  ======  ===  ===============
 
 Slacks are in picoseconds. Every unit in the table reached GDS with every net
 routed, no antenna violation and no global route overflow. The register file,
 the symbol input, the placement unit and the overlap-add buffer pass every
-sign-off check. The least setup slack of the overlap-add buffer lies on the
+sign-off check. The scheduler passes them too, at its third attempt
+(section 2.3). The least setup slack of the overlap-add buffer lies on the
 port path from ``timeline_running`` to ``u_subband.ready``. Its row was
 measured with the earlier 22-bit sub-band samples (384 macros at full size),
-before the words were narrowed to 19 bits, so it is to be measured again. The
-scheduler misses setup at WC on the port path of section 2.3, and its row is
-its second attempt.
+before the words were narrowed to 19 bits, so it is to be measured again.
 
 The other units have no result. The modulator, the synthesis bank and the
 two transform instances were not laid out after their products were
@@ -285,11 +284,38 @@ setup at WC by 61.05 ps (TNS -126.8 ps) on the same path from
 at WC, +17.3 ps at BC), BC setup at +809.1 ps, no DRC violation and the
 routed netlist proved equal to the RTL (``make pnr-tx_scheduler``). The
 select took about 7 ps off the path, because the hold chain and the lookup
-that follows the port make up most of it. Registering ``done_channel`` at the
-scheduler's port would remove the path from the port, at the cost of one
-clock of the release of a channel's in-flight mark, which the load check's
-constants would then have to cover. That change was not made, and the unit
-is left with the figures of its second attempt.
+that follows the port make up most of it.
+
+For the third attempt the job issue registers the done report's valid and
+channel at the port and looks up the job's plan from that register, so the
+in-flight counts take the report one clock later. The in-flight mark still
+clears in the clock of the report, so the walk and its retry passes see no
+change and the load check keeps its constants. Only the release of a plan
+buffer and the idle state that the RUN grant waits for come one clock later
+(Transmit Scheduler and Context Manager, section 6.2). The change removes
+the port from every path to the counts. The table gives the figures of the
+third attempt beside those of the second.
+
+=========================================  ==============  ==============
+Figure                                     Second attempt  Third attempt
+=========================================  ==============  ==============
+Estimate, worst path of the unit           +72.9 ps        +278.7 ps
+Bare netlist, worst path of the unit       not recorded    +556.1 ps
+Setup at WC, worst path                    -61.05 ps       +296.34 ps
+Setup TNS at WC                            -126.8 ps       0
+Hold at WC                                 +54.3 ps        +33.61 ps
+Setup at BC                                +809.1 ps       +979.13 ps
+Hold at BC                                 +17.3 ps        +22.27 ps
+Cells after routing                        86,237          85,336
+Router DRC violations                      0               0
+Equivalence with the RTL                   proved          proved
+=========================================  ==============  ==============
+
+All figures come from ``make pnr-tx_scheduler``, the first two rows from its
+synthesis step. In the third attempt the worst setup path at WC runs from
+the input port ``inverse_ready`` to ``u_issue.inverse_count``, and the
+estimate's worst path from ``u_plans.walk_list_channel`` to
+``u_issue.deferred_count``.
 
 3 Gate-Level Test
 =================

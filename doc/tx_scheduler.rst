@@ -433,6 +433,15 @@ entry is read from the plan and loaded into the job register (section 6.4).
 The in-flight mark is set at the load and cleared by the done report of the
 channel.
 
+The job issue also counts the channel jobs in flight for each plan buffer.
+A count is raised at the load and lowered one clock after the done report,
+because the report's valid and channel are registered first and the plan of
+the job is looked up from that register. The mark clears in the clock of the report, so the walk, the retry
+passes and the load check see the report as before. A plan buffer is
+therefore released, and the unit is idle (sections 5.3 and 6.6), one clock
+later than the done report alone would allow. No job of the channel can load
+in that clock, because the walk reads the mark several clocks before a load.
+
 6.3 Spectrum Pool
 -----------------
 
@@ -590,7 +599,8 @@ Every output is a register. The longest paths are the following.
 * The in-flight decision selects one of ``CHANNELS`` marks with the list
   read's channel and drives the entry read enable.
 * A done report decodes its channel into the in-flight, restart and status
-  marks and selects the plan of the job for the in-flight counts.
+  marks. The plan lookup for the in-flight counts starts from the registered
+  report, so no port reaches the counts.
 * Each load-check phase holds one add or one compare of 22-bit times.
 
 13 Assertions

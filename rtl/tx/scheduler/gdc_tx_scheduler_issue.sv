@@ -179,6 +179,8 @@ module gdc_tx_scheduler_issue
   logic [FLIGHT_W-1:0]          flight_kept  [2];
   logic [FLIGHT_W-1:0]          flight_less  [2];
   logic                         done_plan;
+  logic                         done_held;
+  logic [CHANNEL_W-1:0]         done_held_channel;
   logic [PACE_W-1:0]            pace;
   logic                         pace_done;
   logic                         read_back;
@@ -408,9 +410,22 @@ module gdc_tx_scheduler_issue
   // In-flight marks and pool
   // ===========================================================================
 
-  // Both counts are formed before the done lookup settles, so the done port
+  // The counts take a done report a clock after the in-flight mark, from a
+  // register at the port, to keep the port's hold buffers off the count at WC.
+  // No job of the channel loads in between, so the lookup still finds its plan.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_held         <= 1'b0;
+      done_held_channel <= '0;
+    end else begin
+      done_held         <= done.valid;
+      done_held_channel <= done.channel;
+    end
+  end
+
+  // Both counts are formed before the done lookup settles, so the lookup
   // reaches the count through a select alone and not through the adder
-  assign done_plan = flight_plan[done.channel];
+  assign done_plan = flight_plan[done_held_channel];
 
   for (genvar buffer = 0; buffer < 2; buffer++) begin : g_flight
     assign flight_kept[buffer] = flight_count[buffer] + FLIGHT_W'(issue_load && (walk.plan == 1'(buffer)));
@@ -426,7 +441,7 @@ module gdc_tx_scheduler_issue
       pool_held       <= '0;
     end else begin
       for (int buffer = 0; buffer < 2; buffer++) begin
-        flight_count[buffer] <= (done.valid && (done_plan == 1'(buffer))) ? flight_less[buffer]
+        flight_count[buffer] <= (done_held && (done_plan == 1'(buffer))) ? flight_less[buffer]
                                                                          : flight_kept[buffer];
       end
       if (done.valid) begin

@@ -293,14 +293,14 @@ figure and the make target that measured it, or the reason it has none.
   back into its FIFO (`make synth-tx_modulator`, `make synth-tx_fft128`,
   `make synth-tx_pfb`, `make synth-tx_fft1024`).
 - Of the nine transmitter units of `make pnr`, the register file, the symbol
-  input and the placement unit pass every sign-off check. The overlap-add
-  buffer passed with its earlier 22-bit samples and has not been laid out
-  with the 19-bit words. The scheduler misses setup at WC by 61.1 ps (TNS
-  -126.8 ps) after two attempts, on the port path from `done_channel`
-  through the hold buffers of the port to the in-flight count, with hold,
-  DRC and equivalence clean (`make pnr-tx_scheduler`, transmitter synthesis
-  and layout section 2.3). The modulator, the synthesis bank and the two
-  transform instances have no layout result.
+  input, the placement unit and the scheduler pass every sign-off check. The
+  scheduler passed at its third attempt, with +296.3 ps of setup at WC and
+  +22.3 ps of hold at BC, after its in-flight counts took the done report
+  from a register (`make pnr-tx_scheduler`, Transmitter Synthesis and
+  Layout, section 2.3). The overlap-add buffer passed with its earlier
+  22-bit samples and has not been laid out with the 19-bit words. The
+  modulator, the synthesis bank and the two transform instances have no
+  layout result.
 - The transmit scheduler's job, order, frame and commit-boundary assertions
   and the symbol input's marked-record assertions are checked along one
   scripted trace each, to 372 and 72 clocks (`make formal`). Over every trace
