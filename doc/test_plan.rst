@@ -605,7 +605,12 @@ Receive marks      ``scheduler_full`` tests                    194.2     28.7
 Unit builds -O0    Builds of 11 unit testbenches, CI           681       384
 Unit builds -O0    Tests of the same testbenches, CI           17.5      67.7
 Reversal table     ``tx_scheduler`` vectors                    46.0      29.0
+Slot queue proof   Proof of mutant M51, before in CI           1,375     40.7
 =================  ==========================================  ========  ========
+
+The proof of M51 now compares the slot queue of the transmit job issue alone
+(Mutants, section Equivalent mutants), and its figure after the change was
+measured with ``python3 dv/mutants/run.py --only M51``.
 
 The 11 testbenches are ``condition``, ``header``, ``output``, ``pfb``,
 ``ram``, ``regs``, ``scheduler``, ``scheduler_pool``, ``spectrum``,
