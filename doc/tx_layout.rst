@@ -332,7 +332,7 @@ consumer underflows. The testbench asserts in every clock after reset that
 ``pslverr`` and ``irq`` are known, so a pass also shows that the transmitter
 leaves reset from X with every control output known.
 
-The reduced transmitter synthesizes to 352,566 cells (83,544 registers), from
-the scheduler text before the change of section 2.3. ``registers``
-passes on this netlist after 85,144 clocks with no error, so every control
-output was known in every clock after reset.
+The reduced transmitter synthesizes to 364,123 cells (87,648 registers),
+with the scheduler of the third layout attempt of section 2.3.
+``registers`` passes on this netlist after 85,153 clocks with no error, so
+every control output was known in every clock after reset (``make gate``).

@@ -116,10 +116,8 @@ large fan-out (see the known issues).
 unknown state. Every control output is known after reset, and the register
 test passes (87,819 clocks, about 5 minutes). It does the same for the
 reduced transmitter with its `registers` test, which checks in every clock
-after reset that every control output is known, and passes (85,144 clocks).
-The transmitter's netlist for that run was synthesized before the last change
-of its scheduler's in-flight count, which the equivalence step of `make
-pnr-tx_scheduler` proved equal to the earlier text.
+after reset that every control output is known, and passes (85,153 clocks,
+on the scheduler with its registered slot counts and done report).
 
 `make formal` proves without a depth limit that records are neither lost nor
 duplicated from the symbol engine's record port to the output stream, and
