@@ -605,7 +605,7 @@ Receive marks      ``scheduler_full`` tests                    194.2     28.7
 Unit builds -O0    Builds of 11 unit testbenches, CI           681       384
 Unit builds -O0    Tests of the same testbenches, CI           17.5      67.7
 Reversal table     ``tx_scheduler`` vectors                    46.0      29.0
-Slot queue proof   Proof of mutant M51, before in CI           1,375     40.7
+Slot queue proof   Proof of mutant M51, before in CI           1,375     41.6
 =================  ==========================================  ========  ========
 
 The proof of M51 now compares the slot queue of the transmit job issue alone

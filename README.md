@@ -418,7 +418,7 @@ renamed line and is killed). Of the other five, mutant M39 is now killed by
 the new scheduler test `empty_block`, and mutant M38 and three cover points
 are listed as known issues. The M51 proof now compares the slot queue of the
 job issue alone, whose per-plan counts of queued slots are registers, and
-takes 41 s of CPU time (`make mutants`, Mutants, section Equivalent
+takes 42 s of CPU time (`make mutants`, Mutants, section Equivalent
 mutants).
 The team's tool commands live in `tools/`, whose
 README gives the versions and the step each tool runs.
