@@ -343,7 +343,7 @@ so.
        cleared at reset and when RUN is set. A dropped block invalidates the
        tail.
      - ``dv/tx_place`` ``overlap_add``, ``run_restart`` and ``late_block``,
-       ``dv/tx_pfb`` ``run_restart``, ``dv/tx_scheduler`` ``disable_enable``,
+       ``dv/tx_pfb`` ``run_restart``, ``dv/tx_scheduler`` ``empty_block``,
        and the top-level ``reset_mid`` test, bit-exact after a reset in
        mid-traffic. At the top level ``tx_top`` ``commits`` disables and
        re-enables a sub-band's only channel, and ``overrun`` forces a drop
