@@ -86,6 +86,16 @@ module gdc_tx_scheduler_checker
   logic                 block_started;
   logic [CHANNEL_W-1:0] block_last;
   logic [CHANNELS-1:0]  enabled_since_job;
+  logic [CHANNELS-1:0]  enabled_next;
+
+  // The issued channel's bit is set alone, because a loop or a one-hot shift
+  // over every channel costs the simulator most of a scheduler test
+  always_comb begin
+    enabled_next = enabled_since_job;
+    if (issue_load) begin
+      enabled_next[issue_channel] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -99,13 +109,7 @@ module gdc_tx_scheduler_checker
         block_started <= 1'b1;
         block_last    <= issue_channel;
       end
-      for (int channel = 0; channel < CHANNELS; channel++) begin
-        if (!active_enabled[channel] || run_rise) begin
-          enabled_since_job[channel] <= 1'b0;
-        end else if (issue_load && (issue_channel == CHANNEL_W'(channel))) begin
-          enabled_since_job[channel] <= 1'b1;
-        end
-      end
+      enabled_since_job <= enabled_next & active_enabled & {CHANNELS{!run_rise}};
     end
   end
 
