@@ -42,7 +42,9 @@ module gdc_scheduler_events_checker
   a_waiting_drains : assert property (@(posedge clk) disable iff (!rst_n)
     (applied_waiting || rejected_waiting || overrun_waiting) |=> event_valid);
 
+  // Only one commit is pending at a time, so a commit result can wait only
+  // beside an overrun, which goes first
   c_two_waiting : cover property (@(posedge clk) disable iff (!rst_n)
-    applied_waiting && rejected_waiting);
+    (applied_waiting || rejected_waiting) && overrun_waiting);
 
 endmodule
