@@ -639,7 +639,10 @@ Testbench                Cases
                          boundary, retry in flight, disable and enable, RUN toggles,
                          load and range rejections, STATUS snapshots, random plans
 ``dv/tx_regs``           Register access, errors, interrupts, counters, events and
-                         indirect windows with stub units
+                         indirect windows with stub units. The saturation test
+                         counts 10,000 clocks from zero and then forces the
+                         underrun count to values near the carries into bit 31
+                         and past bit 31 before it counts across them
 ``dv/tx_header``,        Register header against the ports and registers tables, and
 ``dv/tx_ports``          the top's port list against the ports table
 ``dv/tx_top``            Bit-exact output for a plan of every modulation and several

@@ -870,23 +870,62 @@ module tb_tx_regs;
     expect_read(UNDERRUN_COUNT, 32'h0);
   endtask
 
-  // A counter holds at the top of its range
+  // A counter holds at the top of its range. The count is set near the top
+  // through the hierarchy, because a walk from zero at 127 a clock takes 34
+  // million clocks. The clock after the release counts on from the forced
+  // value.
+  logic [4:0][31:0] counter_preload;
+
+  task automatic preload_underruns(input logic [31:0] value);
+    @(negedge clk);
+    counter_preload    = u_dut.counter;
+    counter_preload[1] = value;
+    force u_dut.counter = counter_preload;
+    @(negedge clk);
+    release u_dut.counter;
+  endtask
+
+  task automatic pulse_underruns(input int pulses, input int symbols);
+    repeat (pulses) begin
+      @(negedge clk);
+      pulse_counter(1, symbols);
+    end
+    idle(2);
+  endtask
+
   task automatic test_saturation();
-    longint steps;
-    longint clocks;
     reset_dut(3);
-    steps  = (longint'(1) << UNDERRUN_W) - 1;
-    clocks = ((longint'(1) << 32) + steps - 1) / steps + 10;
-    watchdog = int'(clocks) + 100_000;
+
+    // Walk from zero
+    pulse_underruns(10_000, 127);
+    expect_read(UNDERRUN_COUNT, 32'd1_270_000);
+
+    // Carry through bits 8 to 31
+    preload_underruns(32'h7FFF_FF00);
+    pulse_underruns(4, 127);
+    expect_read(UNDERRUN_COUNT, 32'h8000_00FC);
+
+    // Exactly to the top, then one past it
+    preload_underruns(32'hFFFF_FF80);
+    pulse_underruns(1, 127);
+    expect_read(UNDERRUN_COUNT, 32'hFFFF_FFFF);
+    pulse_underruns(1, 1);
+    expect_read(UNDERRUN_COUNT, 32'hFFFF_FFFF);
+    write_reg(UNDERRUN_COUNT, 32'h0);
+    preload_underruns(32'hFFFF_FFFE);
+    pulse_underruns(1, 127);
+    expect_read(UNDERRUN_COUNT, 32'hFFFF_FFFF);
+
+    // Largest reports in every clock, across the top and held there
+    write_reg(UNDERRUN_COUNT, 32'h0);
+    preload_underruns(32'hFFFF_0000);
     @(negedge clk);
     flood = 1'b1;
-    repeat (int'(clocks)) @(negedge clk);
+    repeat ((32'h1_0000 + 126) / 127 + 10) @(negedge clk);
     flood = 1'b0;
     idle(2);
     expect_read(UNDERRUN_COUNT, 32'hFFFF_FFFF);
-    @(negedge clk);
-    pulse_counter(1, 5);
-    idle(2);
+    pulse_underruns(1, 5);
     expect_read(UNDERRUN_COUNT, 32'hFFFF_FFFF);
     write_reg(UNDERRUN_COUNT, 32'h0);
     expect_read(UNDERRUN_COUNT, 32'h0);
