@@ -6,6 +6,7 @@
 import argparse
 import pathlib
 import sys
+from functools import lru_cache
 
 import numpy as np
 
@@ -31,10 +32,12 @@ BRANCHES = 256
 # Reference arithmetic (transmitter datapath, sections 6 to 9)
 # =============================================================================
 
+@lru_cache(maxsize=None)
 def rev(value, bits):
     return int(fft.bit_reverse(value, bits))
 
 
+@lru_cache(maxsize=None)
 def block_start(subband):
     """First PFB frame of a sub-band's block within its frame."""
     return SLOT_PFB * rev(subband, int(np.log2(P.SUBBANDS)))

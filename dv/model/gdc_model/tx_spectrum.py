@@ -3,6 +3,7 @@
 # =============================================================================
 
 from dataclasses import dataclass
+from functools import lru_cache
 
 import numpy as np
 
@@ -17,7 +18,13 @@ def relative_offsets(p=TX):
 
 
 def subband_slot(subband, p=TX):
-    return int(bit_reverse(subband, (p.SUBBANDS - 1).bit_length()))
+    return _slot(int(subband), (p.SUBBANDS - 1).bit_length())
+
+
+# The models ask for a slot millions of times, and a scalar through numpy is slow
+@lru_cache(maxsize=None)
+def _slot(subband, bits):
+    return int(bit_reverse(subband, bits))
 
 
 def rounded(value, shift):
@@ -181,8 +188,9 @@ def subband_samples(pfb_frame, ready, p=TX):
     """
     re = np.zeros(p.TX_BRANCHES, dtype=np.int64)
     im = np.zeros(p.TX_BRANCHES, dtype=np.int64)
-    for subband in range(p.SUBBANDS):
-        n, j = block_position(subband, pfb_frame, p)
+    offsets = int(pfb_frame) - p.TX_SLOT_PFB_FRAMES * _slots(p.SUBBANDS)
+    blocks, samples = divmod(offsets, p.TX_FRAME_PFB_FRAMES)
+    for subband, (n, j) in enumerate(zip(blocks.tolist(), samples.tolist())):
         block = ready.get((subband, n))
         if block is None:
             continue
@@ -192,3 +200,10 @@ def subband_samples(pfb_frame, ready, p=TX):
         re[odd] = fixed.neg(re[odd], p.TX_SUB_W)
         im[odd] = fixed.neg(im[odd], p.TX_SUB_W)
     return re, im
+
+
+@lru_cache(maxsize=None)
+def _slots(subbands):
+    slots = bit_reverse(np.arange(subbands), (subbands - 1).bit_length())
+    slots.flags.writeable = False
+    return slots
