@@ -12,7 +12,7 @@ def as_int(value):
 def saturate(value, width):
     """Clamp to the signed range of width bits."""
     top = (1 << (width - 1)) - 1
-    return np.clip(as_int(value), -top - 1, top)
+    return np.minimum(np.maximum(as_int(value), -top - 1), top)
 
 
 def rq(value, shift, width, even=False):

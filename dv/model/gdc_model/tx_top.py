@@ -195,11 +195,14 @@ class Transmitter:
 
                 # Channel jobs
                 spectrum = self.new_spectrum() if entries else None
+                work = []
                 for entry in entries:
                     restart = entry.channel in pending
                     pending.discard(entry.channel)
-                    self._channel_job(entry, frame, restart, spectrum, states, inputs,
-                                      pfb, result)
+                    job = self._channel_job(entry, frame, restart, states, inputs, pfb, result)
+                    work.append((entry, job))
+                if spectrum is not None:
+                    self.accumulate_block(spectrum, work, frame)
 
                 # Inverse job
                 busy[subband] = bool(entries)
@@ -228,9 +231,15 @@ class Transmitter:
     def modulate(self, state, desc, base, blocks):
         return modulator_job(state, desc, base, blocks, self.pulse, self.p)
 
-    def accumulate(self, spectrum, job, entry, frame):
-        x_re, x_im = channel_spectrum(job.re, job.im, self.p)
-        place(spectrum, x_re, x_im, entry.bin_offset, self.profiles[entry.profile], frame, self.p)
+    def accumulate_block(self, spectrum, work, frame):
+        """Place the jobs of one block in issue order. The forward transforms
+        of the block run as one batch, which gives the same bits."""
+        u_re = np.stack([job.re for _, job in work])
+        u_im = np.stack([job.im for _, job in work])
+        x_re, x_im = channel_spectrum(u_re, u_im, self.p)
+        for (entry, _), row_re, row_im in zip(work, x_re, x_im):
+            place(spectrum, row_re, row_im, entry.bin_offset, self.profiles[entry.profile], frame,
+                  self.p)
 
     def inverse(self, spectrum, tail):
         return inverse_job(spectrum, tail, self.p)
@@ -240,7 +249,7 @@ class Transmitter:
         out = synthesize(sub_re, sub_im, self.prototype, self.scale, self.p)
         return out.re, out.im, out.clip
 
-    def _channel_job(self, entry, frame, restart, spectrum, states, inputs, pfb, result):
+    def _channel_job(self, entry, frame, restart, states, inputs, pfb, result):
         p = self.p
         channel = entry.channel
         modulus = 1 << p.TX_SEQUENCE_W
@@ -296,8 +305,7 @@ class Transmitter:
                 self.host.release[key] = max(self.host.release.get(key, 0), self.host.stall[1])
             unit.next_request += 1
         unit.jobs += 1
-
-        self.accumulate(spectrum, job, entry, frame)
+        return job
 
     def _present(self, unit, channel, sequence, pfb):
         arrival = unit.arrivals.get(sequence)

@@ -80,6 +80,10 @@ class TwinTransmitter(Transmitter):
     def modulate(self, state, desc, base, blocks):
         return twin_modulator_job(state, desc, base, blocks, self.pulse, self.p)
 
+    def accumulate_block(self, spectrum, work, frame):
+        for entry, job in work:
+            self.accumulate(spectrum, job, entry, frame)
+
     def accumulate(self, spectrum, job, entry, frame):
         p = self.p
         u = job.re + 1j * job.im
