@@ -16,6 +16,7 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 from gdc_model import filters, params, tx_filters, tx_params, tx_top  # noqa: E402
 from gdc_model.schedule import Entry, Epoch, input_samples, records  # noqa: E402
 from gdc_model.schedule import rate_step as rx_rate_step  # noqa: E402
+from gdc_model.tx_bank import bank_sums, scale_outputs  # noqa: E402
 from gdc_model.tx_modulator import Block  # noqa: E402
 from gdc_model.tx_params import (MOD_8PSK, MOD_BPSK, MOD_DQPSK, MOD_PI4QPSK,  # noqa: E402
                                  MOD_QPSK, UNITY_GAIN, UNITY_SCALE, TxEntry)
@@ -170,6 +171,16 @@ def rx_entries(test, rx):
             for item in test.channels}
 
 
+class SummingTransmitter(tx_top.Transmitter):
+    """The bit-exact model that keeps the bank sums of its output."""
+
+    def output(self, blocks, pfb_frames):
+        sub_re, sub_im = self.subband_stream(blocks, pfb_frames)
+        self.sums = bank_sums(sub_re, sub_im, self.prototype, self.p)
+        out = scale_outputs(*self.sums, self.scale, self.p)
+        return out.re, out.im, out.clip
+
+
 def loopback(test, tables, rx, tx):
     """Records of the receiver model fed with the transmitter model's output.
 
@@ -188,9 +199,14 @@ def loopback(test, tables, rx, tx):
     blocks = {item.channel: {q: Block.from_word(block_symbols(test.seed, item.channel, q))
                              for q in range(blocks_needed)} for item in test.channels}
 
+    # OUT_SCALE acts after the bank sums, so one run of the model serves every scale
+    epochs = [tx_top.Epoch(0, list(tx_entries(test, tx)))]
+    model = SummingTransmitter(epochs, profiles, pulse, prototype, tx_top.Host(blocks, 1),
+                               UNITY_SCALE, (), tx)
+    model.run(pfb_frames)
+
     def transmit(scale):
-        sent = tx_top.simulate(tx_entries(test, tx), profiles, pulse, prototype, blocks, pfb_frames,
-                               scale, delay=1, p=tx)
+        sent = scale_outputs(*model.sums, scale, tx)
         x_re = np.asarray(sent.re[:count], dtype=np.int64)
         x_im = np.asarray(sent.im[:count], dtype=np.int64)
         peak = int(max(np.max(np.abs(x_re)), np.max(np.abs(x_im))))

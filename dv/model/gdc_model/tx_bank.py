@@ -93,6 +93,12 @@ def synthesize(sub_re, sub_im, prototype, scale=UNITY_SCALE, p=TX):
 
     Same bits as Bank.frame over the rows (Transmitter Datapath Arithmetic, section 10).
     """
+    acc_re, acc_im = bank_sums(sub_re, sub_im, prototype, p)
+    return scale_outputs(acc_re, acc_im, scale, p)
+
+
+def bank_sums(sub_re, sub_im, prototype, p=TX):
+    """Bank sums of every output sample before OUT_SCALE, for synthesize."""
     sub_re, sub_im = fixed.as_int(sub_re), fixed.as_int(sub_im)
     frames = sub_re.shape[0]
     result = fft(sub_re, sub_im, p.TX_BRANCHES, True, p.TX_FFT256_W, p.TX_FFT256_SHIFTS,
@@ -106,5 +112,4 @@ def synthesize(sub_re, sub_im, prototype, scale=UNITY_SCALE, p=TX):
         coef = prototype[tap]
         acc_re[t:] += coef * result.re[:frames - t][:, tap % p.TX_BRANCHES]
         acc_im[t:] += coef * result.im[:frames - t][:, tap % p.TX_BRANCHES]
-    out = scale_outputs(acc_re.ravel(), acc_im.ravel(), scale, p)
-    return out
+    return acc_re.ravel(), acc_im.ravel()
