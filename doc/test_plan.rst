@@ -664,7 +664,9 @@ Testbench                Cases
                          full
 ``dv/tx_top_load``       Throughput of 2,048 channels, the 6.25 kHz raster of 2,048
                          channels, spectral purity at 64 positions and accuracy from
-                         -50 to -6 dBFS (Transmitter Design, section 5)
+                         -50 to -6 dBFS (Transmitter Design, section 5). The purity
+                         test runs its positions in two phases of 32 channels, each
+                         channel in a sub-band of its own, 3.7 million clocks in all
 ``dv/tx_loopback``       The transmitter's output into the receiver, every modulation
                          locked and every symbol returned
 =======================  ==============================================================

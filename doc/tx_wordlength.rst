@@ -431,17 +431,18 @@ gain, so the margin falls by 1 dB for every dB that the channel gain falls,
 and the targets are checked at unity gain and scale.
 
 The 64 positions of the purity target are measured on the design by the
-top-level purity test, in eight phases of eight channels at bin offsets -256,
--255, -128, -37, 0, 41, 255 and 256, with sub-bands ``32 j - k`` in phase
-``k``. The output is bit-exact to the model in every phase. The table gives
+top-level purity test, in eight groups of eight channels at bin offsets -256,
+-255, -128, -37, 0, 41, 255 and 256, with sub-bands ``32 j - k`` in group
+``k``. Groups 0 to 3 run in the first of two phases and groups 4 to 7 in the
+second. The output is bit-exact to the model in every phase. The table gives
 the worst margins at the chosen widths (``make test TEST_UNITS=tx_top_load``).
 
 =======================================  ========  ============================
 Positions                                Worst dB  Worst position
 =======================================  ========  ============================
-Phase 0, sub-bands 0, 64, 128 and 192    80.1      Sub-band 192, bin offset 255
-Phase 0, sub-bands 32, 96, 160 and 224   82.9      Sub-band 224, bin offset 256
-Phases 1 to 7                            85.1      Sub-band 252, bin offset 0
+Group 0, sub-bands 0, 64, 128 and 192    80.1      Sub-band 192, bin offset 255
+Group 0, sub-bands 32, 96, 160 and 224   82.9      Sub-band 224, bin offset 256
+Groups 1 to 7                            84.7      Sub-band 220, bin offset -37
 =======================================  ========  ============================
 
 The worst window of sub-band 192 lies 232 kHz from the channel. With the

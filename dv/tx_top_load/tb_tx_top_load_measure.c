@@ -14,7 +14,7 @@ extern "C" {
 #define OUTPUT_RATE    51.2e6
 #define FULL_SCALE     32767.0
 #define SEGMENT        32768
-#define MAX_ALONE      16
+#define MAX_ALONE      32
 
 static int     length;
 static double *sample_re;

@@ -15,6 +15,7 @@ ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 from gdc_model import tx_filters, tx_params, tx_spectrum, tx_top, tx_twin  # noqa: E402
+from gdc_model.tx_bank import synthesize  # noqa: E402
 from gdc_model.tx_modulator import Block  # noqa: E402
 from gdc_model.tx_params import (MOD_8PSK, MOD_BPSK, MOD_DQPSK, MOD_PI4QPSK,  # noqa: E402
                                  MOD_QPSK, UNITY_GAIN, UNITY_SCALE, TxEntry, rate_step)
@@ -48,6 +49,7 @@ PURITY_TARGET = 75.0
 ERROR_TARGET  = 55.0
 
 PURITY_OFFSETS = (-256, -255, -128, -37, 0, 41, 255, 256)
+PURITY_PHASES  = 2
 MODULATIONS    = (MOD_BPSK, MOD_QPSK, MOD_8PSK, MOD_PI4QPSK, MOD_DQPSK)
 
 
@@ -158,21 +160,23 @@ def raster_plan(p):
 
 
 def purity_phases(p):
-    """64 positions in 8 phases of 8 channels, 32 sub-bands (6.4 MHz) apart.
+    """64 positions in 2 phases of 32 channels.
 
-    Phase k holds sub-bands 32 j - k, so sub-bands 0, 255, 128 and 127 (the
+    Group k holds sub-bands 32 j - k, so sub-bands 0, 255, 128 and 127 (the
     centre and both ends of the output band) are all among them, and each
-    phase takes every bin offset once.
+    group takes every bin offset once. Groups 0 to 3 run in the first phase
+    and groups 4 to 7 in the second.
     """
     group = p.SUBBANDS // 8
     phases = []
-    for k in range(8):
+    for number in range(PURITY_PHASES):
         entries = []
-        for j in range(8):
-            subband = (group * j - k) % p.SUBBANDS
-            offset = PURITY_OFFSETS[(j + k) % 8]
-            entries.append(entry(p, 8 * k + j, subband, offset, MOD_QPSK, profile=0))
-        phases.append(Phase(entries, seed=0x5000 + k))
+        for k in range(number * 8 // PURITY_PHASES, (number + 1) * 8 // PURITY_PHASES):
+            for j in range(8):
+                subband = (group * j - k) % p.SUBBANDS
+                offset = PURITY_OFFSETS[(j + k) % 8]
+                entries.append(entry(p, 8 * k + j, subband, offset, MOD_QPSK, profile=0))
+        phases.append(Phase(entries, seed=0x5000 + number))
     return phases
 
 
@@ -243,22 +247,41 @@ class CountingTransmitter(tx_top.Transmitter):
         return job
 
 
+class MeasuredTransmitter(tx_top.Transmitter):
+    """The bit-exact model with the bank run only over the measured span and
+    the history that its first frame reads. The samples before the span are
+    left at zero, and those of the span are the same bits as a full run's."""
+
+    def output(self, blocks, pfb_frames):
+        p = self.p
+        first = MEASURE_FIRST - (p.TX_HISTORY - 1)
+        sub_re, sub_im = self.subband_stream(blocks, pfb_frames)
+        out = synthesize(sub_re[first:], sub_im[first:], self.prototype, self.scale, p)
+        skipped = (first + p.TX_HISTORY - 1) * p.TX_PFB_FRAME
+        span = slice((p.TX_HISTORY - 1) * p.TX_PFB_FRAME, None)
+        re = np.zeros(skipped + len(out.re[span]), dtype=np.int64)
+        im = np.zeros_like(re)
+        clip = np.zeros(len(re), dtype=bool)
+        re[skipped:], im[skipped:], clip[skipped:] = out.re[span], out.im[span], out.clip[span]
+        return re, im, clip
+
+
 def host_blocks(phase, frames, p):
     count = 8 + 3 * (frames // p.TX_FRAME_PFB_FRAMES + 2)
     return {item.channel: {q: Block.from_word(block_symbols(phase.seed, item.channel, q))
                            for q in range(count)} for item in phase.entries}
 
 
-def transmit(phase, pulse, profiles, prototype, scale, frames, p, twin=False):
+def transmit(phase, pulse, profiles, prototype, scale, frames, p, twin=False, span_only=False):
     blocks = host_blocks(phase, frames, p)
     if twin:
         return tx_twin.simulate_twin(phase.entries, profiles, pulse, prototype, blocks, frames,
                                      scale, delay=1, p=p)
     epochs = [tx_top.Epoch(0, list(phase.entries))]
-    model = CountingTransmitter(epochs, profiles, pulse, prototype, tx_top.Host(blocks, 1),
-                                scale, (), p)
+    kind = MeasuredTransmitter if span_only else CountingTransmitter
+    model = kind(epochs, profiles, pulse, prototype, tx_top.Host(blocks, 1), scale, (), p)
     result = model.run(frames)
-    result.timings = model.timings
+    result.timings = getattr(model, "timings", [])
     return result
 
 
@@ -362,7 +385,8 @@ def write_phase(test, number, phase, folder, tables_, config, p):
     if test.kind == "purity":
         alone = []
         for item in phase.entries:
-            single = transmit(Phase([item], phase.seed), pulse, profiles, prototype, phase.out_scale, checked, p)
+            single = transmit(Phase([item], phase.seed), pulse, profiles, prototype, phase.out_scale, checked, p,
+                              span_only=True)
             alone.append(measured(single.re + 1j * single.im, p))
         with open(folder / f"alone_{number}.txt", "w") as handle:
             for row in np.stack(alone, axis=1):

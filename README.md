@@ -343,11 +343,11 @@ figure and the make target that measured it, or the reason it has none.
   remains at the sub-band centres, and the sub-bands at multiples of 64 are
   the weakest positions because every branch of the 256-point instance takes
   the same rounding error there (Transmitter Word-Length Study, section 3.3).
-- The purity test runs eight channels at a time, 6.4 MHz apart, and measures
-  each one on the RTL output less the model's output for the other seven, so
-  the RTL never runs a channel truly alone (`tx_top_load/purity`). The RTL is
-  bit-exact to the model in every phase, so the figure equals the model's
-  figure for the channel alone.
+- The purity test runs 32 channels at a time, each in its own sub-band, and
+  measures each one on the RTL output less the model's output for the other
+  31, so the RTL never runs a channel truly alone (`tx_top_load/purity`). The
+  RTL is bit-exact to the model in every phase, so the figure equals the
+  model's figure for the channel alone.
 - A burst starts at the first job that finds its first block, so a host that
   answers a restart's requests after the channel's next job starts the burst a
   frame later than one that answers before it. The top-level tests answer
