@@ -612,6 +612,43 @@ without coverage and 219 s with it in ``make ci``. In the run of section
 9.4 the 16 ``tx_scheduler`` tests of the time took 1,640 s. In the same
 ``make ci`` run the build of ``top_load`` with coverage took 818 s.
 
+9.6 Transmitter Tests and Vectors
+---------------------------------
+
+The transmitter's tests and vector writers were cut as follows, every check
+kept. The register saturation test forces the underrun count near its
+carries instead of walking it from zero, the purity test runs its 64
+positions in two phases instead of eight, and ``throughput_jitter`` takes
+the symbols of ``throughput``, so that both share one run of the model. The
+writers keep their output files byte for byte, apart from the purity and
+``throughput_jitter`` folders. The transmit model transforms the channel
+jobs of a block as one batch, finds sub-band slots in a table and saturates
+with ``np.minimum`` and ``np.maximum``. The purity writer runs the bank of
+each single-channel reference only over the measured span, and the loopback
+writer applies each trial ``OUT_SCALE`` to the bank sums of one model run.
+
+The CPU time of each changed piece is given in the next table. The figures
+before are from the ``make ci`` run of section 9.4 where marked CI, and
+otherwise from the earlier code run alone on the same machine. The figures
+after were measured alone, the tests on builds with coverage made as
+``dv/run_tests.py --coverage`` makes them.
+
+==========================================  ========  ========
+Piece                                       Before s  After s
+==========================================  ========  ========
+``tx_regs/saturation``                      330.6 CI  0.2
+``tx_top_load/purity``                      297.7 CI  70.9
+Vectors of ``tx_top_load``                  283.0     86.5
+Vectors of ``tx_top``                       225.7     77.5
+Vectors of ``tx_place``                     180.7 CI  5.6
+Vectors of ``tx_loopback``                  37.7      27.5
+==========================================  ========  ========
+
+``tx_top_load/throughput_jitter`` runs the same 3.5 million clocks with the
+symbols of ``throughput``. The register saturation test now runs about
+10,600 clocks, of which 10,000 count from zero, and the purity test 3.7
+million clocks instead of 14.7 million.
+
 10 Transmitter
 ==============
 
