@@ -553,12 +553,23 @@ def late_blocks(phase, frames, p):
     return dropped
 
 
-def transmit(phase, pulse, profiles, prototype, scale, frames, p):
+class JobsOnly(tx_top.Transmitter):
+    """The model without the bank, whose output reads as silence. The passes
+    that need only the jobs and requests run it, because the bank takes most
+    of a run's time."""
+
+    def output(self, blocks, pfb_frames):
+        length = pfb_frames * self.p.TX_PFB_FRAME
+        return (np.zeros(length, dtype=np.int64), np.zeros(length, dtype=np.int64),
+                np.zeros(length, dtype=bool))
+
+
+def transmit(phase, pulse, profiles, prototype, scale, frames, p, bank=True):
     """Output samples, requests, events and jobs of a run from CTRL.RUN.
 
     The host answers every request before the channel's next job, which a
     delay of a tenth of a frame always meets, except for the records that the
-    phase holds and a host that stalls.
+    phase holds and a host that stalls. Without the bank the samples are zero.
     """
     blocks = {}
     channels = {item.channel for item in phase.entries}
@@ -581,18 +592,19 @@ def transmit(phase, pulse, profiles, prototype, scale, frames, p):
     if phase.stall >= 0:
         stall = (phase.stall + BANK_AHEAD, phase.stall + STALL_ANSWER)
 
-    def run(release, late):
-        return tx_top.simulate(phase.entries, profiles, pulse, prototype, blocks,
-                               frames + RUN_AHEAD + 2 * p.TX_LEAD, scale, delay=1, late=late,
-                               changes=changes, dropped=dropped,
-                               release=release, stall=stall, p=p)
+    def run(release, late, model):
+        epochs = [tx_top.Epoch(0, list(phase.entries))]
+        epochs += [tx_top.Epoch(frame, list(entries)) for frame, entries in changes]
+        host = tx_top.Host(blocks, 1, late, release, stall)
+        return model(epochs, profiles, pulse, prototype, host, scale, dropped, p).run(
+            frames + RUN_AHEAD + 2 * p.TX_LEAD)
 
     # Held records are seen from a bank PFB frame with no job of the channel near
-    result = run({}, {})
+    result = run({}, {}, JobsOnly)
     holds = held_records(phase, result, p)
     release = {(c, q): r + RELEASE_AFTER for c, _, q, r in holds if r is not None}
     late = {(c, q): None for c, _, q, r in holds if r is None}
-    result = run(release, late)
+    result = run(release, late, tx_top.Transmitter if bank else JobsOnly)
     for channel, _, _, pfb in holds:
         if pfb is not None:
             near = [job.pfb_frame for job in result.jobs if job.channel == channel and
@@ -672,7 +684,7 @@ def write_test(test, folder, tables, p):
     for number, phase in enumerate(test.phases):
         # A first pass finds the jobs, a second one runs to the quiet end
         draft = transmit(phase, pulse, profiles, prototype, test.out_scale,
-                         max(phase.end, 0) + 3 * p.TX_FRAME_PFB_FRAMES, p)
+                         max(phase.end, 0) + 3 * p.TX_FRAME_PFB_FRAMES, p, bank=False)
         frames = checked_frames(phase, [job.pfb_frame for job in draft.jobs], p)
         run = transmit(phase, pulse, profiles, prototype, test.out_scale, frames, p)
         checked = frames * p.TX_PFB_FRAME
