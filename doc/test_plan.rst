@@ -624,8 +624,10 @@ writers keep their output files byte for byte, apart from the purity and
 ``throughput_jitter`` folders. The transmit model transforms the channel
 jobs of a block as one batch, finds sub-band slots in a table and saturates
 with ``np.minimum`` and ``np.maximum``. The purity writer runs the bank of
-each single-channel reference only over the measured span, and the loopback
-writer applies each trial ``OUT_SCALE`` to the bank sums of one model run.
+each single-channel reference only over the measured span, the top-level
+writer runs the bank only in the last of the four model passes of a phase,
+since the others need only the jobs and requests, and the loopback writer
+applies each trial ``OUT_SCALE`` to the bank sums of one model run.
 
 The CPU time of each changed piece is given in the next table. The figures
 before are from the ``make ci`` run of section 9.4 where marked CI, and
@@ -639,7 +641,7 @@ Piece                                       Before s  After s
 ``tx_regs/saturation``                      330.6 CI  0.2
 ``tx_top_load/purity``                      297.7 CI  70.9
 Vectors of ``tx_top_load``                  283.0     86.5
-Vectors of ``tx_top``                       225.7     77.5
+Vectors of ``tx_top``                       225.7     43.2
 Vectors of ``tx_place``                     180.7 CI  5.6
 Vectors of ``tx_loopback``                  37.7      27.5
 ==========================================  ========  ========
