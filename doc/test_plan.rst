@@ -630,8 +630,8 @@ since the others need only the jobs and requests, and the loopback writer
 applies each trial ``OUT_SCALE`` to the bank sums of one model run.
 
 The CPU time of each changed piece is given in the next table. The figures
-before are from the ``make ci`` run of section 9.4 where marked CI, and
-otherwise from the earlier code run alone on the same machine. The figures
+before are from the last ``make ci`` run before these changes where marked
+CI, and otherwise from the earlier code run alone on the same machine. The figures
 after were measured alone, the tests on builds with coverage made as
 ``dv/run_tests.py --coverage`` makes them.
 
