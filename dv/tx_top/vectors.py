@@ -722,8 +722,9 @@ def write_test(test, folder, tables, p):
             for item in phase.entries:
                 handle.write(entry_line(item))
         with open(folder / f"samples_{number}.txt", "w") as handle:
-            for word, clip in zip(run.samples[:checked], run.clips[:checked]):
-                handle.write(f"{int(word):08x} {int(clip)}\n")
+            handle.writelines(f"{word:08x} {clip}\n" for word, clip in
+                              zip(run.samples[:checked].tolist(),
+                                  run.clips[:checked].astype(np.int64).tolist()))
 
         # Commits: the PFB frame, COMMIT, COMMIT_STATUS and event, then the writes
         with open(folder / f"commits_{number}.txt", "w") as handle:

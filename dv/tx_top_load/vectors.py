@@ -363,8 +363,8 @@ def write_phase(test, number, phase, folder, tables_, config, p):
             handle.write(f"{item.channel} {int(item.enable)} {item.mod} {item.subband} {item.bin_offset} "
                          f"{signed16(item.fine_freq)} {item.profile} {item.gain} {item.rate_step}\n")
     with open(folder / f"samples_{number}.txt", "w") as handle:
-        handle.writelines(f"{int(word):08x} {int(clip)}\n"
-                          for word, clip in zip(samples[:count], clips[:count]))
+        handle.writelines(f"{word:08x} {clip}\n" for word, clip in
+                          zip(samples[:count].tolist(), clips[:count].astype(np.int64).tolist()))
     with open(folder / f"requests_{number}.txt", "w") as handle:
         for request in run.requests:
             handle.write(f"{request.channel} {request.generation} {request.sequence} {request.pfb_frame}\n")
@@ -401,16 +401,19 @@ def write_phase(test, number, phase, folder, tables_, config, p):
             single = transmit(Phase([item], phase.seed), pulse, profiles, prototype, phase.out_scale, checked, p,
                               span_only=True)
             alone.append(measured(single.re + 1j * single.im, p))
+        parts = np.stack(alone, axis=1)
+        pairs = np.empty((parts.shape[0], 2 * parts.shape[1]), dtype=np.int64)
+        pairs[:, 0::2] = parts.real.astype(np.int64)
+        pairs[:, 1::2] = parts.imag.astype(np.int64)
         with open(folder / f"alone_{number}.txt", "w") as handle:
-            for row in np.stack(alone, axis=1):
-                handle.write(" ".join(f"{int(value.real)} {int(value.imag)}" for value in row) + "\n")
+            handle.writelines(" ".join(map(str, row)) + "\n" for row in pairs.tolist())
     if test.kind == "accuracy":
         began = time.monotonic()
         reference = transmit(phase, pulse, profiles, prototype, phase.out_scale, checked, p, twin=True)
         print(f"{test.name} phase {number}: twin in {time.monotonic() - began:.0f} s", flush=True)
         x = measured(reference.re + 1j * reference.im, p)
         with open(folder / f"reference_{number}.txt", "w") as handle:
-            handle.writelines(f"{value.real:.6f} {value.imag:.6f}\n" for value in x)
+            handle.writelines(f"{value.real:.6f} {value.imag:.6f}\n" for value in x.tolist())
 
 
 def write_test(test, folder, tables_, p):
