@@ -633,15 +633,16 @@ The CPU time of each changed piece is given in the next table. The figures
 before are from the last ``make ci`` run before these changes where marked
 CI, and otherwise from the earlier code run alone on the same machine. The figures
 after were measured alone, the tests on builds with coverage made as
-``dv/run_tests.py --coverage`` makes them.
+``dv/run_tests.py --coverage`` makes them. On the loaded machine the CPU
+time of one writer varied by about a tenth from run to run.
 
 ==========================================  ========  ========
 Piece                                       Before s  After s
 ==========================================  ========  ========
 ``tx_regs/saturation``                      330.6 CI  0.2
 ``tx_top_load/purity``                      297.7 CI  70.9
-Vectors of ``tx_top_load``                  283.0     86.5
-Vectors of ``tx_top``                       225.7     43.2
+Vectors of ``tx_top_load``                  283.0     91.5
+Vectors of ``tx_top``                       225.7     47.4
 Vectors of ``tx_place``                     180.7 CI  5.6
 Vectors of ``tx_loopback``                  37.7      27.5
 ==========================================  ========  ========
