@@ -100,6 +100,19 @@ Reason  Name            Check
 A dropped record is counted in ``RECORD_DROP_COUNT`` and, for a channel below
 ``CHANNELS``, in the channel's ``DROP_COUNT``, and posts one record-drop event.
 
+A job of a channel takes the channel's window when it starts and fetches
+blocks ``base`` to ``base + 3`` as they stand then. A record that is written
+after that and before the job's end is applied is late for the job, which
+sends its block as absent. If the job's end moves the base past the block, the
+block is discarded at the job end and counted as a dropped record with reason
+2 (window). The channel's ``DROP_COUNT`` in the status of that job end holds
+it, and its event and ``RECORD_DROP_COUNT`` follow in the first clock that no
+other dropped record needs (symbol input, section 5.4). Otherwise the block
+stays in the queue and the channel's next job fetches it. Every written block
+therefore leaves the queue in exactly one of three ways: at the end of a job
+that fetched it present, at a restart, or as a late drop. A block that has
+left is never fetched again.
+
 2.3 Windows, Generations and Restart
 ------------------------------------
 
@@ -493,7 +506,10 @@ Record arrives in the clock its channel's restart     Checked against the old or
 job is taken                                          The order is free (section 2.3)
 Record arrives for a block that a job is fetching     The job sees the block present or absent.
                                                       The order is free, and a block that is
-                                                      absent for a due symbol is an underrun
+                                                      absent for a due symbol is an underrun.
+                                                      A block that the job saw absent and
+                                                      whose end passes it is dropped with
+                                                      reason 2 (section 2.2)
 Two records for one block                             The first is written, the second is
                                                       dropped as a duplicate (reason 3)
 ``CHAN_DATA`` write during a pending commit           Refused with ``pslverr``, the shadow
