@@ -13,6 +13,9 @@ from .tx_params import TX, UNITY_SCALE
 from .tx_spectrum import (Spectrum, Tail, channel_spectrum, inverse_job, place,
                           subband_slot)
 
+# Drop reason of a block that a job end passes after it arrived in the job's flight
+DROP_WINDOW = 2
+
 
 # -----------------------------------------------------------------------------
 # Inputs and results
@@ -48,6 +51,7 @@ class JobRecord:
     generation: int = 0
     level:      int = 0
     pfb_frame:  int = 0
+    late_drops: int = 0
 
 
 @dataclass
@@ -75,19 +79,26 @@ class Host:
     end, so at most TX_REQUEST_FIFO requests wait and the rest wait for the
     channel's next job. A request posted before end is seen from PFB frame
     answer on.
+
+    during maps (channel, sequence) to the issue frame of the channel's job
+    in whose flight the record arrives, after the job has taken its window.
+    That job and the ones before it see the block absent.
     """
 
-    def __init__(self, blocks, delay=1, late=None, release=None, stall=None):
+    def __init__(self, blocks, delay=1, late=None, release=None, stall=None, during=None):
         self.blocks = blocks
         self.delay = delay
         self.late = late or {}
         self.release = dict(release or {})
         self.stall = stall
+        self.during = dict(during or {})
 
     def stalled(self, pfb):
         return self.stall is not None and pfb < self.stall[0]
 
-    def visible(self, channel, sequence, pfb):
+    def visible(self, channel, sequence, pfb, frame=None):
+        if frame is not None and frame <= self.during.get((channel, sequence), -1):
+            return False
         return pfb >= self.release.get((channel, sequence), pfb)
 
     def arrival(self, channel, sequence, job):
@@ -257,7 +268,7 @@ class Transmitter:
         blocks = []
         for index in range(p.TX_FETCH_BLOCKS):
             sequence = unit.base + index
-            present = self._present(unit, channel, sequence, pfb)
+            present = self._present(unit, channel, sequence, pfb, frame)
             blocks.append(self.host.blocks[channel][sequence % modulus] if present else None)
 
         desc = Descriptor(entry.mod, entry.rate_step, entry.gain, entry.fine_freq, restart,
@@ -271,7 +282,13 @@ class Transmitter:
         for event in job.events:
             result.events.append((pfb, event, channel, frame))
 
-        # Window
+        # Window. A record that arrived in this job's flight and that the
+        # job's end passes is dropped for the window and counted.
+        for q in range(unit.base, unit.base + job.advance):
+            if (self.host.during.get((channel, q % modulus)) == frame
+                    and q in unit.arrivals and unit.arrivals[q] <= unit.jobs):
+                record.late_drops += 1
+                result.events.append((pfb, "record_drop", channel | DROP_WINDOW << 12, frame))
         unit.base += job.advance
         unit.next_request = max(unit.next_request, unit.base)
         unit.arrivals = {q: t for q, t in unit.arrivals.items() if q >= unit.base}
@@ -299,10 +316,10 @@ class Transmitter:
 
         self.accumulate(spectrum, job, entry, frame)
 
-    def _present(self, unit, channel, sequence, pfb):
+    def _present(self, unit, channel, sequence, pfb, frame=None):
         arrival = unit.arrivals.get(sequence)
         return (arrival is not None and arrival <= unit.jobs
-                and self.host.visible(channel, sequence % (1 << self.p.TX_SEQUENCE_W), pfb))
+                and self.host.visible(channel, sequence % (1 << self.p.TX_SEQUENCE_W), pfb, frame))
 
     def subband_stream(self, blocks, pfb_frames):
         """Sub-band samples of PFB frames 0 .. pfb_frames-1 with the odd rotation."""
@@ -322,12 +339,13 @@ class Transmitter:
 
 
 def simulate(plan, profiles, pulse, prototype, blocks, pfb_frames, scale=UNITY_SCALE,
-             delay=1, late=None, changes=(), dropped=(), release=None, stall=None, p=TX):
+             delay=1, late=None, changes=(), dropped=(), release=None, stall=None, during=None,
+             p=TX):
     """Output of the first pfb_frames PFB frames for a plan committed before RUN.
 
     changes lists (issue frame, entries) of later plans.
     """
     epochs = [Epoch(0, list(plan))] + [Epoch(frame, list(entries)) for frame, entries in changes]
-    host = Host(blocks, delay, late, release, stall)
+    host = Host(blocks, delay, late, release, stall, during)
     model = Transmitter(epochs, profiles, pulse, prototype, host, scale, dropped, p)
     return model.run(pfb_frames)

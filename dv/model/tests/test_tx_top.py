@@ -336,6 +336,33 @@ def test_held_block_is_seen_from_its_release_frame():
     assert jobs[1].events == [] and jobs[2].events == [EVENT_BURST_START]
 
 
+def test_record_in_flight_that_the_job_passes_is_dropped_for_the_window():
+    # The job of frame 3 has base 3 and advance 2. Block 4 arrives in its
+    # flight, so the job sends silence for it and its end drops it.
+    entry = TxEntry(channel=6, subband=12, rate_step=rate_step(25000))
+    result = run([entry], 6 * FRAME, during={(6, 4): 3})
+    jobs = jobs_of(result, 6)
+    assert jobs[3].base == 3 and jobs[3].advance == 2
+    assert jobs[3].present == (True, False, True, True)
+    assert jobs[3].underruns == 16 and jobs[3].late_drops == 1
+    assert sum(job.late_drops for job in jobs) == 1
+    drops = [e for e in result.events if e[1] == "record_drop"]
+    assert drops == [(jobs[3].pfb_frame, "record_drop", 6 | 2 << 12, 3)]
+
+
+def test_record_in_flight_ahead_of_the_advance_is_kept_for_the_next_job():
+    entry = TxEntry(channel=6, subband=12, rate_step=rate_step(25000))
+    free = run([entry], 6 * FRAME)
+    result = run([entry], 6 * FRAME, during={(6, 6): 3})
+    jobs = jobs_of(result, 6)
+    assert jobs[3].base == 3 and jobs[3].present[3] is False
+    assert jobs[4].base == 5 and jobs[4].present[1] is True
+    assert jobs[3].level == 6 and jobs[3].underruns == 0
+    assert all(job.late_drops == 0 for job in jobs)
+    assert not any(e[1] == "record_drop" for e in result.events)
+    assert [job.advance for job in jobs] == [job.advance for job in jobs_of(free, 6)]
+
+
 def test_level_counts_the_blocks_present_after_the_job():
     entry = TxEntry(channel=6, subband=12, rate_step=rate_step(25000))
     result = run([entry], 4 * FRAME, late={(6, 9): None})
