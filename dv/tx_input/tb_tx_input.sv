@@ -15,6 +15,9 @@ module tb_tx_input;
   localparam int WINDOW_LIMIT  = 16;
   localparam int ONE           = 1 << TX_TIMING_FRAC_W;
 
+  // Record transfer to its drop event (symbol input, section 8)
+  localparam longint RECORD_DROP_CLOCKS = 5;
+
   logic clk = 1'b0;
   logic rst_n;
 
@@ -82,6 +85,7 @@ module tb_tx_input;
   int    eob_one_in;
   logic  meet;                 // records not held back around jobs and job ends
   int    job_period;           // fixed clocks between job issues, 0 for random
+  int    late_hold_percent;    // answers held until a fetch of their channel
 
   int    active [$];
 
@@ -96,6 +100,12 @@ module tb_tx_input;
   tx_block_t                  model_block      [CHANNELS][BLOCKS];
   logic [TX_COUNT_W-1:0]      model_drops      [CHANNELS];
   logic                       model_enabled    [CHANNELS];
+  logic                       model_busy       [CHANNELS];
+  logic [BLOCKS-1:0]          model_late       [CHANNELS];
+  int                         late_owed        [CHANNELS];
+  int                         count_late_written;
+  int                         count_late_dropped;
+  int                         count_late_kept;
 
   function automatic void model_reset();
     for (int c = 0; c < CHANNELS; c++) begin
@@ -104,6 +114,9 @@ module tb_tx_input;
       model_generation[c] = '0;
       model_present[c]    = '0;
       model_drops[c]      = '0;
+      model_busy[c]       = 1'b0;
+      model_late[c]       = '0;
+      late_owed[c]        = 0;
     end
   endfunction
 
@@ -127,6 +140,10 @@ module tb_tx_input;
     if (reason < 0) begin
       model_present[channel][slot] = 1'b1;
       model_block[channel][slot]   = '{end_of_burst: record.end_of_burst, symbols: record.symbols};
+      if (model_busy[channel] && offset < TX_SEQUENCE_W'(TX_FETCH_BLOCKS)) begin
+        model_late[channel][slot] = 1'b1;
+        count_late_written++;
+      end
     end else if (channel < CHANNELS && model_drops[channel] != '1) begin
       model_drops[channel] = model_drops[channel] + 1'b1;
     end
@@ -221,12 +238,14 @@ module tb_tx_input;
   } job_entry_t;
 
   typedef struct {
-    int channel;
-    int reason;
+    int     channel;
+    int     reason;
+    longint due;
   } drop_expect_t;
 
   longint         now;
   host_record_t   host_list [$];
+  host_record_t   late_list [$];
   logic           presenting;
   int             present_channel;
   logic           job_busy      [CHANNELS];
@@ -309,6 +328,8 @@ module tb_tx_input;
       model_drops[channel]      = '0;
       count_restarts++;
     end
+    model_busy[channel] = 1'b1;
+    model_late[channel] = '0;
     expected.desc = entry.desc;
     expected.base = model_base[channel];
     for (int i = 0; i < TX_FETCH_BLOCKS; i++) begin
@@ -327,8 +348,20 @@ module tb_tx_input;
     logic [TX_SEQUENCE_W-1:0] gap;
     plan = retire_open[channel];
     for (int i = 0; i < int'(plan.advance); i++) begin
-      model_present[channel][int'(model_base[channel] + 16'(i)) % BLOCKS] = 1'b0;
+      int slot;
+      slot = int'(model_base[channel] + 16'(i)) % BLOCKS;
+      if (model_present[channel][slot] && model_late[channel][slot]) begin
+        late_owed[channel]++;
+        count_late_dropped++;
+        if (model_drops[channel] != '1) model_drops[channel] = model_drops[channel] + 1'b1;
+      end
+      model_present[channel][slot] = 1'b0;
     end
+    for (int slot = 0; slot < BLOCKS; slot++) begin
+      if (model_present[channel][slot] && model_late[channel][slot]) count_late_kept++;
+    end
+    model_busy[channel] = 1'b0;
+    model_late[channel] = '0;
     model_base[channel] = model_base[channel] + 16'(plan.advance);
     gap = model_next[channel] - model_base[channel];
     if (gap[15]) count_behind++;
@@ -405,7 +438,12 @@ module tb_tx_input;
     if ($urandom_range(99) < late_percent) begin
       entry.due += longint'($urandom_range(6000, 2000));
     end
-    host_list.push_back(entry);
+    if ($urandom_range(99) < late_hold_percent) begin
+      entry.due = longint'($urandom_range(TX_FETCH_BLOCKS - 1));
+      late_list.push_back(entry);
+    end else begin
+      host_list.push_back(entry);
+    end
 
     // Faults: a second copy, an old generation or a block past the window
     if ($urandom_range(99) < bad_percent) begin
@@ -420,6 +458,25 @@ module tb_tx_input;
       host_list.push_back(entry);
     end
   endtask
+
+  // A held answer goes to the host when a job of its channel is fetched that
+  // reads its block at or below the entry's chosen offset, which its due
+  // field holds, so that it meets the job in flight. All of them go once
+  // traffic ends.
+  function automatic void release_late(int channel, logic [TX_SEQUENCE_W-1:0] base);
+    host_record_t             entry;
+    logic [TX_SEQUENCE_W-1:0] offset;
+    for (int i = late_list.size() - 1; i >= 0; i--) begin
+      offset = late_list[i].record.sequence_number - base;
+      if (channel < 0 || (int'(late_list[i].record.channel) == channel
+                          && offset <= TX_SEQUENCE_W'(late_list[i].due))) begin
+        entry     = late_list[i];
+        entry.due = now;
+        late_list.delete(i);
+        host_list.push_front(entry);
+      end
+    end
+  endfunction
 
   // Unrequested record, for any channel of the field
   task automatic host_junk();
@@ -496,14 +553,27 @@ module tb_tx_input;
         count_drops[reason]++;
         drop.channel = int'(record.channel);
         drop.reason  = reason;
+        drop.due     = now + RECORD_DROP_CLOCKS;
         drop_expect.push_back(drop);
       end
       presenting = 1'b0;
     end
 
-    // Drop events
+    // Drop events. A record's drop leaves a fixed time after its transfer,
+    // and any other drop must be a late block that a job end passed.
     if (drop_pulse != event_port.valid) fail("drop_pulse differs from the event");
-    if (event_port.valid) begin
+    if (event_port.valid && (drop_expect.size() == 0 || drop_expect[0].due != now)) begin
+      channel = int'(event_port.entry.info[10:0]);
+      if (event_port.entry.kind != event_type_e'(TX_EVENT_RECORD_DROP)
+          || event_port.entry.info[13:11] != {2'(TX_DROP_WINDOW), 1'b0}
+          || event_port.entry.info[27:14] != '0 || channel >= CHANNELS
+          || late_owed[channel] == 0) begin
+        fail($sformatf("drop event %h matches no dropped record or late block",
+                       event_port.entry));
+      end else begin
+        late_owed[channel]--;
+      end
+    end else if (event_port.valid) begin
       if (drop_expect.size() == 0) begin
         fail("drop event without a dropped record");
       end else begin
@@ -566,6 +636,7 @@ module tb_tx_input;
         end
         job_busy[channel] = 1'b0;
         fetch_seen        = 1'b0;
+        release_late(channel, expected.base);
         advance_job(mod_running[channel], mod_timing[channel], expected.desc.restart,
                     expected.base, expected.desc.rate_step, expected.present, end_flags,
                     advance);
@@ -692,6 +763,7 @@ module tb_tx_input;
     end
 
     // Host: the oldest due record of a channel that is not held back
+    if (!traffic) release_late(-1, '0);
     if (traffic && junk_percent != 0 && host_list.size() < 64
         && $urandom_range(999) < junk_percent) begin
       host_junk();
@@ -849,6 +921,7 @@ module tb_tx_input;
     eob_one_in            = 12;
     meet                  = 1'b0;
     job_period            = 0;
+    late_hold_percent     = 0;
     case (test_name)
       "advance_reference": begin
         cycles = 2_000;
@@ -902,6 +975,13 @@ module tb_tx_input;
         bad_percent = 10;
         junk_percent = 10;
         reset_count = 3;
+      end
+      "late_record": begin
+        active_count      = 6;
+        host_delay        = 40;
+        bad_percent       = 10;
+        job_gap           = 16;
+        late_hold_percent = 30;
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
@@ -1011,6 +1091,9 @@ module tb_tx_input;
       if (quiet < 2000) fail("traffic did not drain");
     end
     if (drop_expect.size() != 0) fail($sformatf("%0d drop events missing", drop_expect.size()));
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (late_owed[c] != 0) fail($sformatf("channel %0d: %0d late drops not posted", c, late_owed[c]));
+    end
 
     // Every feature of the test was exercised
     $display("written %0d, drops %0d %0d %0d %0d, fetches %0d, restarts %0d, dones %0d,",
@@ -1023,6 +1106,8 @@ module tb_tx_input;
     $display("longest job to fetch %0d, records %0d and ready low %0d in %0d clocks",
              fetch_latency_max, record_clocks, low_clocks, now);
     $display("records meeting a job %0d, a job end %0d", count_meet_jobs, count_meet_retires);
+    $display("late blocks written %0d, dropped at the job end %0d, kept %0d",
+             count_late_written, count_late_dropped, count_late_kept);
     if (test_name != "advance_reference") begin
       require(count_written, 100, "written records");
       require(count_fetches, 50, "fetches");
@@ -1052,27 +1137,9 @@ module tb_tx_input;
         require(count_meet_retires, 20, "records in the clocks of a channel's job end");
       end
       "fifo_full": require(count_waits, 10, "requests waiting for a later job");
-      "full_rate": begin
-        job_period          = 128;
-        junk_percent        = 1000;
-        fetch_ready_percent = 100;
-        host_delay          = 20;
-      end
-      "starved_retire": begin
-        job_gap             = 600;
-        junk_percent        = 1000;
-        fetch_ready_percent = 100;
-        host_delay          = 20;
-        cycles              = 80_000;
-      end
-      "meet": begin
-        meet           = 1'b1;
-        active_count   = 4;
-        host_delay     = 40;
-        bad_percent    = 20;
-        job_gap        = 8;
-        restart_one_in = 3;
-        enable_toggle  = 5000;
+      "late_record": begin
+        require(count_late_dropped, 20, "late blocks dropped at their job end");
+        require(count_late_kept, 20, "late blocks kept for the next job");
       end
       "reset_traffic": begin
         require(count_resets, reset_count, "resets");
