@@ -33,6 +33,7 @@ rtl/output/gdc_event_queue.sv
 rtl/tx/input/gdc_tx_input_arbiter.sv
 rtl/tx/input/gdc_tx_input_retire_buffer.sv
 rtl/tx/input/gdc_tx_input_poster.sv
+rtl/tx/input/gdc_tx_input_late_queue.sv
 rtl/tx/input/gdc_tx_input.sv
 rtl/tx/modulator/gdc_tx_mod_pulse.sv
 rtl/tx/modulator/gdc_tx_mod_shaper.sv

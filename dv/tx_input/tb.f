@@ -11,6 +11,7 @@ rtl/ram/gdc_ram_1r1w.sv
 rtl/tx/input/gdc_tx_input_arbiter.sv
 rtl/tx/input/gdc_tx_input_retire_buffer.sv
 rtl/tx/input/gdc_tx_input_poster.sv
+rtl/tx/input/gdc_tx_input_late_queue.sv
 rtl/ram/gdc_stream_fifo.sv
 rtl/tx/input/gdc_tx_input.sv
 rtl/tx/input/gdc_tx_input_checker.sv

@@ -39,6 +39,9 @@ module gdc_tx_input
   localparam int RETIRE_PATIENCE   = 256;
   localparam int RETIRE_COUNT_W    = $clog2(RETIRE_ENTRIES + 1);
   localparam int POST_TASKS        = 4;
+  localparam int LATE_ENTRIES      = 4;
+  localparam int LATE_PATIENCE     = 8;
+  localparam int LATE_HELD_W       = $clog2(LATE_ENTRIES + 1);
   localparam int TASK_COUNT_W      = $clog2(POST_TASKS + 1);
   localparam int FIFO_COUNT_W      = $clog2(TX_REQUEST_FIFO_DEPTH + 1);
   localparam int REQUESTS_W        = TX_QUEUE_BLOCK_W + 1;
@@ -55,7 +58,11 @@ module gdc_tx_input
 
   // Window state of one channel. The next-request number is kept as its
   // distance from the base, 0 to 8, so that a job end needs no wide add.
+  // Blocks written while the channel's job is in flight are marked late,
+  // because that job saw them absent.
   typedef struct packed {
+    logic                       busy;
+    logic [TX_QUEUE_BLOCKS-1:0] late;
     logic [TX_COUNT_W-1:0]      drop_count;
     logic [TX_QUEUE_BLOCKS-1:0] present;
     logic [TX_GENERATION_W-1:0] generation;
@@ -98,6 +105,8 @@ module gdc_tx_input
   logic                   job_start;
   logic                   retire_starving;
   logic                   retire_room;
+  logic                   late_waited;
+  logic [LATE_HELD_W-1:0] late_held;
   logic                   job_pending;
   logic                   job_room;
 
@@ -107,7 +116,7 @@ module gdc_tx_input
     .clk             (clk),
     .rst_n           (rst_n),
     .retire_starving (retire_starving),
-    .retire_room     (retire_room),
+    .retire_room     (retire_room || late_waited),
     .job_pending     (job_pending),
     .job_room        (job_room),
     .record_enable   (record_enable),
@@ -127,7 +136,9 @@ module gdc_tx_input
   // A job end enters the pipeline in any clock without a record transfer and
   // in the three later clocks of a job, which use only the queue RAM. A clock
   // is taken from the records for it only after RETIRE_PATIENCE clocks
-  // without such a chance.
+  // without such a chance. A late drop that has waited LATE_PATIENCE clocks
+  // for the drop port takes a clock in the same way, and the job end, if one
+  // waits and has room, enters in it.
 
   logic [RETIRE_COUNT_W-1:0]  retire_count;
   logic                       retire_waited;
@@ -142,7 +153,7 @@ module gdc_tx_input
   assign record_fire     = s_axis_tvalid && s_axis_tready;
   assign retire_take     = (retire_count != '0) && retire_room && !record_fire
                         && !(job_slot && (job_index == '0));
-  assign retire_starving = retire_waited && !retire_slot;
+  assign retire_starving = (retire_waited || late_waited) && !retire_slot;
 
   gdc_tx_input_retire_buffer #(
     .ENTRIES  (RETIRE_ENTRIES),
@@ -299,6 +310,10 @@ module gdc_tx_input
   logic [SLOT_W-1:0]          fetch_base_slot;
   logic [TX_SEQUENCE_W-1:0]   fetch_base;
   logic [TX_FETCH_BLOCKS-1:0] job_present;
+  logic [TX_QUEUE_BLOCKS-1:0] retire_passed;
+  logic [TX_QUEUE_BLOCKS-1:0] late_passed;
+  logic [LEVEL_W-1:0]         late_count;
+  logic [TX_COUNT_W:0]        late_total;
 
   // Results of the last FORWARD updates, youngest in entry 0. Entry 0 is
   // being written into the RAM, so none of them is in the word just read.
@@ -373,6 +388,18 @@ module gdc_tx_input
                          ? REQUESTS_W'(TX_QUEUE_BLOCKS) : REQUESTS_W'(fifo_room);
   assign retire_requests = (retire_due <= room_capped) ? retire_due : room_capped;
 
+  // Late blocks that the job end passes were never fetched, so each is
+  // dropped for the window and counted
+  always_comb begin
+    for (int s = 0; s < TX_QUEUE_BLOCKS; s++) begin
+      retire_passed[s] = 32'(SLOT_W'(SLOT_W'(s) - current.base[SLOT_W-1:0])) < 32'(update.advance);
+    end
+  end
+
+  assign late_passed = current.late & current.present & retire_passed;
+  assign late_count  = ones(late_passed);
+  assign late_total  = {1'b0, current.drop_count} + (TX_COUNT_W + 1)'(late_count);
+
   always_comb begin
     updated     = current;
     state_write = 1'b0;
@@ -385,10 +412,15 @@ module gdc_tx_input
           end
         end else begin
           updated.present[record_slot] = 1'b1;
+          if (current.busy && (record_offset < TX_SEQUENCE_W'(TX_FETCH_BLOCKS))) begin
+            updated.late[record_slot] = 1'b1;
+          end
         end
       end
       OP_JOB: begin
-        state_write = 1'b1;
+        state_write  = 1'b1;
+        updated.busy = 1'b1;
+        updated.late = '0;
         if (job_desc.restart) begin
           updated.base         = current.base + TX_SEQUENCE_W'(current.ahead);
           updated.ahead        = '0;
@@ -401,11 +433,10 @@ module gdc_tx_input
         state_write          = 1'b1;
         updated.base         = retire_base;
         updated.ahead        = retire_kept + retire_requests;
-        for (int s = 0; s < TX_QUEUE_BLOCKS; s++) begin
-          if (32'(SLOT_W'(SLOT_W'(s) - current.base[SLOT_W-1:0])) < 32'(update.advance)) begin
-            updated.present[s] = 1'b0;
-          end
-        end
+        updated.present      = current.present & ~retire_passed;
+        updated.busy         = 1'b0;
+        updated.late         = '0;
+        updated.drop_count   = late_total[TX_COUNT_W] ? COUNT_MAX : late_total[TX_COUNT_W-1:0];
       end
       default: begin
       end
@@ -625,14 +656,43 @@ module gdc_tx_input
   tx_status_t           done_status;
   logic                 drop_valid;
   event_t               drop_event;
+  logic                 record_dropped;
+  logic                 late_valid;
+  logic                 late_post;
+  logic [CHANNEL_W-1:0] late_channel;
+  logic                 late_push;
+  logic [LEVEL_W-1:0]   late_push_count;
+
+  // A late drop takes the drop port in any clock that no dropped record needs
+  assign record_dropped = (update_kind == OP_RECORD) && record_drop;
+  assign late_post      = late_valid && !record_dropped;
+
+  gdc_tx_input_late_queue #(
+    .ENTRIES  (LATE_ENTRIES),
+    .PATIENCE (LATE_PATIENCE)
+  ) u_late_queue (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .push         (late_push),
+    .push_channel (done_channel),
+    .push_count   (late_push_count),
+    .post         (late_post),
+    .slot         (retire_slot),
+    .valid        (late_valid),
+    .head_channel (late_channel),
+    .held         (late_held),
+    .waited       (late_waited)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       done_valid <= 1'b0;
       drop_valid <= 1'b0;
+      late_push  <= 1'b0;
     end else begin
       done_valid <= (update_kind == OP_RETIRE);
-      drop_valid <= (update_kind == OP_RECORD) && record_drop;
+      late_push  <= (update_kind == OP_RETIRE) && (late_count != '0);
+      drop_valid <= record_dropped || late_post;
     end
   end
 
@@ -650,13 +710,19 @@ module gdc_tx_input
 
     event_next             = '0;
     event_next.kind        = event_type_e'(TX_EVENT_RECORD_DROP);
-    event_next.info[10:0]  = update.channel;
-    event_next.info[13:12] = record_reason;
+    if (record_dropped) begin
+      event_next.info[10:0]  = update.channel;
+      event_next.info[13:12] = record_reason;
+    end else begin
+      event_next.info[10:0]  = CHANNEL_FIELD_W'(late_channel);
+      event_next.info[13:12] = TX_DROP_WINDOW;
+    end
   end
 
   always_ff @(posedge clk) begin
-    done_channel <= CHANNEL_W'(update.channel);
-    done_status  <= status_next;
+    done_channel    <= CHANNEL_W'(update.channel);
+    done_status     <= status_next;
+    late_push_count <= late_count;
     drop_event   <= event_next;
   end
 
@@ -687,7 +753,8 @@ module gdc_tx_input
 
   assign request_fire = m_req_tvalid && m_req_tready;
   assign task_first   = task_base + TX_SEQUENCE_W'(task_kept);
-  assign retire_room  = 32'(tasks_held) + 32'(retires_in_flight) < POST_TASKS;
+  assign retire_room  = (32'(tasks_held) + 32'(retires_in_flight) < POST_TASKS)
+                     && (32'(late_held) + 32'(retires_in_flight) < LATE_ENTRIES);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

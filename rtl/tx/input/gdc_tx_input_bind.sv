@@ -36,11 +36,20 @@ bind gdc_tx_input gdc_tx_input_checker #(
   .update_record      (update_kind == OP_RECORD),
   .drop_pulse         (drop_pulse),
   .event_valid        (events.valid),
+  .event_channel      (events.entry.info[10:0]),
+  .event_reason       (events.entry.info[13:12]),
   .update_valid       (update_in_state),
   .record_accept      (record_accept),
   .record_enabled     (update_enabled),
   .record_generation  (update.generation),
   .record_offset      (record_offset),
   .state_generation   (current.generation),
-  .state_ahead        (current.ahead)
+  .state_ahead        (current.ahead),
+  .update_retire      (update_kind == OP_RETIRE),
+  .update_restart     ((update_kind == OP_JOB) && job_desc.restart),
+  .update_channel     (CHANNEL_W'(update.channel)),
+  .state_present      (current.present),
+  .updated_present    (updated.present),
+  .state_drops        (current.drop_count),
+  .updated_drops      (updated.drop_count)
 );

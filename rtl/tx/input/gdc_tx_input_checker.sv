@@ -10,7 +10,8 @@ module gdc_tx_input_checker
   parameter int WINDOW         = 128,
   parameter int WINDOW_LIMIT   = 16,
   parameter int RETIRE_ENTRIES = 4,
-  parameter int POST_TASKS     = 4
+  parameter int POST_TASKS     = 4,
+  parameter int LATE_LIMIT     = 512
 ) (
   input logic                               clk,
   input logic                               rst_n,
@@ -46,13 +47,23 @@ module gdc_tx_input_checker
   input logic                               update_record,
   input logic                               drop_pulse,
   input logic                               event_valid,
+  input logic [CHANNEL_FIELD_W-1:0]         event_channel,
+  input logic [1:0]                         event_reason,
   input logic                               update_valid,
   input logic                               record_accept,
   input logic                               record_enabled,
   input logic [TX_GENERATION_W-1:0]         record_generation,
   input logic [TX_SEQUENCE_W-1:0]           record_offset,
   input logic [TX_GENERATION_W-1:0]         state_generation,
-  input logic [TX_QUEUE_BLOCK_W:0]          state_ahead
+  input logic [TX_QUEUE_BLOCK_W:0]          state_ahead,
+
+  input logic                               update_retire,
+  input logic                               update_restart,
+  input logic [CHANNEL_W-1:0]               update_channel,
+  input logic [TX_QUEUE_BLOCKS-1:0]         state_present,
+  input logic [TX_QUEUE_BLOCKS-1:0]         updated_present,
+  input logic [TX_COUNT_W-1:0]              state_drops,
+  input logic [TX_COUNT_W-1:0]              updated_drops
 );
 
   localparam int RUN_W    = $clog2(RUN_LIMIT + 2);
@@ -175,9 +186,6 @@ module gdc_tx_input_checker
   a_drop_counted : assert property (@(posedge clk) disable iff (!rst_n)
     update_record && !record_accept |=> drop_pulse && event_valid);
 
-  a_accept_silent : assert property (@(posedge clk) disable iff (!rst_n)
-    update_record && record_accept |=> !drop_pulse);
-
   // An absent block leaves as zero, so no stale queue word is fetched
   for (genvar index = 0; index < TX_FETCH_BLOCKS; index++) begin : g_fetch
     a_absent_zero : assert property (@(posedge clk) disable iff (!rst_n)
@@ -186,5 +194,70 @@ module gdc_tx_input_checker
 
   a_requests_in_window : assert property (@(posedge clk) disable iff (!rst_n)
     update_valid |-> 32'(state_ahead) <= TX_QUEUE_BLOCKS);
+
+  // ===========================================================================
+  // Queued blocks fetched or counted
+  // ===========================================================================
+
+  // Slots that each channel's last fetch presented. A job end may clear only
+  // those, and every other slot it clears is owed one drop for the window.
+  logic [TX_QUEUE_BLOCKS-1:0] fetched [CHANNELS];
+  logic [TX_QUEUE_BLOCKS-1:0] fetched_now;
+  logic [TX_QUEUE_BLOCKS-1:0] cleared;
+  logic [TX_QUEUE_BLOCKS-1:0] unfetched;
+  logic [TX_QUEUE_BLOCK_W:0]  unfetched_count;
+  logic [TX_COUNT_W:0]        drops_expected;
+  logic                       record_dropped_last;
+  logic                       late_drop;
+  logic [15:0]                late_owed;
+  logic [$clog2(LATE_LIMIT+1)-1:0] late_wait;
+
+  always_comb begin
+    fetched_now = '0;
+    for (int i = 0; i < TX_FETCH_BLOCKS; i++) begin
+      if (fetch_present[i]) begin
+        fetched_now[TX_QUEUE_BLOCK_W'(fetch_base + TX_SEQUENCE_W'(i))] = 1'b1;
+      end
+    end
+  end
+
+  assign cleared         = state_present & ~updated_present;
+  assign unfetched       = cleared & ~fetched[update_channel];
+  assign unfetched_count = (TX_QUEUE_BLOCK_W + 1)'($countones(unfetched));
+  assign drops_expected  = {1'b0, state_drops} + (TX_COUNT_W + 1)'(unfetched_count);
+  assign late_drop       = drop_pulse && !record_dropped_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_dropped_last <= 1'b0;
+      late_owed           <= '0;
+      late_wait           <= '0;
+      for (int c = 0; c < CHANNELS; c++) begin
+        fetched[c] <= '0;
+      end
+    end else begin
+      record_dropped_last <= update_record && !record_accept;
+      late_owed <= late_owed + (update_retire ? 16'(unfetched_count) : 16'd0)
+                 - 16'(late_drop);
+      late_wait <= (late_drop || (late_owed == '0)) ? '0 : late_wait + 1'b1;
+      if (fetch_valid && fetch_ready) begin
+        fetched[CHANNEL_W'(fetch_desc.channel)] <= fetched_now;
+      end
+    end
+  end
+
+  a_cleared_only_by_job_end : assert property (@(posedge clk) disable iff (!rst_n)
+    update_valid && !update_retire && !update_restart |-> (cleared == '0));
+
+  a_unfetched_counted : assert property (@(posedge clk) disable iff (!rst_n)
+    update_retire |-> (updated_drops == (drops_expected[TX_COUNT_W] ? '1
+                                         : drops_expected[TX_COUNT_W-1:0])));
+
+  a_late_drop_owed : assert property (@(posedge clk) disable iff (!rst_n)
+    late_drop |-> (late_owed != '0) && (event_reason == 2'(TX_DROP_WINDOW))
+                  && (32'(event_channel) < CHANNELS));
+
+  a_late_drop_posted : assert property (@(posedge clk) disable iff (!rst_n)
+    32'(late_wait) < LATE_LIMIT);
 
 endmodule

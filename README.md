@@ -317,11 +317,6 @@ figure and the make target that measured it, or the reason it has none.
 - Three cover points are hit by no test: a request taken out of a full
   request FIFO, a burst-end event read by the host, and two scheduler events
   waiting at once (`make coverage`).
-- A record accepted after the job that reads its block has taken its window
-  state, and before that job ends, is cleared by the job's advance without
-  being fetched or counted as a dropped record, so only the modulator's
-  underrun count shows it. This was found by reasoning on the symbol input's
-  proof harness, which exempts the case, and no test builds it.
 - The transmitter's top level runs in the four-state simulator only as the
   gate-level `registers` test on the reduced netlist (`make gate`). The unit
   testbenches run there too (`make test4`).
