@@ -59,6 +59,8 @@ Module                            Function
 ``gdc_tx_input_arbiter``          Takes clocks from the records for jobs and for
                                   waiting job ends, within the ready limits
 ``gdc_tx_input_poster``           Queue of 4 posting tasks, one request per clock
+``gdc_tx_input_late_queue``       Queue of 4 job ends with late drops, one drop
+                                  event per clock
 ``gdc_stream_fifo``               Request FIFO of 512 entries, shared with the bank
 ``gdc_tx_input_checker``          Assertions, bound by ``gdc_tx_input_bind``
 ================================  ===================================================
@@ -68,7 +70,7 @@ Every memory is behind a RAM wrapper. The memories are listed below.
 =====================  ===============================  ============================================
 Memory                 Organization                     Wrapper, latency
 =====================  ===============================  ============================================
-Window state           ``CHANNELS`` x 48                ``gdc_ram_1r1w``, 128x64 macros, 3 clocks
+Window state           ``CHANNELS`` x 57                ``gdc_ram_1r1w``, 128x64 macros, 3 clocks
 Symbol queues          ``CHANNELS`` x 8 x 49,           ``gdc_ram_sp``, 2048x39 macros with
                        address channel and slot         distribution, 5 clocks
 Request FIFO           512 x 32                         ``gdc_ram_1r1w``, 128x64 macros, 3 clocks
@@ -86,6 +88,9 @@ Bits     Field             Meaning
 23:20    ``generation``    Current generation
 31:24    ``present``       Block present, one bit per slot
 47:32    ``drop_count``    Dropped records since the restart, saturating
+55:48    ``late``          Block written while the channel's job is in
+                           flight, one bit per slot
+56       ``busy``          Job in flight, from its update to its job end
 =======  ================  ==================================================
 
 The next-request number is ``base + ahead`` modulo 2^16. Keeping the distance
@@ -135,7 +140,9 @@ section 2.2, and the first one that fails gives the reason. A channel number
 of ``CHANNELS`` or more is dropped as disabled and is counted only globally,
 and its window state is neither read nor written. A record that passes every
 check sets its slot's present bit and is written into its queue slot at
-``t + 5``. A dropped record raises the channel's drop count (16 bits,
+``t + 5``. If ``busy`` is set and the block is one of ``base`` to
+``base + 3``, the record also sets its slot's ``late`` bit, because the job in
+flight fetched that block as absent (section 5.4). A dropped record raises the channel's drop count (16 bits,
 saturating) and posts one event with the channel in bits 10:0 and the reason
 in bits 13:12 of the information, in the same clock as ``drop_pulse``.
 
@@ -148,7 +155,8 @@ the fetch register is free, and gives it four consecutive clocks. The first one
 reads the window state. With ``restart`` set it empties the queue by clearing
 every present bit, advances the generation by one modulo 16, moves ``base`` to
 the next-request number (``ahead`` becomes 0) and clears the drop count, and
-writes the word back. The base and the present bits of blocks ``base`` to
+writes the word back. Every job sets ``busy`` and clears the ``late`` bits.
+The base and the present bits of blocks ``base`` to
 ``base + 3`` are then fixed for the job. The four clocks read slots ``base`` to
 ``base + 3`` of the queue in turn at ``t + 5`` to ``t + 8``, and the job leaves
 on ``fetch`` with its descriptor, ``base_sequence``, the four blocks and the
@@ -172,8 +180,8 @@ no ready. The oldest one enters the pipeline in the first clock without a
 record transfer, which may be one of the three later clocks of a job. If none
 comes within 256 clocks, the arbiter takes one clock from the records for it
 (section 6). Its update moves ``base`` by
-``advance`` and clears the present bits of the blocks it passes, and ``ahead``
-falls by ``advance``. If the modulator has moved the base past the
+``advance``, clears the present bits of the blocks it passes, clears ``busy``
+and the ``late`` bits, and ``ahead`` falls by ``advance``. If the modulator has moved the base past the
 next-request number (possible only when requests were held back by a full FIFO
 or a record arrived unrequested), ``ahead`` stops at 0, so the next-request
 number is raised to the new base, because blocks behind the base can no longer
@@ -204,6 +212,23 @@ word. ``running``, ``underrun_count`` and ``start_frame`` are those of the job
 end, and ``level`` (blocks present after the update), ``drop_count`` and
 ``generation`` come from the window state.
 
+5.4 Late Blocks
+---------------
+
+A block whose slot has both its present and its ``late`` bit set and that the
+job end passes was written after its job took the window, so the modulator
+never received it. The update adds the number of such blocks (at most 4) to
+``drop_count``, saturating, so the done report already holds them, and hands
+the channel and the number to the late queue at ``t + 5``. The late queue
+posts one record-drop event with reason 2 (window) and one ``drop_pulse`` in
+each clock whose update is not a dropped record, which takes precedence. A
+late drop that has found no such clock for 8 clocks makes the arbiter take one
+clock from the records, as a starving job end does, and the job end that
+waits, if any, enters in it. A job end is given its clock only while the late
+queue has room for it, counted like the poster's tasks. A late block that the
+job end does not pass keeps its present bit and is fetched by the channel's
+next job.
+
 6 Record Ready
 ==============
 
@@ -211,7 +236,9 @@ The arbiter decides in each clock whether the next clock belongs to the
 records, and ``s_axis_tready`` is low in a clock that does not. It takes four
 clocks for each job, and one clock for a job end that has waited 256 clocks
 without a free clock, which happens only while records arrive in every clock
-and no job comes (at full load a job comes every 128 clocks). A waiting job
+and no job comes (at full load a job comes every 128 clocks). It also takes
+one clock for a late drop that has waited 8 clocks, which happens only while
+every record is dropped. A waiting job
 end goes before a job. A grant is made only when its clocks, added to the low
 clocks of the last 128 clocks and to the low clocks of the current run, keep
 the totals within 16 and 8. ``s_axis_tready`` is therefore low for at most 8
@@ -269,6 +296,10 @@ check, and the selection of the updated word.
 * every record queued or dropped at its update four clocks after its
   transfer, a drop counted by ``drop_pulse`` and its event, and an absent
   block fetched as zero;
+* a present bit cleared only by a restart or by a job end, every block that a
+  job end clears without the channel's last fetch having presented it added
+  to ``drop_count``, and every ``drop_pulse`` without a dropped record one
+  clock before paying for such a block, with reason 2, within 512 clocks;
 * ``ahead`` never above 8, and ``level`` never above 8.
 
 10 Verification
@@ -289,6 +320,10 @@ report, so the order in which the reference applies them needs nothing from
 inside the unit. The ``meet`` test lets records meet jobs and job ends as
 section 12 of the ports and registers allows, and takes the order that the
 unit chose from the clock in which each job and job end enters the pipeline.
+The reference marks a block written while the channel's job is in flight as
+late and expects a drop for it when the job end passes it. A record's drop
+event must come 5 clocks after its transfer, and any other drop event must
+pay such a late block.
 The testbench checks every fetch (base, present flags, blocks), every request
 in order, every drop event and ``drop_pulse``, every status word, the ready
 limits, and that every request is delivered by the end. The advance function
@@ -315,6 +350,10 @@ Test                   Traffic
                        job and no job held back
 ``starved_retire``     A record offered in every clock and sparse jobs, so job
                        ends wait and take clocks from the records
+``late_record``        6 channels, 30% of the answers held until a fetch of
+                       their channel that reads their block at a chosen
+                       offset, so they arrive in the job's flight and are
+                       dropped at its end or kept for the next job
 =====================  ========================================================
 
 All tests pass with their listed seeds and with three further seeds each.
