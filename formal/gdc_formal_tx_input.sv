@@ -1,5 +1,5 @@
 // =============================================================================
-// gdc_formal_tx_input.sv : symbol input proof harness, one marked record
+// gdc_formal_tx_input.sv : symbol input proof harness, queued blocks and a mark
 // =============================================================================
 
 module gdc_formal_tx_input
@@ -28,10 +28,13 @@ module gdc_formal_tx_input
 
   localparam int AGE_W      = 6;
   localparam int MARK_STAGE = RAM_READ_LATENCY;
+  localparam int GHOSTS     = 2;
+  localparam int SLOT_W     = TX_QUEUE_BLOCK_W;
 
   // Operation kinds of the state pipeline
   localparam logic [1:0] OP_RECORD = 2'd1;
   localparam logic [1:0] OP_JOB    = 2'd2;
+  localparam logic [1:0] OP_RETIRE = 2'd3;
 
   // ===========================================================================
   // Environment choices, free or scripted
@@ -354,34 +357,121 @@ module gdc_formal_tx_input
     end
   end
 
-`ifdef GDC_FORMAL_SCENARIO
   // ===========================================================================
-  // Script
+  // Queued blocks of channels 0 and 1
   // ===========================================================================
 
-  // Channels 0 and 1 are enabled. Channel 0 gets blocks 0 and 1, the marked
-  // one, and a duplicate of block 1. Records for channel 8, for block 12 and
-  // for an old generation of channel 1 are dropped. A job of channel 0 fetches
-  // the mark and consumes both blocks, and a restarting job follows, after
-  // which a record of the old generation is dropped.
-  localparam int SCRIPT_JOB    = 12;
-  localparam int SCRIPT_RETIRE = 4;
+  // Each written block of a channel is held until a job end passes it or a
+  // restart empties the queue. A job sees the blocks held at its update. A
+  // passed block that its job did not see is owed one drop for the window,
+  // and every drop that no record of the update before explains must pay
+  // one. The drop counts follow every record drop and late block.
+  logic [TX_QUEUE_BLOCKS-1:0] ghost_held  [GHOSTS];
+  logic [TX_QUEUE_BLOCKS-1:0] ghost_seen  [GHOSTS];
+  logic [TX_COUNT_W-1:0]      ghost_drops [GHOSTS];
+  logic [3:0]                 ghost_owed  [GHOSTS];
+  logic [TX_QUEUE_BLOCKS-1:0] ghost_passed;
+  logic [TX_QUEUE_BLOCKS-1:0] ghost_unseen;
+  logic [SLOT_W-1:0]          update_slot;
+  logic                       update_retire;
+  logic                       update_ghost;
+  logic                       record_dropped_last;
+  logic                       late_drop;
+  logic [CHANNEL_W-1:0]       drop_channel;
+  logic                       late_counted;
 
-  logic [2:0] record_index;
-  logic [5:0] clock_count;
-  logic       first_done;
-  logic       restart_sent;
+  assign update_retire = (2'(u_input.update_kind) == OP_RETIRE);
+  assign update_ghost  = (32'(update_channel) < GHOSTS) && u_input.update.in_range;
+  assign update_slot   = SLOT_W'(u_input.update.sequence_number);
+  assign drop_channel  = CHANNEL_W'(events.entry.info[10:0]);
+  assign late_drop     = drop_pulse && !record_dropped_last;
+
+  always_comb begin
+    for (int s = 0; s < TX_QUEUE_BLOCKS; s++) begin
+      ghost_passed[s] = 32'(SLOT_W'(SLOT_W'(s) - SLOT_W'(fetch_base[update_channel])))
+                      < 32'(u_input.update.advance);
+    end
+    ghost_unseen = ghost_held[update_channel[0]] & ghost_passed & ~ghost_seen[update_channel[0]];
+  end
 
   always_ff @(posedge clk) begin
     if (!reset_n) begin
-      record_index <= '0;
-      clock_count  <= '0;
-      first_done   <= 1'b0;
-      restart_sent <= 1'b0;
-    end else begin
-      if (record_fire) begin
-        record_index <= record_index + 1'b1;
+      record_dropped_last <= 1'b0;
+      late_counted        <= 1'b0;
+      for (int c = 0; c < GHOSTS; c++) begin
+        ghost_held[c]  <= '0;
+        ghost_seen[c]  <= '0;
+        ghost_drops[c] <= '0;
+        ghost_owed[c]  <= '0;
       end
+    end else begin
+      record_dropped_last <= (2'(u_input.update_kind) == OP_RECORD) && !u_input.record_accept;
+      if (late_drop && (32'(drop_channel) < GHOSTS)) begin
+        ghost_owed[drop_channel[0]] <= ghost_owed[drop_channel[0]] - 1'b1;
+        late_counted <= 1'b1;
+      end
+      if (update_ghost) begin
+        case (2'(u_input.update_kind))
+          OP_RECORD: begin
+            if (u_input.record_accept) begin
+              ghost_held[update_channel[0]][update_slot] <= 1'b1;
+            end else begin
+              ghost_drops[update_channel[0]] <= ghost_drops[update_channel[0]] + 1'b1;
+            end
+          end
+          OP_JOB: begin
+            if (update_restart) begin
+              ghost_held[update_channel[0]]  <= '0;
+              ghost_seen[update_channel[0]]  <= '0;
+              ghost_drops[update_channel[0]] <= '0;
+            end else begin
+              ghost_seen[update_channel[0]] <= ghost_held[update_channel[0]];
+            end
+          end
+          OP_RETIRE: begin
+            ghost_held[update_channel[0]]  <= ghost_held[update_channel[0]] & ~ghost_passed;
+            ghost_drops[update_channel[0]] <= ghost_drops[update_channel[0]]
+                                            + TX_COUNT_W'($countones(ghost_unseen));
+            ghost_owed[update_channel[0]]  <= ghost_owed[update_channel[0]]
+                                            + 4'($countones(ghost_unseen))
+                                            - 4'(late_drop && (drop_channel == update_channel));
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+`ifdef GDC_FORMAL_JOBS
+  // ===========================================================================
+  // Job script
+  // ===========================================================================
+
+  // Channels 0 and 1 are enabled. A job of channel 0 starts at clock 12 and
+  // its end moves the window by 3 blocks. In the scenario a restarting job
+  // follows its done report. With free records the first job restarts the
+  // channel and is the only one, which brings the restart within the depth.
+  localparam int SCRIPT_JOB    = 12;
+  localparam int SCRIPT_RETIRE = 4;
+`ifdef GDC_FORMAL_SCENARIO
+  localparam bit RESTART_FIRST = 1'b0;
+`else
+  localparam bit RESTART_FIRST = 1'b1;
+`endif
+
+  logic [5:0] clock_count;
+  logic       first_done;
+  logic       restart_sent;
+  logic       first_fetched;
+
+  always_ff @(posedge clk) begin
+    if (!reset_n) begin
+      clock_count   <= '0;
+      first_done    <= 1'b0;
+      restart_sent  <= 1'b0;
+      first_fetched <= 1'b0;
+    end else begin
       if (clock_count != '1) begin
         clock_count <= clock_count + 1'b1;
       end
@@ -391,6 +481,49 @@ module gdc_formal_tx_input
       if (job_fire && job.desc.restart) begin
         restart_sent <= 1'b1;
       end
+      if (fetch_fire) begin
+        first_fetched <= 1'b1;
+      end
+    end
+  end
+
+  assign job_valid_choice      = (clock_count == 6'(SCRIPT_JOB))
+                              || (!RESTART_FIRST && first_done && !restart_sent);
+  assign job_channel_choice    = '0;
+  assign job_restart_choice    = RESTART_FIRST || first_done;
+  assign fetch_ready_choice    = 1'b1;
+  assign retire_valid_choice   = retire_owed[0] && (retire_age[0] == AGE_W'(SCRIPT_RETIRE));
+  assign retire_channel_choice = '0;
+  assign retire_advance_choice = 3'd3;
+  assign enabled_choice        = CHANNELS'(2'b11);
+`else
+  assign job_valid_choice         = job_valid_free;
+  assign job_channel_choice       = job_channel_free;
+  assign job_restart_choice       = job_restart_free;
+  assign fetch_ready_choice       = fetch_ready_free;
+  assign retire_valid_choice      = retire_valid_free;
+  assign retire_channel_choice    = retire_channel_free;
+  assign retire_advance_choice    = retire_advance_free;
+  assign enabled_choice           = enabled_free;
+`endif
+
+`ifdef GDC_FORMAL_SCENARIO
+  // ===========================================================================
+  // Record script
+  // ===========================================================================
+
+  // Channel 0 gets blocks 0 and 1, the marked one, and a duplicate of block
+  // 1. Records for channel 8, for block 12 and for an old generation of
+  // channel 1 are dropped. Block 2 comes after the job has been fetched, so
+  // the job's end drops it as late. After the restart a record of the old
+  // generation is dropped.
+  logic [3:0] record_index;
+
+  always_ff @(posedge clk) begin
+    if (!reset_n) begin
+      record_index <= '0;
+    end else if (record_fire) begin
+      record_index <= record_index + 1'b1;
     end
   end
 
@@ -400,27 +533,21 @@ module gdc_formal_tx_input
     record_sequence_choice   = '0;
     record_symbols_choice    = 3'b010;
     case (record_index)
-      3'd0:    record_sequence_choice = 16'd0;
-      3'd1:    begin record_sequence_choice = 16'd1; record_symbols_choice = 3'b011; end
-      3'd2:    begin record_sequence_choice = 16'd1; record_symbols_choice = 3'b100; end
-      3'd3:    record_channel_choice = 4'd8;
-      3'd4:    record_sequence_choice = 16'd12;
-      3'd5:    begin record_channel_choice = 4'd1; record_generation_choice = 4'd1; end
+      4'd0:    record_sequence_choice = 16'd0;
+      4'd1:    begin record_sequence_choice = 16'd1; record_symbols_choice = 3'b011; end
+      4'd2:    begin record_sequence_choice = 16'd1; record_symbols_choice = 3'b100; end
+      4'd3:    record_channel_choice = 4'd8;
+      4'd4:    record_sequence_choice = 16'd12;
+      4'd5:    begin record_channel_choice = 4'd1; record_generation_choice = 4'd1; end
       default: record_sequence_choice = 16'd2;
     endcase
   end
 
-  assign record_valid_choice   = (record_index < 3'd6) || ((record_index == 3'd6) && seen_restart);
-  assign record_end_choice     = 1'b0;
-  assign mark_choice           = (record_index == 3'd1);
-  assign job_valid_choice      = (clock_count == 6'(SCRIPT_JOB)) || (first_done && !restart_sent);
-  assign job_channel_choice    = '0;
-  assign job_restart_choice    = first_done;
-  assign fetch_ready_choice    = 1'b1;
-  assign retire_valid_choice   = retire_owed[0] && (retire_age[0] == AGE_W'(SCRIPT_RETIRE));
-  assign retire_channel_choice = '0;
-  assign retire_advance_choice = 3'd2;
-  assign enabled_choice        = CHANNELS'(2'b11);
+  assign record_valid_choice = (record_index < 4'd6)
+                            || ((record_index == 4'd6) && first_fetched && !first_done)
+                            || ((record_index == 4'd7) && seen_restart);
+  assign record_end_choice   = 1'b0;
+  assign mark_choice         = (record_index == 3'd1);
 `else
   assign record_valid_choice      = record_valid_free;
   assign record_channel_choice    = record_channel_free;
@@ -429,14 +556,6 @@ module gdc_formal_tx_input
   assign record_symbols_choice    = record_symbols_free;
   assign record_end_choice        = record_end_free;
   assign mark_choice              = mark_free;
-  assign job_valid_choice         = job_valid_free;
-  assign job_channel_choice       = job_channel_free;
-  assign job_restart_choice       = job_restart_free;
-  assign fetch_ready_choice       = fetch_ready_free;
-  assign retire_valid_choice      = retire_valid_free;
-  assign retire_channel_choice    = retire_channel_free;
-  assign retire_advance_choice    = retire_advance_free;
-  assign enabled_choice           = enabled_free;
 `endif
 
   // ===========================================================================
@@ -465,8 +584,23 @@ module gdc_formal_tx_input
     end
   end
 
-  // A held mark is in every fetch of its channel that covers it, and the tag
-  // leaves in no other block
+  // Every drop without a record behind it pays a late block, and each job
+  // end reports the drops counted since the restart
+  always_ff @(posedge clk) begin
+    if (reset_n && started) begin
+      if (late_drop) begin
+        a_late_owed : assert ((32'(drop_channel) < GHOSTS) && (ghost_owed[drop_channel[0]] != '0)
+                              && (events.entry.info[13:12] == 2'(TX_DROP_WINDOW)));
+      end
+      if (done.valid && (32'(done.channel) < GHOSTS)) begin
+        a_drops_reported : assert (done.status.drop_count == ghost_drops[done.channel[0]]);
+      end
+    end
+  end
+
+  // Every fetch presents exactly the blocks held at its job's update. A held
+  // mark is in every fetch of its channel that covers it, and the tag leaves
+  // in no other block.
   for (genvar index = 0; index < TX_FETCH_BLOCKS; index++) begin : g_fetch
     logic covers_mark;
 
@@ -486,6 +620,11 @@ module gdc_formal_tx_input
         if (!fetch.present[index]) begin
           a_absent_zero : assert (fetch.blocks[index] == '0);
         end
+        if (32'(fetch.desc.channel) < GHOSTS) begin
+          a_fetch_held : assert (fetch.present[index]
+              == ghost_seen[fetch.desc.channel[0]][SLOT_W'(fetch.base_sequence
+                                                          + TX_SEQUENCE_W'(index))]);
+        end
       end
     end
   end
@@ -496,6 +635,8 @@ module gdc_formal_tx_input
 
   logic restart_fetch;
   logic generation_drop;
+  logic mark_late;
+  logic restart_flush;
 
   always_ff @(posedge clk) begin
     if (!reset_n) begin
@@ -506,6 +647,8 @@ module gdc_formal_tx_input
   end
 
   assign restart_fetch   = fetch_fire && fetch.desc.restart && mark_passed;
+  assign mark_late       = passes && mark_held && !mark_seen_by_job;
+  assign restart_flush   = update_restart && (update_channel == '0) && (ghost_held[0] != '0);
   assign generation_drop = drop_pulse && (events.entry.info[13:12] == 2'(TX_DROP_GENERATION))
                         && seen_restart;
 
@@ -515,13 +658,20 @@ module gdc_formal_tx_input
       c_mark_passed : cover (mark_passed);
       c_restart_fetch : cover (restart_fetch);
       c_generation_drop : cover (generation_drop);
+      c_late_counted : cover (late_counted);
+      c_mark_late : cover (mark_late);
+      c_restart_flush : cover (restart_flush);
     end
   end
 
-  logic [3:0] hits;
-  logic [3:0] covered;
+  logic [4:0] hits;
+  logic [4:0] covered;
 
-  assign hits = {mark_fetched, mark_passed, restart_fetch, generation_drop};
+`ifdef GDC_FORMAL_SCENARIO
+  assign hits = {mark_fetched, mark_passed, restart_fetch, generation_drop, late_counted};
+`else
+  assign hits = {restart_flush, generation_drop, mark_late, late_counted, 1'b1};
+`endif
 
   always_ff @(posedge clk) begin
     if (!reset_n) begin
