@@ -356,11 +356,18 @@ so.
      - 128-bit records with a 16-bit sequence and the channel's restart
        generation, both checked against the window.
      - ``dv/tx_input`` ``misbehave`` (old generations, blocks past the
-       window, duplicates, disabled channels) and ``meet``, and the top-level
-       ``reset_mid`` test, whose first record after reset is dropped and
-       counted. The scripted trace of ``make formal`` (tx_input-scenario)
-       drops a record of the old generation after a restart and checks that
-       a marked block is fetched only while it is in the window. No
+       window, duplicates, disabled channels), ``meet`` and ``late_record``,
+       and the top-level ``reset_mid`` test, whose first record after reset
+       is dropped and counted. A record written after its job has taken the
+       window is dropped for the window when the job's end passes it and
+       kept for the next job otherwise, so every written block is fetched by
+       a job that passes it, emptied by a restart, or counted. The top-level
+       ``late_record`` test sends such records under traffic and checks the
+       output, the drop count, the events and STATUS against the model. The
+       checker asserts that no queued block is cleared unless fetched or
+       counted. ``make formal`` (tx_input-scenario, tx_input-records) checks
+       the same along the input's job script, with scripted and with free
+       records, and covers a late drop, a restart and a stale record. No
        top-level test of late records across a restart is written yet.
    * - T5
      - On single-port macros, placement needed 256 clocks per job, a clearing

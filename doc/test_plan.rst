@@ -624,7 +624,9 @@ Testbench                Cases
 =======================  ==============================================================
 ``dv/tx_input``          Records, checks and drop reasons, forwarding of back-to-back
                          records, requests with a full FIFO, restarts meeting records,
-                         ready limits at one record per clock, reset in mid-traffic
+                         ready limits at one record per clock, reset in mid-traffic,
+                         records held until a fetch that reads their block and then
+                         dropped at the job end or kept for the next job
 ``dv/tx_modulator``      Every modulation, underruns and their saturation, restarts,
                          gaps between jobs, full-scale pulses and gains, pulse table
                          access while jobs run, one job per 128 clocks, reset in
@@ -658,7 +660,9 @@ Testbench                Cases
                          15% faster than the bound that forces a block drop, whose
                          next block carries no tail, and a record sent twice. Resets in
                          mid-traffic with a commit pending and with the request FIFO
-                         full
+                         full. Records sent as the symbol input fetches the job that
+                         reads their block, dropped and counted when the job's end
+                         passes them and sent by the next job otherwise
 ``dv/tx_top_load``       Throughput of 2,048 channels, the 6.25 kHz raster of 2,048
                          channels, spectral purity at 64 positions and accuracy from
                          -50 to -6 dBFS (Transmitter Design, section 5)

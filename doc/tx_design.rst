@@ -432,11 +432,15 @@ to channels 0 and 1, one per channel until its done report. A job end follows
 its fetch within 24 clocks, moves the window by at most 4 blocks and is never
 sent into a full retire buffer. The request port is always ready. The marked
 record is the only one with symbol bit 0 set, so a fetched block with that bit
-can only be the marked one. The input script sends blocks 0 and 1 (the mark)
-of channel 0, a duplicate of block 1, records for channel 8, for block 12 and
-for an old generation of channel 1, then a job of channel 0 that consumes
-blocks 0 and 1, a restarting job, and a record of the old generation after
-it.
+can only be the marked one. The input's job script enables channels 0 and 1,
+issues a job of channel 0 at clock 12 whose end, 4 clocks after its fetch,
+moves the window by 3 blocks, and then a restarting job. Its record script
+sends blocks 0 and 1 (the mark) of channel 0, a duplicate of block 1, records
+for channel 8, for block 12 and for an old generation of channel 1, block 2
+after the job has been fetched, which the job's end drops as late, and a
+record of the old generation after the restart. The ``records`` task keeps
+the job script and leaves the records free, so it checks every record trace
+against that job timing.
 
 Each harness asserts reset in the first clock itself rather than assuming it
 on an input, so that the engine folds it into constants, and the scripted
@@ -468,10 +472,13 @@ frame                                ``a_frame_no_gap``,                  ``a_fr
                                      ``a_restart_exact``                  ``a_restart_*``
 Every accepted record's block is     ``a_mark_decided``,                  ``a_record_decided``,
 fetched while it is in the window,   ``a_mark_drop_counted``,             ``a_drop_counted``,
-or dropped and counted with its      ``a_mark_drop_reason``,              ``a_accept_silent``,
-reason, and no block is fetched      ``a_mark_in_range``,                 ``a_record_in_window``,
-after it has left the window         ``a_mark_fetched``, ``a_tag_held``,  ``a_absent_zero``
-                                     ``a_absent_zero``                    (``gdc_tx_input_checker``)
+or dropped and counted with its      ``a_mark_drop_reason``,              ``a_record_in_window``,
+reason, leaves the queue exactly     ``a_mark_in_range``,                 ``a_absent_zero``,
+once, by a job end after a fetch     ``a_mark_fetched``, ``a_tag_held``,  ``a_cleared_only_by_job_end``,
+that presented it, by a restart or   ``a_absent_zero``,                   ``a_unfetched_counted``,
+as a late drop, and is never         ``a_fetch_held``, ``a_late_owed``,   ``a_late_drop_owed``,
+fetched after it has left            ``a_drops_reported``                 ``a_late_drop_posted``
+                                                                          (``gdc_tx_input_checker``)
 No spectrum overwritten before its   None                                 ``a_inverse_owns_spectrum``
 inverse job has read it, no                                               (``gdc_tx_place_checker``),
 half-block read before it is                                              ``a_read_after_write``
@@ -535,10 +542,17 @@ Cover                    Run                 Clock  Event
 ``c_retried``            tx_scheduler        367    A channel passed over while in flight is
                                                     retried after a higher channel of its block
 ``c_moved_paid``         tx_scheduler        367    The moved channel gets its job of the new plan
-``c_mark_fetched``       tx_input            31     The marked block leaves in a fetch
-``c_mark_passed``        tx_input            36     A job end moves the window past it
-``c_restart_fetch``      tx_input            59     A restarting job is fetched after that
-``c_generation_drop``    tx_input            65     A record of the old generation is dropped
+``c_mark_fetched``       tx_input            32     The marked block leaves in a fetch
+``c_mark_passed``        tx_input            37     A job end moves the window past it
+``c_late_counted``       tx_input            45     A block written after its job was fetched is
+                                                    dropped at the job end
+``c_restart_fetch``      tx_input            60     A restarting job is fetched after that
+``c_generation_drop``    tx_input            66     A record of the old generation is dropped
+``c_restart_flush``      tx_input records    15     A restart empties a queue that holds blocks
+``c_generation_drop``    tx_input records    26     A record of the old generation is dropped
+``c_mark_late``          tx_input records    30     A job end passes the marked block, which its
+                                                    job did not see
+``c_late_counted``       tx_input records    39     Its drop is posted
 =======================  ==================  =====  ================================================
 
 The first commit of the scheduler script is applied at clock 126 with RUN at
@@ -555,9 +569,11 @@ the scripted traces only, which reach every cover above. Three tasks of the
 ``timed`` keeps the scheduler script's registers and ticks and leaves job
 ready, done reports and releases free, ``driven`` frees the ticks as well, and
 ``free`` leaves the whole environment of a set free. The known issues give
-the depth that each reached. The input
-set checks a record that is accepted before the job that reads its position
-has read its window. A record accepted after it is passed over by that job's
-advance without being fetched or counted as a drop. No harness covers the
+the depth that each reached. The input harness
+keeps every written block of channels 0 and 1 until a job end passes it or a
+restart empties the queue, and checks that each fetch presents exactly the
+blocks held at its job's update, that every drop event without a dropped
+record behind it pays a block that a job end passed unseen, and that each
+done report carries the drops counted since the restart. No harness covers the
 pool, the half-blocks of the sub-band buffer or the bank's history, which are
 checked by the concurrent assertions alone.
