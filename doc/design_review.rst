@@ -365,10 +365,11 @@ so.
        ``late_record`` test sends such records under traffic and checks the
        output, the drop count, the events and STATUS against the model. The
        checker asserts that no queued block is cleared unless fetched or
-       counted. ``make formal`` (tx_input-scenario, tx_input-records) checks
-       the same along the input's job script, with scripted and with free
-       records, and covers a late drop, a restart and a stale record. No
-       top-level test of late records across a restart is written yet.
+       counted. ``make formal`` checks the same along the input's scripted
+       trace (tx_input-scenario, 72 clocks) and over every record trace of a
+       job script with one restarting job (tx_input-records, 36 clocks), and
+       covers a late drop, a restart and a stale record. No top-level test of
+       late records across a restart is written yet.
    * - T5
      - On single-port macros, placement needed 256 clocks per job, a clearing
        pass cost as much as the inverse job, and the overlap-add buffer needed

@@ -438,9 +438,11 @@ moves the window by 3 blocks, and then a restarting job. Its record script
 sends blocks 0 and 1 (the mark) of channel 0, a duplicate of block 1, records
 for channel 8, for block 12 and for an old generation of channel 1, block 2
 after the job has been fetched, which the job's end drops as late, and a
-record of the old generation after the restart. The ``records`` task keeps
-the job script and leaves the records free, so it checks every record trace
-against that job timing.
+record of the old generation after the restart. The ``records`` task gives
+channel 0 a single job, at clock 6, that restarts it, with the same end, and
+leaves the records free within these limits: channels 0 and 8, generations 0
+to 3, sequence numbers 0 to 7 and only the tag bit of the symbols. It checks
+every record trace against that job timing.
 
 Each harness asserts reset in the first clock itself rather than assuming it
 on an input, so that the engine folds it into constants, and the scripted
@@ -516,10 +518,13 @@ Target                            Engine    Depth  Result                       
 ``formal-tx_scheduler-scenario``  abc bmc3  372    No failure along the scripted   30 s and
                                                    trace, covers met by clock 367  134 s
 ``formal-tx_input-scenario``      abc bmc3  72     No failure along the scripted   10 s and
-                                                   trace, covers met by clock 65   8 s
+                                                   trace, covers met by clock 65   10 s
+``formal-tx_input-records``       abc bmc3  36     No failure over every record    12 s and
+                                                   trace of the job script,        9 s
+                                                   covers met by clock 29
 ================================  ========  =====  ==============================  ========
 
-The five processes take about 200 s of CPU time together, most of it in the
+The seven processes take about 230 s of CPU time together, most of it in the
 cover task of the scheduler set, whose trace is written out clock by clock.
 
 7.5 Covers
@@ -542,17 +547,16 @@ Cover                    Run                 Clock  Event
 ``c_retried``            tx_scheduler        367    A channel passed over while in flight is
                                                     retried after a higher channel of its block
 ``c_moved_paid``         tx_scheduler        367    The moved channel gets its job of the new plan
-``c_mark_fetched``       tx_input            32     The marked block leaves in a fetch
-``c_mark_passed``        tx_input            37     A job end moves the window past it
-``c_late_counted``       tx_input            45     A block written after its job was fetched is
+``c_mark_fetched``       tx_input            31     The marked block leaves in a fetch
+``c_mark_passed``        tx_input            36     A job end moves the window past it
+``c_late_counted``       tx_input            44     A block written after its job was fetched is
                                                     dropped at the job end
-``c_restart_fetch``      tx_input            60     A restarting job is fetched after that
-``c_generation_drop``    tx_input            66     A record of the old generation is dropped
-``c_restart_flush``      tx_input records    15     A restart empties a queue that holds blocks
-``c_generation_drop``    tx_input records    26     A record of the old generation is dropped
-``c_mark_late``          tx_input records    30     A job end passes the marked block, which its
+``c_restart_fetch``      tx_input            59     A restarting job is fetched after that
+``c_generation_drop``    tx_input            65     A record of the old generation is dropped
+``c_restart_flush``      tx_input records    14     A restart empties a queue that holds blocks
+``c_generation_drop``    tx_input records    25     A record of the old generation is dropped
+``c_mark_late``          tx_input records    29     A job end passes the marked block, which its
                                                     job did not see
-``c_late_counted``       tx_input records    39     Its drop is posted
 =======================  ==================  =====  ================================================
 
 The first commit of the scheduler script is applied at clock 126 with RUN at

@@ -23,7 +23,8 @@ FORMAL_RUNS ?= record_fifo:prove \
                scheduler:restart \
                tx_scheduler:flight \
                tx_scheduler:scenario \
-               tx_input:scenario
+               tx_input:scenario \
+               tx_input:records
 
 # Deeper bounded runs, too slow for every merge and kept out of make formal
 FORMAL_DEEP_RUNS    ?= scheduler:admitted_deep \

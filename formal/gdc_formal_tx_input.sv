@@ -450,13 +450,15 @@ module gdc_formal_tx_input
 
   // Channels 0 and 1 are enabled. A job of channel 0 starts at clock 12 and
   // its end moves the window by 3 blocks. In the scenario a restarting job
-  // follows its done report. With free records the first job restarts the
-  // channel and is the only one, which brings the restart within the depth.
-  localparam int SCRIPT_JOB    = 12;
+  // follows its done report. With free records the first job, at clock 6,
+  // restarts the channel and is the only one, which brings the restart and
+  // a late block within the depth.
   localparam int SCRIPT_RETIRE = 4;
 `ifdef GDC_FORMAL_SCENARIO
+  localparam int SCRIPT_JOB    = 12;
   localparam bit RESTART_FIRST = 1'b0;
 `else
+  localparam int SCRIPT_JOB    = 6;
   localparam bit RESTART_FIRST = 1'b1;
 `endif
 
@@ -549,6 +551,22 @@ module gdc_formal_tx_input
   assign record_end_choice   = 1'b0;
   assign mark_choice         = (record_index == 3'd1);
 `else
+`ifdef GDC_FORMAL_JOBS
+  // Records go to channel 0, which has the jobs, and to channel 8. Only the
+  // tag bit of the symbols, generations 0 to 3 and sequence numbers 0 to 7
+  // are left free, which keeps stale, current and later generations and
+  // every drop reason.
+  always_comb begin
+    if (record_valid_choice) begin
+      assume (record_channel_choice != 4'd1);
+      assume (record_symbols_choice[2:1] == 2'b00);
+      assume (!record_end_choice);
+      assume (record_generation_choice < TX_GENERATION_W'(4));
+      assume (record_sequence_choice < TX_SEQUENCE_W'(8));
+    end
+  end
+`endif
+
   assign record_valid_choice      = record_valid_free;
   assign record_channel_choice    = record_channel_free;
   assign record_generation_choice = record_generation_free;
@@ -670,7 +688,7 @@ module gdc_formal_tx_input
 `ifdef GDC_FORMAL_SCENARIO
   assign hits = {mark_fetched, mark_passed, restart_fetch, generation_drop, late_counted};
 `else
-  assign hits = {restart_flush, generation_drop, mark_late, late_counted, 1'b1};
+  assign hits = {restart_flush, generation_drop, mark_late, 2'b11};
 `endif
 
   always_ff @(posedge clk) begin

@@ -14,8 +14,8 @@ mode bmc
 free: depth 20
 scenario: depth 72
 reach_scenario: depth 72
-records: depth 48
-reach_records: depth 48
+records: depth 36
+reach_records: depth 36
 reach_scenario: expect fail
 reach_records: expect fail
 
