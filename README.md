@@ -127,7 +127,8 @@ that no channel has two jobs in flight. The other scheduler properties are
 checked by bounded runs whose cover tasks must reach a job, a restart, a
 retry and a plan switch within their depth (see the known issues). For the
 transmitter it proves the same for the in-flight marks of its scheduler and
-checks its job issue, plan boundary and symbol input along scripted traces
+checks its job issue, plan boundary and symbol input along scripted traces,
+and the symbol input also over every record trace of a short job script
 (Transmitter Design, section 7). `make formal-deep` runs three deeper
 bounded runs. `make mutants` runs 45 planted faults, 30 in the receiver (21
 killed by their tests, 8 proved equivalent, 1 waived) and 15 in the
@@ -245,7 +246,9 @@ and otherwise in the unit testbenches:
 - Per-channel queues of 8 blocks in SRAM with 16-bit sequence numbers and
   restart generations, block requests through a 512-entry request FIFO,
   window, generation, duplicate and enable checks with dropped-record counts,
-  burst start and end, underrun with silence and counts, restart flush.
+  a count for a block written after its job was fetched and passed by that
+  job's end, burst start and end, underrun with silence and counts, restart
+  flush.
 - Gray mapping for BPSK, QPSK, 8PSK, pi/4-QPSK and DQPSK with differential
   encoding, a pulse shaper with a symbol-timing NCO at `RATE_STEP` and a
   64-phase pulse table with first-order interpolation, per-channel gain and a
@@ -302,11 +305,16 @@ figure and the make target that measured it, or the reason it has none.
   and layout section 2.3). The modulator, the synthesis bank and the two
   transform instances have no layout result.
 - The transmit scheduler's job, order, frame and commit-boundary assertions
-  and the symbol input's marked-record assertions are checked along one
-  scripted trace each, to 372 and 72 clocks (`make formal`). Over every trace
-  of the scheduler's register script with free job timing they hold to 237
-  clocks (sby task `timed`), and over every trace of the input's free
-  environment to 20 clocks (sby task `free`), both outside `make formal`. The
+  and the symbol input's queued-block and marked-record assertions are
+  checked along one scripted trace each, to 372 and 72 clocks (`make
+  formal`). Over every trace of the scheduler's register script with free
+  job timing they hold to 237 clocks (sby task `timed`, outside `make
+  formal`). The input's assertions are not proved over every trace. Over
+  every record trace of a job script with one restarting job they hold to
+  36 clocks, past a restart, a stale record and a late block
+  (`make formal-tx_input-records`), and with free jobs as well to 20 clocks,
+  short of the first fetch (sby task `free`, outside `make formal`, before
+  the queued-block assertions were added). The
   spectrum pool, the sub-band buffer's half-blocks and the bank's history
   have no formal harness and are checked by the bound assertions in
   simulation.
