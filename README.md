@@ -298,7 +298,9 @@ figure and the make target that measured it, or the reason it has none.
 - Of the nine transmitter units of `make pnr`, the register file, the symbol
   input and the placement unit pass every sign-off check. The symbol input's
   result was made before its window state gained the late bits and its late
-  queue, and it has not been laid out since. The overlap-add
+  queue, and it has not been laid out since. Synthesized alone at full size
+  it now meets the clock by 24 ps on the estimate of the layout, on the drop
+  count's saturating add (`make synth-tx_input`). The overlap-add
   buffer passed with its earlier 22-bit samples and has not been laid out
   with the 19-bit words. The scheduler misses setup at WC by 61.1 ps (TNS
   -126.8 ps) after two attempts, on the port path from `done_channel`
