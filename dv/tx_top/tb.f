@@ -38,3 +38,4 @@ rtl/tx/gdc_tx_top_checker.sv
 rtl/tx/gdc_tx_top_bind.sv
 dv/tx_top/tb_tx_top_pkg.sv
 dv/tx_top/tb_tx_top.sv
+dv/tx_top/tb_tx_top_fetch.sv

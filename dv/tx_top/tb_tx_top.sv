@@ -169,6 +169,7 @@ module tb_tx_top;
   int          duplicate_release[int][int];
   int          duplicates_expected = 0;
   bit          end_of_burst[int][int];
+  int          late_frame_of[int][int];
 
   task automatic read_phase(int phase);
     int          fd;
@@ -274,6 +275,16 @@ module tb_tx_top;
     end
     $fclose(fd);
 
+    late_frame_of.delete();
+    fd = open_vector($sformatf("late_%0d.txt", phase));
+    begin
+      int sequence_number;
+      int frame;
+      while ($fscanf(fd, "%d %d %d", channel, sequence_number, frame) == 3)
+        late_frame_of[channel][sequence_number] = frame;
+    end
+    $fclose(fd);
+
     end_of_burst.delete();
     fd = open_vector($sformatf("eob_%0d.txt", phase));
     begin
@@ -293,6 +304,7 @@ module tb_tx_top;
     int              sequence_number;
     longint unsigned due;
     int              release_sample;
+    int              late_frame;
   } pending_t;
 
   int              samples_received = 0;
@@ -311,6 +323,8 @@ module tb_tx_top;
   int              records_offered = 0;
   int              records_taken = 0;
   int              records_duplicated = 0;
+  int              records_late = 0;
+  int              late_released = 0;
   int              request_generation_of[int];
   bit              generation_changed = 0;
 
@@ -344,6 +358,7 @@ module tb_tx_top;
     entry.sequence_number = request_sequence(word);
     entry.due             = cycles + 64'($urandom_range(host_delay));
     entry.release_sample  = 0;
+    entry.late_frame      = -1;
 
     // A second copy of the record follows at its sample
     if (duplicate_release.exists(channel) && duplicate_release[channel].exists(entry.sequence_number)) begin
@@ -351,6 +366,13 @@ module tb_tx_top;
       copy.release_sample = duplicate_release[channel][entry.sequence_number];
       pending.push_back(copy);
       records_duplicated++;
+    end
+
+    // A late record waits for the fetch of the job it is to meet
+    if (late_frame_of.exists(channel) && late_frame_of[channel].exists(entry.sequence_number)) begin
+      records_late++;
+      entry.late_frame     = late_frame_of[channel][entry.sequence_number];
+      entry.release_sample = 32'h7FFF_FFFF;
     end
 
     // A held record goes out at its sample, or never
@@ -365,6 +387,22 @@ module tb_tx_top;
   function automatic bit record_end(int channel, int sequence_number);
     return end_of_burst.exists(channel) && end_of_burst[channel].exists(sequence_number);
   endfunction
+
+  // A late record goes out as its job is fetched, so it arrives after the job
+  // has taken its window and long before the job ends
+  always @(posedge clk) begin
+    fetched_job_t job;
+    while (fetched_jobs.size() != 0) begin
+      job = fetched_jobs.pop_front();
+      foreach (pending[i]) begin
+        if (pending[i].late_frame == job.frame && pending[i].channel == job.channel) begin
+          pending[i].late_frame     = -1;
+          pending[i].release_sample = 0;
+          late_released++;
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && m_req_tvalid && m_req_tready) take_request(m_req_tdata);
@@ -735,6 +773,9 @@ module tb_tx_top;
     records_held     = 0;
     request_stall    = cfg($sformatf("stall_%0d", phase));
     records_duplicated = 0;
+    records_late     = 0;
+    late_released    = 0;
+    fetched_jobs.delete();
     request_generation_of.delete();
     dac_fast_first   = cfg($sformatf("fast_first_%0d", phase));
     dac_fast_last    = cfg($sformatf("fast_last_%0d", phase));
@@ -934,6 +975,9 @@ module tb_tx_top;
       fail($sformatf("%0d records held, expected %0d", records_held, cfg($sformatf("holds_%0d", phase))));
     if (records_duplicated != duplicates_expected)
       fail($sformatf("%0d records sent twice, expected %0d", records_duplicated, duplicates_expected));
+    if (records_late != cfg($sformatf("lates_%0d", phase)) || late_released != records_late)
+      fail($sformatf("%0d late records, %0d sent in their job's flight, expected %0d", records_late,
+                     late_released, cfg($sformatf("lates_%0d", phase))));
 
     // Counters
     expect_reg(RECORD_DROP_COUNT, cfg($sformatf("drops_%0d", phase)));

@@ -206,4 +206,17 @@ package tb_tx_top_pkg;
     return fd;
   endfunction
 
+  // ===========================================================================
+  // Fetches of the symbol input
+  // ===========================================================================
+
+  // Channel and frame of each job fetched, from a monitor that only the RTL
+  // bench binds, so the gate-level bench leaves it empty
+  typedef struct packed {
+    int channel;
+    int frame;
+  } fetched_job_t;
+
+  fetched_job_t fetched_jobs[$];
+
 endpackage

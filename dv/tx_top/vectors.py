@@ -158,6 +158,7 @@ class Phase:
     probe: bool = True
     fast: tuple = ()                               # consumer PFB frames of the fast pace
     duplicates: dict = field(default_factory=dict) # (channel, sequence): PFB frame of a second copy
+    late: list = field(default_factory=list)       # (channel, issue frame, offset from its base)
 
 
 @dataclass
@@ -228,6 +229,7 @@ def tests(p):
                               Phase(late_slot_plan(p, 20), seed=0x8009, blocks_after_start=1)]),
         Test("reset_full", [reset_full_phase(p),
                             Phase(late_slot_plan(p, 30), seed=0x800B, blocks_after_start=1)]),
+        Test("late_record", [late_record_phase(p)]),
     ]
 
 
@@ -323,6 +325,20 @@ def late_slot_plan(p, first_channel):
                   fine_freq=0x0040 * k, profile=k) for k, (slot, mod) in enumerate(zip(slots, mods))]
 
 
+# Records held until the fetch of a job that reads their block, so that they
+# arrive in the job's flight. The slots lie at or after the lead, so the
+# bursts start in frame 1 with a move of the base by 1 at 25 kbaud, and later
+# jobs move it by 2. The blocks that the job's end passes are dropped and
+# counted, and the others are sent by the next job. The 6.25 kbaud channel
+# moves by 0 in frame 1 and keeps its block.
+def late_record_phase(p):
+    items = late_slot_plan(p, 20) + [entry(p, 90, subband_of_slot(30, p), 60, 6250, MOD_8PSK,
+                                           profile=2)]
+    late = [(20, 1, 2), (20, 2, 0), (21, 1, 3), (21, 2, 1), (22, 2, 0), (22, 2, 3),
+            (23, 2, 1), (90, 1, 1)]
+    return Phase(items, seed=0x9009, blocks_after_start=1, late=late)
+
+
 # A commit under traffic that a reset cancels while it builds
 def reset_commit_phase(p):
     items = late_slot_plan(p, 20)
@@ -366,6 +382,8 @@ class Run:
     final_plan: dict
     overruns: int = 0
     duplicates: list = field(default_factory=list)
+    lates: list = field(default_factory=list)
+    late_drops: int = 0
 
 
 def first_frame(subband, p):
@@ -423,17 +441,19 @@ def status_words(jobs, drops, p, before, enabled):
     for job in sorted(jobs, key=lambda job: job.pfb_frame):
         if job.pfb_frame >= before:
             continue
-        ch = state.setdefault(job.channel, dict(running=False, start=0, underruns=0, restart=0))
+        ch = state.setdefault(job.channel, dict(running=False, start=0, underruns=0, restart=0,
+                                                late=0))
         if job.restart:
-            ch.update(running=False, start=0, underruns=0, restart=job.pfb_frame)
+            ch.update(running=False, start=0, underruns=0, restart=job.pfb_frame, late=0)
+        ch["late"] += job.late_drops
         for kind in job.events:
             if kind == "burst_start":
                 ch.update(running=True, start=job.frame & 0xFF)
             elif kind == "burst_end":
                 ch["running"] = False
         ch["underruns"] = min(ch["underruns"] + job.underruns, 0xFFFF)
-        dropped = sum(1 for pfb, channel, _ in drops
-                      if channel == job.channel and ch["restart"] < pfb < job.pfb_frame)
+        dropped = ch["late"] + sum(1 for pfb, channel, _ in drops
+                                   if channel == job.channel and ch["restart"] < pfb < job.pfb_frame)
         word0 = int(ch["running"]) | job.level << 8 | ch["underruns"] << 16
         word1 = min(dropped, 0xFFFF) | ch["start"] << 16 | job.generation << 24
         status[job.channel] = (word0, word1)
@@ -483,6 +503,16 @@ def held_records(phase, result, p):
     generation = {(r.channel, r.sequence): r.generation for r in result.requests}
     return [(channel, generation.get((channel, sequence), -1), sequence, release)
             for (channel, sequence), release in sorted(holds.items())]
+
+
+def late_records(phase, result, p):
+    """(channel, sequence, issue frame) of every record sent in a job's flight."""
+    lates = []
+    for channel, frame, offset in phase.late:
+        jobs = [j for j in result.jobs if j.channel == channel and j.frame == frame]
+        if jobs:
+            lates.append((channel, (jobs[0].base + offset) % (1 << p.TX_SEQUENCE_W), frame))
+    return lates
 
 
 def drop_reason(channel, generation, sequence, pfb, jobs, p):
@@ -581,18 +611,28 @@ def transmit(phase, pulse, profiles, prototype, scale, frames, p):
     if phase.stall >= 0:
         stall = (phase.stall + BANK_AHEAD, phase.stall + STALL_ANSWER)
 
-    def run(release, late):
+    def run(release, late, during=None):
         return tx_top.simulate(phase.entries, profiles, pulse, prototype, blocks,
                                frames + RUN_AHEAD + 2 * p.TX_LEAD, scale, delay=1, late=late,
                                changes=changes, dropped=dropped,
-                               release=release, stall=stall, p=p)
+                               release=release, stall=stall, during=during, p=p)
 
-    # Held records are seen from a bank PFB frame with no job of the channel near
+    # Held records are seen from a bank PFB frame with no job of the channel
+    # near, and late ones from the job after the one in whose flight they come
     result = run({}, {})
     holds = held_records(phase, result, p)
     release = {(c, q): r + RELEASE_AFTER for c, _, q, r in holds if r is not None}
     late = {(c, q): None for c, _, q, r in holds if r is None}
-    result = run(release, late)
+    lates = late_records(phase, result, p)
+    result = run(release, late, {(c, q): frame for c, q, frame in lates})
+    for channel, sequence, frame in lates:
+        job = next(j for j in result.jobs if j.channel == channel and j.frame == frame)
+        offset = (sequence - job.base) % (1 << p.TX_SEQUENCE_W)
+        assert offset < p.TX_FETCH_BLOCKS and not job.present[offset] and not job.restart, \
+            f"late block {sequence} of channel {channel} moved out of the job of frame {frame}"
+        assert any(r.channel == channel and r.sequence == sequence and r.frame < frame
+                   for r in result.requests), f"late block {sequence} of channel {channel} not requested"
+    late_drops = sum(job.late_drops for job in result.jobs if job.pfb_frame < frames)
     for channel, _, _, pfb in holds:
         if pfb is not None:
             near = [job.pfb_frame for job in result.jobs if job.channel == channel and
@@ -643,7 +683,8 @@ def transmit(phase, pulse, profiles, prototype, scale, frames, p):
     overruns = sum(1 for subband, frame in dropped
                    if tx_top.issue_pfb_frame(frame, rev(subband, p), p) < frames)
     return Run(samples, np.asarray(result.clip, dtype=bool), requests, events, result.jobs,
-               underruns, drops, commits, holds, changes, final_plan, overruns, duplicates)
+               underruns, drops, commits, holds, changes, final_plan, overruns, duplicates,
+               lates, late_drops)
 
 
 # -----------------------------------------------------------------------------
@@ -684,7 +725,10 @@ def write_test(test, folder, tables, p):
         config[f"clips_low_{number}"] = int(np.count_nonzero(run.clips[:frames * p.TX_PFB_FRAME]))
         config[f"clips_high_{number}"] = int(np.count_nonzero(run.clips))
         config[f"stall_{number}"] = phase.stall * p.TX_PFB_FRAME if phase.stall >= 0 else -1
-        config[f"drops_{number}"] = len(run.drops)
+        config[f"drops_{number}"] = len(run.drops) + run.late_drops
+        config[f"lates_{number}"] = len(run.lates)
+        if len(run.lates) != len(phase.late):
+            raise SystemExit(f"{test.name}: phase {number} ends before a job of its late records")
         config[f"commits_{number}"] = len(run.commits)
         config[f"holds_{number}"] = len(run.holds)
         config[f"underflow_{number}"] = int(phase.underflow)
@@ -727,6 +771,11 @@ def write_test(test, folder, tables, p):
         with open(folder / f"duplicates_{number}.txt", "w") as handle:
             for channel, sequence, pfb in run.duplicates:
                 handle.write(f"{channel} {sequence} {pfb * p.TX_PFB_FRAME}\n")
+
+        # Late records: channel, sequence and the frame of the job they meet
+        with open(folder / f"late_{number}.txt", "w") as handle:
+            for channel, sequence, frame in run.lates:
+                handle.write(f"{channel} {sequence} {frame % (1 << p.FRAME_NUMBER_W)}\n")
         with open(folder / f"eob_{number}.txt", "w") as handle:
             for channel, sequence in sorted(phase.eob):
                 handle.write(f"{channel} {sequence}\n")
