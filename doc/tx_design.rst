@@ -524,7 +524,7 @@ Target                            Engine    Depth  Result                       
                                                    covers met by clock 29
 ================================  ========  =====  ==============================  ========
 
-The seven processes take about 230 s of CPU time together, most of it in the
+The seven processes take about 220 s of CPU time together, most of it in the
 cover task of the scheduler set, whose trace is written out clock by clock.
 
 7.5 Covers
