@@ -316,9 +316,8 @@ figure and the make target that measured it, or the reason it has none.
   formal`). The input's assertions are not proved over every trace. Over
   every record trace of a job script with one restarting job they hold to
   36 clocks, past a restart, a stale record and a late block
-  (`make formal-tx_input-records`), and with free jobs as well to 20 clocks,
-  short of the first fetch (sby task `free`, outside `make formal`, before
-  the queued-block assertions were added). The
+  (`make formal-tx_input-records`), and with free jobs as well to 25 clocks
+  (sby task `free` with its depth raised, outside `make formal`). The
   spectrum pool, the sub-band buffer's half-blocks and the bank's history
   have no formal harness and are checked by the bound assertions in
   simulation.
