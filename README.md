@@ -125,7 +125,8 @@ that no channel has two jobs in flight. The other scheduler properties are
 checked by bounded runs whose cover tasks must reach a job, a restart, a
 retry and a plan switch within their depth (see the known issues). For the
 transmitter it proves the same for the in-flight marks of its scheduler and
-checks its job issue, plan boundary and symbol input along scripted traces
+checks its job issue, plan boundary and symbol input along scripted traces,
+and the symbol input also over every record trace of a short job script
 (Transmitter Design, section 7). `make formal-deep` runs three deeper
 bounded runs. `make mutants` runs 45 planted faults, 30 in the receiver (21
 killed by their tests, 8 proved equivalent, 1 waived) and 15 in the
@@ -243,7 +244,9 @@ and otherwise in the unit testbenches:
 - Per-channel queues of 8 blocks in SRAM with 16-bit sequence numbers and
   restart generations, block requests through a 512-entry request FIFO,
   window, generation, duplicate and enable checks with dropped-record counts,
-  burst start and end, underrun with silence and counts, restart flush.
+  a count for a block written after its job was fetched and passed by that
+  job's end, burst start and end, underrun with silence and counts, restart
+  flush.
 - Gray mapping for BPSK, QPSK, 8PSK, pi/4-QPSK and DQPSK with differential
   encoding, a pulse shaper with a symbol-timing NCO at `RATE_STEP` and a
   64-phase pulse table with first-order interpolation, per-channel gain and a
@@ -266,7 +269,7 @@ make target that measured it.
 
 | Target                                   | Required                 | Measured                                             | Make target |
 |------------------------------------------|--------------------------|------------------------------------------------------|-------------|
-| Output bit-exact against the model, all five modulations, 6.25 to 25 kbaud, odd sub-bands and bin offsets, wrap past bin 0, nominal and jittered consumer, reset in mid-traffic, bursts, held and stale records, a full request FIFO, commits under traffic, clipping, a block dropped late under a consumer 15% faster than its bound, reset with a commit pending and with the request FIFO full | every sample | every sample of 1.2 to 3.1 million clocks per test bit-exact | `make test` (`tx_top/mixed`, `tx_top/jitter`, `tx_top/reset_mid`, `tx_top/random_ram`, `tx_top/bursts`, `tx_top/commits`, `tx_top/clip`, `tx_top/pool_wait`, `tx_top/overrun`, `tx_top/reset_commit`, `tx_top/reset_full`) |
+| Output bit-exact against the model, all five modulations, 6.25 to 25 kbaud, odd sub-bands and bin offsets, wrap past bin 0, nominal and jittered consumer, reset in mid-traffic, bursts, held and stale records, a full request FIFO, commits under traffic, clipping, a block dropped late under a consumer 15% faster than its bound, reset with a commit pending and with the request FIFO full, records that arrive in their job's flight | every sample | every sample of 1.1 to 3.1 million clocks per test bit-exact | `make test` (`tx_top/mixed`, `tx_top/jitter`, `tx_top/reset_mid`, `tx_top/random_ram`, `tx_top/bursts`, `tx_top/commits`, `tx_top/clip`, `tx_top/pool_wait`, `tx_top/overrun`, `tx_top/reset_commit`, `tx_top/reset_full`, `tx_top/late_record`) |
 | Throughput, 2,048 channels at 25 kbaud, host answering within one frame, nominal and jittered consumer, four frames after fill | no underrun, drop, overrun or underflow, symbols within one | 0 underruns, 0 dropped records, 0 overruns, 0 underflows, every channel 128 symbols of 128, every sample bit-exact | `make test` (`tx_top_load/throughput`, `tx_top_load/throughput_jitter`) |
 | 6.25 kHz raster, 2,048 channels at 6.25 kbaud in sub-bands 64 to 127, two frames after fill | admitted, no underrun, drop, overrun or underflow | admitted, 0 underruns, 0 dropped records, 0 overruns, 0 underflows, every channel 16 symbols of 16, every sample bit-exact | `make test` (`tx_top_load/raster`) |
 | Spectral purity, one channel at each of 64 positions, windows 12.5 kHz or more beyond the band edge | 75 dB | 80.1 dB worst (sub-band 192, bin offset 255, at unity gain and scale) | `make test` (`tx_top_load/purity`) |
@@ -295,16 +298,21 @@ figure and the make target that measured it, or the reason it has none.
   scheduler passed at its third attempt, with +296.3 ps of setup at WC and
   +22.3 ps of hold at BC, after its in-flight counts took the done report
   from a register (`make pnr-tx_scheduler`, Transmitter Synthesis and
-  Layout, section 2.3). The overlap-add buffer passed with its earlier
+  Layout, section 2.3). The symbol input's result was made before its window
+  state gained the late bits and its late queue (layout rerun pending). The overlap-add buffer passed with its earlier
   22-bit samples and has not been laid out with the 19-bit words. The
   modulator, the synthesis bank and the two transform instances have no
   layout result.
 - The transmit scheduler's job, order, frame and commit-boundary assertions
-  and the symbol input's marked-record assertions are checked along one
-  scripted trace each, to 372 and 72 clocks (`make formal`). Over every trace
-  of the scheduler's register script with free job timing they hold to 237
-  clocks (sby task `timed`), and over every trace of the input's free
-  environment to 20 clocks (sby task `free`), both outside `make formal`. The
+  and the symbol input's queued-block and marked-record assertions are
+  checked along one scripted trace each, to 372 and 72 clocks (`make
+  formal`). Over every trace of the scheduler's register script with free
+  job timing they hold to 237 clocks (sby task `timed`, outside `make
+  formal`). The input's assertions are not proved over every trace. Over
+  every record trace of a job script with one restarting job they hold to
+  36 clocks, past a restart, a stale record and a late block
+  (`make formal-tx_input-records`), and with free jobs as well to 25 clocks
+  (sby task `free` with its depth raised, outside `make formal`). The
   spectrum pool, the sub-band buffer's half-blocks and the bank's history
   have no formal harness and are checked by the bound assertions in
   simulation.
@@ -314,11 +322,6 @@ figure and the make target that measured it, or the reason it has none.
 - Three cover points are hit by no test: a request taken out of a full
   request FIFO, a burst-end event read by the host, and two scheduler events
   waiting at once (`make coverage`).
-- A record accepted after the job that reads its block has taken its window
-  state, and before that job ends, is cleared by the job's advance without
-  being fetched or counted as a dropped record, so only the modulator's
-  underrun count shows it. This was found by reasoning on the symbol input's
-  proof harness, which exempts the case, and no test builds it.
 - The transmitter's top level runs in the four-state simulator only as the
   gate-level `registers` test on the reduced netlist (`make gate`). The unit
   testbenches run there too (`make test4`).
