@@ -245,9 +245,9 @@ $(addprefix equiv-,$(SYN_UNITS)): equiv-%:
 	   echo "budget_wall_s: $(EQUIV_WALL)"; } > $(PNR_DIR)/$*/equiv/job.yaml
 	@cd $(PNR_DIR)/$*/equiv && eqcheck --config job.yaml > eqcheck.log 2>&1; code=$$?; \
 	verdict=$$(sed -n 's/.*Verdict: //p' eqcheck.log | tail -1 | cut -c1-160); \
-	if [ $$code -eq 0 ]; then echo "pass equiv $*: $$verdict" | tee $(RESULTS)/equiv-$*.txt; \
+	if [ $$code -eq 0 ]; then echo "pass equiv $*: $$verdict" | tee $(abspath $(RESULTS))/equiv-$*.txt; \
 	else echo "fail equiv $*: exit $$code, $${verdict:-no verdict} (see $(PNR_DIR)/$*/equiv/eqcheck.log)" \
-	  | tee $(RESULTS)/equiv-$*.txt; exit 1; fi
+	  | tee $(abspath $(RESULTS))/equiv-$*.txt; exit 1; fi
 
 # =============================================================================
 # Gate-level test
