@@ -71,7 +71,9 @@ module gdc_syn_tx_fft
     .OUT_SHIFT     (OUT_SHIFT),
     .SHIFTS        (SHIFTS),
     .NATURAL_ORDER (CHANNEL),
-    .TAG_W         (TAG_W)
+    .TAG_W         (TAG_W),
+    .ROUND_EVEN    (TX_FFT_EVEN),
+    .PIPELINE      (1'b1)
   ) u_fft (
     .clk   (clk),
     .rst_n (rst_n),
