@@ -333,6 +333,8 @@ Property                              Meaning
 ``a_pair_follows``                    Sample ``j + 512`` follows sample ``j``
 ``a_read_after_write``                No completed half-block is read before its inverse job has
                                       written it, and the half read holds the block the bank expects
+``a_in_time_before_tick``            A block that ends before the first tick after reset or after
+                                      ``run`` rises is in time
 ``a_stream_done_before_tick``         A tick never finds the previous stream unfinished
 ``a_stream_within_bound``             Branch 255 leaves within 600 clocks of the tick
 ====================================  ==============================================================
@@ -357,7 +359,8 @@ Test               Content
 ``overlap_add``    Blocks in three frames, a flush by an empty job, silence after it
 ``late_block``     Two blocks issued after their first read, overrun events, no tail after them
 ``run_restart``    Tails and ready flags left before ``run`` rises never reach the output
-``reset_mid_job``  Reset during channel and inverse jobs, then a clean run
+``reset_mid_job``  Reset during channel and inverse jobs, a block of deadline 0 that ends with
+                   ``run`` still low, then a clean run
 ``random_load``    Every sub-band with random jobs at one inverse job per slot, profile reads
                    during traffic
 =================  ==============================================================================

@@ -562,6 +562,26 @@ module tb_tx_place;
       spectrum_next = first_block_of(segment);
       branch_next   = 0;
       matched_before = bank_matched;
+
+      // Blocks before run end with the timeline stopped
+      if ((blocks_issued < blocks.size()) && (blocks[blocks_issued].segment == segment)
+          && (blocks[blocks_issued].tick < -1)) begin
+        fork
+          begin : idle_drivers
+            fork
+              channel_driver();
+              inverse_driver();
+            join
+          end
+          begin
+            issue_blocks(-2);
+            while ((block_queue.size() != 0) || (spectrum_next < blocks_issued)) @(posedge clk);
+            repeat (DRAIN_CLOCKS) @(posedge clk);
+            disable idle_drivers;
+          end
+        join
+      end
+
       run              <= 1'b1;
       timeline.running <= 1'b1;
       repeat (4) @(posedge clk);

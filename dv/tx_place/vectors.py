@@ -74,7 +74,7 @@ class Job:
 
 
 class Block:
-    def __init__(self, tick, subband, frame, jobs, gap, empty, late, aborted):
+    def __init__(self, tick, subband, frame, jobs, gap, empty, late, aborted, before_run):
         self.tick = tick
         self.subband = subband
         self.frame = frame
@@ -83,6 +83,7 @@ class Block:
         self.empty = empty
         self.late = late
         self.aborted = aborted
+        self.before_run = before_run
 
 
 class Segment:
@@ -113,9 +114,15 @@ class Scenario:
         return values[0], values[1]
 
     def block(self, subband, frame, offsets, tick=None, gap=0, profiles=None, scale=0.02,
-              late=False, aborted=False):
-        """Jobs of block frame of subband, issued after tick (LEAD ahead unless given)."""
-        if tick is None:
+              late=False, aborted=False, before_run=False):
+        """Jobs of block frame of subband, issued after tick (LEAD ahead unless given).
+
+        A block before run is issued at tick -2, with run low and the timeline
+        stopped, and the restart at the rise of run then clears it.
+        """
+        if before_run:
+            tick = -2
+        elif tick is None:
             tick = FRAME_PFB * frame + block_start(subband) - LEAD_PFB
             tick = max(tick, -1)
         jobs = []
@@ -123,7 +130,8 @@ class Scenario:
             profile = profiles[k] if profiles is not None else int(self.rng.integers(P.PROFILES))
             x_re, x_im = self.bins(scale)
             jobs.append(Job(int(offset), profile, x_re, x_im))
-        self.segments[-1].blocks.append(Block(tick, subband, frame, jobs, gap, not jobs, late, aborted))
+        self.segments[-1].blocks.append(Block(tick, subband, frame, jobs, gap, not jobs, late, aborted,
+                                              before_run))
 
 
 def random_profiles(rng, extreme=False):
@@ -215,12 +223,15 @@ def scenario(name, rng):
         s.block(64, 1, [-30], gap=0)
         s.block(0, 1, [11, 21], gap=3)
     elif name == "reset_mid_job":
+        # After the reset a block of deadline 0 ends before run rises, and
+        # must be in time since no tick has come
         s.segment(ticks=40, reset_delay=1500)
         s.block(0, 0, [10, 20, 30], tick=-1)
         s.block(128, 0, [5], tick=-1)
         s.block(8, 0, [-9, 9, 100, -100, 3, 4, 5, 6], tick=39, gap=0, aborted=True)
         s.block(136, 0, [1, 2], tick=39, gap=0, aborted=True)
         s.segment(ticks=560, start=1)
+        s.block(0, 0, [40, -50], before_run=True)
         s.block(0, 0, [10, 20, 30], tick=-1)
         s.block(8, 0, [-9, 9, 100, -100, 3, 4, 5, 6], gap=0)
         s.block(0, 1, [10, 22, 31], gap=0)
@@ -261,7 +272,7 @@ def reference(s):
                 place((s_re, s_im), touched, job.x_re, job.x_im, job.offset,
                       s.profiles[job.profile], block.frame)
             spectra.append((s_re, s_im))
-            if block.aborted:
+            if block.aborted or block.before_run:
                 continue
             y_re, y_im = inverse(s_re, s_im)
             tail = tails.get(block.subband)
@@ -315,7 +326,7 @@ def expected(s):
             else:
                 s_re, s_im = spectrum.bins()
             spectra.append((block, [int(v) for v in s_re], [int(v) for v in s_im]))
-            if block.aborted:
+            if block.aborted or block.before_run:
                 continue
             tail = tails.get(block.subband, tx_spectrum.Tail.invalid(TX))
             if block.late:

@@ -92,6 +92,26 @@ module gdc_tx_subband_checker
   a_read_port_free : assert property (read_issue |-> !done_valid);
 
   // ===========================================================================
+  // In-time check
+  // ===========================================================================
+
+  // Until the first tick after reset or after run rises, every block is in
+  // time. A tick in the clock of the rise counts as after it.
+  logic ticked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ticked <= 1'b0;
+    end else if (tick) begin
+      ticked <= 1'b1;
+    end else if (restart) begin
+      ticked <= 1'b0;
+    end
+  end
+
+  a_in_time_before_tick : assert property (block_end && !ticked && !tick |-> in_time);
+
+  // ===========================================================================
   // Bank stream
   // ===========================================================================
 

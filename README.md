@@ -131,7 +131,7 @@ checks its job issue, plan boundary and symbol input along scripted traces
 (Transmitter Design, section 7). `make formal-deep` runs three deeper
 bounded runs. `make mutants` runs 45 planted faults, 30 in the receiver (21
 killed by their tests, 8 proved equivalent, 1 waived) and 15 in the
-transmitter (10 killed, 3 proved equivalent, 2 surviving, see the
+transmitter (11 killed, 3 proved equivalent, 1 surviving, see the
 transmitter's known issues). These are deliberate test bugs, each applied to
 a copy of the RTL.
 
@@ -310,10 +310,9 @@ figure and the make target that measured it, or the reason it has none.
   spectrum pool, the sub-band buffer's half-blocks and the bank's history
   have no formal harness and are checked by the bound assertions in
   simulation.
-- Mutants M38 (the overlap-add buffer's reset of `started`) and M39 (the
-  job issue's `had_jobs` mark) survived their tests in their first run after
-  the sub-band words were narrowed and the scheduler's control moved into
-  shared modules. The cause was not analysed (`make mutants`).
+- Mutant M39 (the job issue's `had_jobs` mark) survived its test in its
+  first run after the scheduler's control moved into shared modules. The
+  cause was not analysed (`make mutants`).
 - Three cover points are hit by no test: a request taken out of a full
   request FIFO, a burst-end event read by the host, and two scheduler events
   waiting at once (`make coverage`).
@@ -417,7 +416,8 @@ the scheduler's in-flight count changed. It counted 802 checks passed and 31
 failed. The commits after it fix 26 of the failures (23 four-state runs of
 `tx_scheduler`, whose 62 scheduler tests now pass in both simulators, the two
 transmit scheduler proofs, which now pass, and mutant M32, which follows its
-renamed line and is killed), and the other five are listed as known issues
-(mutants M38 and M39, three cover points).
+renamed line and is killed). Of the other five, mutant M38 is now killed by
+a new assertion in `tx_place/reset_mid_job`, and four are listed as known
+issues (mutant M39, three cover points).
 The team's tool commands live in `tools/`, whose
 README gives the versions and the step each tool runs.
