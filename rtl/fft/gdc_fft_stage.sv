@@ -138,13 +138,54 @@ module gdc_fft_stage #(
 
   // Multiplying by -j (forward) or +j (inverse) only swaps the parts and flips
   // which of them is subtracted, so it costs no adder
-  assign operand_re  = rotate ? in_im : in_re;
-  assign operand_im  = rotate ? in_re : in_im;
   assign subtract_re = rotate && INVERSE;
   assign subtract_im = rotate && !INVERSE;
 
-  assign difference_re = subtract_re ? head_re + operand_re : head_re - operand_re;
-  assign difference_im = subtract_im ? head_im + operand_im : head_im - operand_im;
+  // With PIPELINE a rotating stage holds its rotation flag four times, for
+  // each half of each part, in kept registers that follow the top bit of the
+  // position. The flag alone drove the swap and the sign of every operand bit
+  // and missed the clock on that fan-out in synthesis.
+  if (PIPELINE && ROTATE) begin : g_rotate_copies
+    localparam int LOW_BITS = W / 2;
+
+    (* keep *) logic rotate_copy [4];
+
+    logic             add_re   [2];
+    logic             add_im   [2];
+    logic [RAW_W-1:0] flip_re;
+    logic [RAW_W-1:0] flip_im;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || restart) begin
+        rotate_copy <= '{default: 1'b0};
+      end else if (in_valid) begin
+        rotate_copy <= '{default: position[SPAN_BIT+1] ^ (&position[SPAN_BIT:0])};
+      end
+    end
+
+    assign operand_re = {rotate_copy[1] ? in_im[W-1:LOW_BITS] : in_re[W-1:LOW_BITS],
+                         rotate_copy[0] ? in_im[LOW_BITS-1:0] : in_re[LOW_BITS-1:0]};
+    assign operand_im = {rotate_copy[3] ? in_re[W-1:LOW_BITS] : in_im[W-1:LOW_BITS],
+                         rotate_copy[2] ? in_re[LOW_BITS-1:0] : in_im[LOW_BITS-1:0]};
+
+    // The difference is formed as head + ~operand + 1 unless the part adds
+    for (genvar half = 0; half < 2; half++) begin : g_half
+      assign add_re[half] = INVERSE && rotate_copy[half];
+      assign add_im[half] = !INVERSE && rotate_copy[2 + half];
+    end
+
+    assign flip_re = {{(RAW_W - LOW_BITS){!add_re[1]}}, {LOW_BITS{!add_re[0]}}};
+    assign flip_im = {{(RAW_W - LOW_BITS){!add_im[1]}}, {LOW_BITS{!add_im[0]}}};
+
+    assign difference_re = head_re + $signed(RAW_W'(operand_re) ^ flip_re) + RAW_W'(!add_re[0]);
+    assign difference_im = head_im + $signed(RAW_W'(operand_im) ^ flip_im) + RAW_W'(!add_im[0]);
+  end else begin : g_rotate_direct
+    assign operand_re = rotate ? in_im : in_re;
+    assign operand_im = rotate ? in_re : in_im;
+
+    assign difference_re = subtract_re ? head_re + operand_re : head_re - operand_re;
+    assign difference_im = subtract_im ? head_im + operand_im : head_im - operand_im;
+  end
 
   assign push_data = do_butterfly ? {difference_re, difference_im}
                                   : {RAW_W'(in_re), RAW_W'(in_im)};
@@ -192,6 +233,8 @@ module gdc_fft_stage #(
   // later. The negation of each part is held twice, for the lower and the
   // upper half of the word, in kept registers that synthesis must not merge,
   // because one select for the whole word missed the clock on its fan-out.
+  // The +1 of the negation enters the sum as a carry, so the sum takes one
+  // carry chain.
   if (PIPELINE) begin : g_late
     localparam int LOW_BITS = SUM_W / 2;
 
@@ -202,6 +245,8 @@ module gdc_fft_stage #(
     logic signed [W-1:0]     late_operand_im;
     logic        [SUM_W-1:0] flip_re;
     logic        [SUM_W-1:0] flip_im;
+    logic        [1:0]       addend_low_re;
+    logic        [1:0]       addend_low_im;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -227,8 +272,21 @@ module gdc_fft_stage #(
     assign flip_re = {{(SUM_W - LOW_BITS){late_negate_re[1]}}, {LOW_BITS{late_negate_re[0]}}};
     assign flip_im = {{(SUM_W - LOW_BITS){late_negate_im[1]}}, {LOW_BITS{late_negate_im[0]}}};
 
-    assign addend_re = (SUM_W'(late_operand_re) ^ flip_re) + SUM_W'(late_negate_re[0]);
-    assign addend_im = (SUM_W'(late_operand_im) ^ flip_im) + SUM_W'(late_negate_im[0]);
+    assign addend_re = SUM_W'(late_operand_re) ^ flip_re;
+    assign addend_im = SUM_W'(late_operand_im) ^ flip_im;
+
+    // Low bits of the negated operand, for the tie
+    assign addend_low_re = addend_re[1:0] + 2'(late_negate_re[0]);
+    assign addend_low_im = addend_im[1:0] + 2'(late_negate_im[0]);
+
+    assign kept_lsb_re = late_head_re[1] ^ addend_low_re[1] ^ (late_head_re[0] & addend_low_re[0]);
+    assign kept_lsb_im = late_head_im[1] ^ addend_low_im[1] ^ (late_head_im[0] & addend_low_im[0]);
+
+    assign round_re = EVEN ? SUM_W'(kept_lsb_re) : ROUND;
+    assign round_im = EVEN ? SUM_W'(kept_lsb_im) : ROUND;
+
+    assign total_re = SUM_W'(late_head_re) + addend_re + SUM_W'(late_negate_re[0]) + round_re;
+    assign total_im = SUM_W'(late_head_im) + addend_im + SUM_W'(late_negate_im[0]) + round_im;
   end else begin : g_direct
     assign late_pop     = pop;
     assign late_first   = do_butterfly && block_first;
@@ -243,18 +301,18 @@ module gdc_fft_stage #(
         addend_im = subtract_im ? -SUM_W'(operand_im) : SUM_W'(operand_im);
       end
     end
+
+    // A tie rounds to even by adding bit 1 of the sum, which the two low bits
+    // of the operands give ahead of the carry chain
+    assign kept_lsb_re = late_head_re[1] ^ addend_re[1] ^ (late_head_re[0] & addend_re[0]);
+    assign kept_lsb_im = late_head_im[1] ^ addend_im[1] ^ (late_head_im[0] & addend_im[0]);
+
+    assign round_re = EVEN ? SUM_W'(kept_lsb_re) : ROUND;
+    assign round_im = EVEN ? SUM_W'(kept_lsb_im) : ROUND;
+
+    assign total_re = SUM_W'(late_head_re) + addend_re + round_re;
+    assign total_im = SUM_W'(late_head_im) + addend_im + round_im;
   end
-
-  // A tie rounds to even by adding bit 1 of the sum, which the two low bits
-  // of the operands give ahead of the carry chain
-  assign kept_lsb_re = late_head_re[1] ^ addend_re[1] ^ (late_head_re[0] & addend_re[0]);
-  assign kept_lsb_im = late_head_im[1] ^ addend_im[1] ^ (late_head_im[0] & addend_im[0]);
-
-  assign round_re = EVEN ? SUM_W'(kept_lsb_re) : ROUND;
-  assign round_im = EVEN ? SUM_W'(kept_lsb_im) : ROUND;
-
-  assign total_re = SUM_W'(late_head_re) + addend_re + round_re;
-  assign total_im = SUM_W'(late_head_im) + addend_im + round_im;
 
   gdc_fft_saturate #(
     .IN_W  (SUM_W),

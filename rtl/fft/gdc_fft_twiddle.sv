@@ -250,22 +250,52 @@ module gdc_fft_twiddle #(
 
   // The wide sums are split at the rounding point. The low parts carry the
   // rounding constant and give a carry of -1 to 2 into the high parts.
-  always_ff @(posedge clk) begin
-    if (valid_3) begin
-      high_re <= HIGH_W'(product_rr >>> FRACTION) - HIGH_W'(product_ii >>> FRACTION);
-      high_im <= HIGH_W'(product_ri >>> FRACTION) + HIGH_W'(product_ir >>> FRACTION);
-      low_re  <= LOW_W'({1'b0, product_rr[FRACTION-1:0]})
-               - LOW_W'({1'b0, product_ii[FRACTION-1:0]})
-               + LOW_W'(ROUND);
-      low_im  <= LOW_W'({1'b0, product_ri[FRACTION-1:0]})
-               + LOW_W'({1'b0, product_ir[FRACTION-1:0]})
-               + LOW_W'(ROUND);
+  //
+  // With PIPELINE the real high part is formed one short, as a + ~b, and its
+  // low part one unit of the rounding point over, so that its carry of 0 to 3
+  // has no sign bit. The sign of the carry drove every bit of the high part's
+  // adder and missed the clock on that fan-out. The imaginary carry is never
+  // negative, so it is taken without its sign.
+  if (PIPELINE) begin : g_carry_unsigned
+    always_ff @(posedge clk) begin
+      if (valid_3) begin
+        high_re <= HIGH_W'(product_rr >>> FRACTION) + ~HIGH_W'(product_ii >>> FRACTION);
+        high_im <= HIGH_W'(product_ri >>> FRACTION) + HIGH_W'(product_ir >>> FRACTION);
+        low_re  <= LOW_W'({1'b0, product_rr[FRACTION-1:0]})
+                 - LOW_W'({1'b0, product_ii[FRACTION-1:0]})
+                 + LOW_W'(ROUND + (1 << FRACTION));
+        low_im  <= LOW_W'({1'b0, product_ri[FRACTION-1:0]})
+                 + LOW_W'({1'b0, product_ir[FRACTION-1:0]})
+                 + LOW_W'(ROUND);
+      end
     end
+
+    assign carry_re = {1'b0, low_re[FRACTION+1:FRACTION]};
+    assign carry_im = {1'b0, low_im[FRACTION+1:FRACTION]};
+
+    // Sign bits of the low parts, always clear here
+    logic unused_low_signs;
+
+    assign unused_low_signs = low_re[LOW_W-1] ^ low_im[LOW_W-1];
+  end else begin : g_carry_signed
+    always_ff @(posedge clk) begin
+      if (valid_3) begin
+        high_re <= HIGH_W'(product_rr >>> FRACTION) - HIGH_W'(product_ii >>> FRACTION);
+        high_im <= HIGH_W'(product_ri >>> FRACTION) + HIGH_W'(product_ir >>> FRACTION);
+        low_re  <= LOW_W'({1'b0, product_rr[FRACTION-1:0]})
+                 - LOW_W'({1'b0, product_ii[FRACTION-1:0]})
+                 + LOW_W'(ROUND);
+        low_im  <= LOW_W'({1'b0, product_ri[FRACTION-1:0]})
+                 + LOW_W'({1'b0, product_ir[FRACTION-1:0]})
+                 + LOW_W'(ROUND);
+      end
+    end
+
+    assign carry_re = 3'(low_re >>> FRACTION);
+    assign carry_im = 3'(low_im >>> FRACTION);
   end
 
   // Carry in and saturate
-  assign carry_re = 3'(low_re >>> FRACTION);
-  assign carry_im = 3'(low_im >>> FRACTION);
 
   // With ties to even the constant is one short of half, so a tie leaves the
   // low bits all ones and needs one more when the kept LSB would be odd
