@@ -229,11 +229,12 @@ Phase  History banks     History banks      Lane ``l`` reads history
 
 A lane registers its operands, forms the products of the real and imaginary
 history parts with the tap (``TX_HIST_W + TX_PFB_COEF_W`` bits) as two partial
-products with the upper and lower halves of the tap, joins them in the next
-stage, and accumulates in the stage after that. The tap and the valid and
-first flags are held once for each of the two products, in registers with the
-``keep`` attribute, so that synthesis does not merge the copies of the four
-lanes into one register of large fan-out. It holds the sums of its
+products of the tap with the upper and lower halves of the part, joins them in
+the next stage, and accumulates in the stage after that. The tap is held once
+for each of the four partial products, and the valid and first flags once for
+each of the two products, in registers with the ``keep`` attribute, so that
+synthesis does not merge the copies into one register of large fan-out. It
+holds the sums of its
 phase-0 and phase-1 outputs in two registers that swap every clock, so one
 adder serves both outputs and each closes its loop every second clock. The
 sums are exact in ``TX_BANK_ACC_W`` bits. At the end of a group the eight sums
@@ -259,11 +260,11 @@ Each output passes a six-stage pipeline that forms
 ``out = rq(w * SCALE, TX_SCALE_SHIFT, TX_OUT_W)``
 
 for both parts. The stages are the selection of the sum, the rounding add, the
-saturation to ``TX_BANK_W`` bits, the products with the upper and lower
-halves of ``SCALE``, the second rounding add, which also joins the two
-products, and the saturation to ``TX_OUT_W`` bits. The scale is held in two
-kept registers, one for the real and one for the imaginary products, to
-halve the fan-out of each. A sample is clipped
+saturation to ``TX_BANK_W`` bits, the products of ``SCALE`` with the upper
+and lower halves of each part, the second rounding add, which also joins the
+two products, and the saturation to ``TX_OUT_W`` bits. The scale is held in
+four kept registers, one for each product, to cut the fan-out of each. A
+sample is clipped
 when any of its four saturations changes its value, and the clip bit is
 stored with it in the FIFO and put out on ``m_axis_tuser[0]``.
 

@@ -50,8 +50,8 @@ module gdc_tx_pfb
   localparam int SHIFTED_W    = ROUND_W - TX_BANK_SHIFT;
   localparam int SCALED_W     = TX_BANK_W + TX_SCALE_W + 1;
   localparam int SCALE_RND_W  = SCALED_W + 1;
-  localparam int SCALE_HALF_W = TX_SCALE_W / 2;
-  localparam int SCALE_PART_W = TX_BANK_W + SCALE_HALF_W + 1;
+  localparam int BANK_LOW_W   = TX_BANK_W / 2;
+  localparam int SCALE_PART_W = TX_BANK_W - BANK_LOW_W + TX_SCALE_W + 1;
   localparam int OUT_RAW_W    = SCALE_RND_W - TX_SCALE_SHIFT;
   localparam int FRAMES_AHEAD = 2;
   localparam int OPEN_W       = 2;
@@ -475,8 +475,6 @@ module gdc_tx_pfb
   logic                            bank_valid;
   logic                            bank_last;
   logic                            bank_clip;
-  logic signed [TX_BANK_W-1:0]     bank_re;
-  logic signed [TX_BANK_W-1:0]     bank_im;
 
   logic                            scaled_valid;
   logic                            scaled_last;
@@ -496,8 +494,6 @@ module gdc_tx_pfb
   logic signed [SHIFTED_W-1:0]     shifted_im;
   logic signed [OUT_RAW_W-1:0]     out_raw_re;
   logic signed [OUT_RAW_W-1:0]     out_raw_im;
-  logic signed [SCALE_HALF_W:0]    scale_high [2];
-  logic signed [SCALE_HALF_W:0]    scale_low  [2];
 
   logic                            bank_high_re;
   logic                            bank_high_im;
@@ -548,15 +544,14 @@ module gdc_tx_pfb
   assign out_raw_re   = OUT_RAW_W'(scale_round_re >>> TX_SCALE_SHIFT);
   assign out_raw_im   = OUT_RAW_W'(scale_round_im >>> TX_SCALE_SHIFT);
 
-  // The scale is held once for the real and once for the imaginary products.
-  // The two copies must stay apart in synthesis, because one register for
-  // both missed the clock on its fan-out.
-  (* keep *) logic [TX_SCALE_W-1:0] bank_scale [2];
+  // The scale is held once for each partial product, with the upper and
+  // the lower half of the real sample, then of the imaginary one. The copies
+  // must stay apart in synthesis, because shared registers missed the clock
+  // on their fan-out.
+  (* keep *) logic [TX_SCALE_W-1:0] bank_scale [4];
 
-  for (genvar part = 0; part < 2; part++) begin : g_scale
-    assign scale_high[part] = signed'({1'b0, bank_scale[part][TX_SCALE_W-1:SCALE_HALF_W]});
-    assign scale_low[part]  = signed'({1'b0, bank_scale[part][SCALE_HALF_W-1:0]});
-  end
+  logic signed [TX_BANK_W-1:0] bank_re;
+  logic signed [TX_BANK_W-1:0] bank_im;
 
   // Saturation compares
   assign bank_high_re = shifted_re > BANK_TOP;
@@ -608,18 +603,22 @@ module gdc_tx_pfb
     bank_scale <= '{default: round_scale};
 
     // Output scale. The full product missed the clock in synthesis, so the
-    // products with the two halves of the scale are registered apart and
-    // joined with the rounding constant.
-    scaled_high_re <= SCALE_PART_W'(bank_re) * SCALE_PART_W'(scale_high[0]);
-    scaled_high_im <= SCALE_PART_W'(bank_im) * SCALE_PART_W'(scale_high[1]);
-    scaled_low_re  <= SCALE_PART_W'(bank_re) * SCALE_PART_W'(scale_low[0]);
-    scaled_low_im  <= SCALE_PART_W'(bank_im) * SCALE_PART_W'(scale_low[1]);
+    // products of the scale with the upper and the lower half of the sample
+    // are registered apart and joined with the rounding constant.
+    scaled_high_re <= SCALE_PART_W'($signed(bank_re[TX_BANK_W-1:BANK_LOW_W]))
+                    * SCALE_PART_W'($signed({1'b0, bank_scale[0]}));
+    scaled_low_re  <= SCALE_PART_W'($signed({1'b0, bank_re[BANK_LOW_W-1:0]}))
+                    * SCALE_PART_W'($signed({1'b0, bank_scale[1]}));
+    scaled_high_im <= SCALE_PART_W'($signed(bank_im[TX_BANK_W-1:BANK_LOW_W]))
+                    * SCALE_PART_W'($signed({1'b0, bank_scale[2]}));
+    scaled_low_im  <= SCALE_PART_W'($signed({1'b0, bank_im[BANK_LOW_W-1:0]}))
+                    * SCALE_PART_W'($signed({1'b0, bank_scale[3]}));
     scaled_clip    <= bank_clip;
     scaled_last    <= bank_last;
 
-    scale_round_re   <= (SCALE_RND_W'(scaled_high_re) <<< SCALE_HALF_W) + SCALE_RND_W'(scaled_low_re)
+    scale_round_re   <= (SCALE_RND_W'(scaled_high_re) <<< BANK_LOW_W) + SCALE_RND_W'(scaled_low_re)
                         + SCALE_HALF;
-    scale_round_im   <= (SCALE_RND_W'(scaled_high_im) <<< SCALE_HALF_W) + SCALE_RND_W'(scaled_low_im)
+    scale_round_im   <= (SCALE_RND_W'(scaled_high_im) <<< BANK_LOW_W) + SCALE_RND_W'(scaled_low_im)
                         + SCALE_HALF;
     scale_round_clip <= scaled_clip;
     scale_round_last <= scaled_last;

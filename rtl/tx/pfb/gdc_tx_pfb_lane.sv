@@ -23,16 +23,17 @@ module gdc_tx_pfb_lane
 );
 
   localparam int PRODUCT_W = SAMPLE_W + COEF_W;
-  localparam int COEF_HALF = COEF_W / 2;
-  localparam int PART_W    = SAMPLE_W + COEF_W - COEF_HALF + 1;
+  localparam int LOW_W     = SAMPLE_W / 2;
+  localparam int PART_W    = SAMPLE_W - LOW_W + COEF_W + 1;
 
-  // The coefficient and the control flags are held once for the real and
-  // once for the imaginary half, index 0 for the real one. The copies must
-  // stay apart in synthesis, because the lanes' shared registers missed the
-  // clock on their fan-out.
+  // The control flags are held once for the real and once for the imaginary
+  // half, index 0 for the real one, and the coefficient once for each partial
+  // product, with the upper and the lower half of the real sample, then of
+  // the imaginary one. The copies must stay apart in synthesis, because
+  // shared registers missed the clock on their fan-out.
   (* keep *) logic                     operand_valid [2];
   (* keep *) logic                     operand_first [2];
-  (* keep *) logic signed [COEF_W-1:0] operand_coef  [2];
+  (* keep *) logic signed [COEF_W-1:0] operand_coef  [4];
   (* keep *) logic                     part_valid    [2];
   (* keep *) logic                     part_first    [2];
   (* keep *) logic                     product_valid [2];
@@ -40,8 +41,6 @@ module gdc_tx_pfb_lane
 
   logic signed [SAMPLE_W-1:0]    operand_re;
   logic signed [SAMPLE_W-1:0]    operand_im;
-  logic signed [COEF_W-COEF_HALF-1:0] coef_high [2];
-  logic signed [COEF_HALF:0]     coef_low  [2];
   logic signed [PART_W-1:0]      high_re;
   logic signed [PART_W-1:0]      high_im;
   logic signed [PART_W-1:0]      low_re;
@@ -77,20 +76,16 @@ module gdc_tx_pfb_lane
     operand_coef <= '{default: coef};
   end
 
-  for (genvar part = 0; part < 2; part++) begin : g_coef
-    assign coef_high[part] = operand_coef[part][COEF_W-1:COEF_HALF];
-    assign coef_low[part]  = $signed({1'b0, operand_coef[part][COEF_HALF-1:0]});
-  end
-
-  // Products, as two partial products joined a clock later. A product in
-  // one clock missed the clock in synthesis.
+  // Products, as the products of the coefficient with the two halves of the
+  // sample, joined a clock later. A product in one clock missed the clock in
+  // synthesis.
   always_ff @(posedge clk) begin
-    high_re    <= PART_W'(operand_re) * PART_W'(coef_high[0]);
-    low_re     <= PART_W'(operand_re) * PART_W'(coef_low[0]);
-    high_im    <= PART_W'(operand_im) * PART_W'(coef_high[1]);
-    low_im     <= PART_W'(operand_im) * PART_W'(coef_low[1]);
-    product_re <= (PRODUCT_W'(high_re) <<< COEF_HALF) + PRODUCT_W'(low_re);
-    product_im <= (PRODUCT_W'(high_im) <<< COEF_HALF) + PRODUCT_W'(low_im);
+    high_re    <= PART_W'($signed(operand_re[SAMPLE_W-1:LOW_W])) * PART_W'(operand_coef[0]);
+    low_re     <= PART_W'($signed({1'b0, operand_re[LOW_W-1:0]})) * PART_W'(operand_coef[1]);
+    high_im    <= PART_W'($signed(operand_im[SAMPLE_W-1:LOW_W])) * PART_W'(operand_coef[2]);
+    low_im     <= PART_W'($signed({1'b0, operand_im[LOW_W-1:0]})) * PART_W'(operand_coef[3]);
+    product_re <= (PRODUCT_W'(high_re) <<< LOW_W) + PRODUCT_W'(low_re);
+    product_im <= (PRODUCT_W'(high_im) <<< LOW_W) + PRODUCT_W'(low_im);
   end
 
   // Two interleaved branches share one adder. The newest sum lands in recent
