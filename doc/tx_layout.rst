@@ -25,69 +25,69 @@ wires, the clock tree and the buffering and sizing that layout adds, and is
 the figure to compare with a layout. The bare figure times the netlist as
 synthesized, with ideal clocks and unbuffered nets.
 
-The table gives the figures of the RTL before and after the changes of
-section 1.3. Both runs read the same text of every other unit.
+The table gives the figures of the present RTL, with those of the run before
+the changes of section 1.3 for comparison.
 
 ==================================  ============  ============  ==================
-Figure                              Before        After         Make target
+Figure                              Before        Present       Make target
 ==================================  ============  ============  ==================
-Cells                               479,150       499,559       ``make synth-tx``
-Registers                           113,956       119,223       ``make synth-tx``
-Area (um\ :sup:`2`)                 1,507,351     1,510,282     ``make synth-tx``
-Worst slack, estimate (ps)          -636          -892.5        ``make synth-tx``
-Worst slack, bare netlist (ps)      -1,145.3      -1,223.8      ``make synth-tx``
-Total negative slack, bare (ps)     -280,981      -206,841      ``make synth-tx``
-Endpoints below 0 ps, bare          1,811         2,379         ``make synth-tx``
+Cells                               479,150       495,155       ``make synth-tx``
+Registers                           113,956       117,149       ``make synth-tx``
+Area (um\ :sup:`2`)                 1,507,351     865,092       ``make synth-tx``
+Worst slack, estimate (ps)          -636          -843          ``make synth-tx``
+Worst slack, bare netlist (ps)      -1,145.3      -1,046.2      ``make synth-tx``
+Total negative slack, bare (ps)     -280,981      -140,524      ``make synth-tx``
+Endpoints below 0 ps, bare          1,811         1,576         ``make synth-tx``
 ==================================  ============  ============  ==================
 
-Both runs miss the clock by the estimate on the same path of the scheduler,
-from the issue unit's ``slot_head`` to ``old_valid``, which no change of
-section 1.3 touches. The last run that met the clock (477,594 cells, +48.4 ps
-by the estimate) was made before the scheduler took its present issue lead
-and plan handling.
-Where one path misses the clock by far, synthesis no longer aims at the
-clock for the rest of the design but at the period in reach, and builds
+The area fell mainly because the sub-band buffer's samples were narrowed from
+22 to 19 bits, which halved its macros (192 at full size). Both runs miss the
+clock by the estimate on the same path of the scheduler, from the issue
+unit's ``slot_head`` to ``old_valid``, which no change of section 1.3
+touches. The last run that met the clock (477,594 cells, +48.4 ps by the
+estimate) was made before the scheduler took its present issue lead and plan
+handling. Where one path misses the clock by far, synthesis no longer aims at
+the clock for the rest of the design but at the period in reach, and builds
 every other path for that period. The figures of the other instances then
 move with that period, as the table below shows, and the effect of the
 changes is measured on each unit alone (section 1.2).
 
 The table gives the worst bare endpoint of each instance below +200 ps in
-both runs. ``u_input`` is at +34.1 ps before and +25.2 ps after, and
-``u_regs`` has no endpoint below +200 ps.
+the present run. ``u_fft128`` is at +90.6 ps, ``u_regs`` at +96.8 ps and
+``u_input`` at +109.6 ps.
 
-===============  ===========  ==========  ==================================================
-Instance         Before (ps)  After (ps)  Endpoint after
-===============  ===========  ==========  ==================================================
-``u_scheduler``  -1,145.3     -1,223.8    ``old_valid``, from ``u_issue.slot_head``
-``u_pfb``        -474.4       -454.4      ``g_lane[0].u_lane.recent_im``, accumulation
-``u_modulator``  -384.5       -349.3      ``u_shaper.u_sincos.sine_slope_3``
-``u_place``      -184.4       -344.1      ``product_im``, profile product
-``u_fft1024``    -440.7       -278.7      ``g_stage[5].u_stage``, FIFO write-back
-``u_fft128``     -501.9       -245.5      ``g_stage[3].g_twiddle.u_twiddle.out_re``
-===============  ===========  ==========  ==================================================
+===============  ===========  ==================================================
+Instance         Slack (ps)   Endpoint
+===============  ===========  ==================================================
+``u_scheduler``  -1,046.2     ``old_valid``, from ``u_issue.slot_head``
+``u_pfb``        -387.0       ``g_lane[1].u_lane.recent_re``, accumulation
+``u_modulator``  -302.1       ``u_shaper.u_sincos.cosine_slope_3``
+``u_place``      -294.7       ``product_re``, profile product
+``u_fft1024``    -211.0       ``g_stage[3].u_stage``, FIFO write-back
+===============  ===========  ==================================================
 
 1.2 Units
 ---------
 
 Each changed unit is synthesized at full size behind its flat-port wrapper,
-with the transmitter's SDC, before and after the changes of section 1.3.
-Every unit run meets the clock by the estimate, so synthesis aims at the
-clock in each of them.
+with the transmitter's SDC, before and after the changes of section 1.3. The
+transform wrapper sets ``ROUND_EVEN`` and ``PIPELINE`` as the transmitter's
+instances do. Every unit run meets the clock by the estimate, so synthesis
+aims at the clock in each of them.
 
 =======================  ================  ================  ================  ==========================
 Unit                     Bare worst (ps)   Bare total (ps)   Cells             Make target
                          before / after    before / after    before / after
 =======================  ================  ================  ================  ==========================
 Modulator                -174.8 / +218.3   -1,765 / 0        60,781 / 64,149   ``make synth-tx_modulator``
-Bank with its transform  -47.9 / -13.8     -263 / -13.8      76,030 / 83,486   ``make synth-tx_pfb``
-1,024-point transform    -260.9 / -112.1   -17,842 / -2,812  66,060 / 74,608   ``make synth-tx_fft1024``
-128-point transform      -180.9 / +7.3     -2,268 / 0        42,183 / 47,424   ``make synth-tx_fft128``
+Bank with its transform  -47.9 / +55.0     -263 / 0          76,030 / 78,238   ``make synth-tx_pfb``
+1,024-point transform    -260.9 / +21.0    -17,842 / 0       66,060 / 74,702   ``make synth-tx_fft1024``
+128-point transform      -180.9 / +139.5   -2,268 / 0        42,183 / 47,851   ``make synth-tx_fft128``
 =======================  ================  ================  ================  ==========================
 
-After the changes the modulator's worst bare endpoint lies in the receiver's
-``gdc_sincos``, the bank's in one partial product of a MAC lane, and the
-1,024-point transform's on the difference that a butterfly of stage 7 writes
-back into its FIFO, which the stage register does not cover.
+Every unit now meets the clock on the bare netlist. The estimate meets it
+with 73 ps to spare in the modulator, 7 ps in the bank, 9 ps in the 1,024-point
+transform and 122 ps in the 128-point transform.
 
 1.3 Changes
 -----------
@@ -117,16 +117,20 @@ Shaper gain and mix products             Two partial products each, with the hal
                                          is unchanged. Gain, level, sine and cosine are
                                          held once for each product that reads them.
 Bank MAC lanes                           The transmitter's own lane (``gdc_tx_pfb_lane``)
-                                         forms each product as two partial products and
-                                         joins them a clock later, and holds the tap and
-                                         its flags once for each product. Every sample
+                                         forms each product as the products of the tap with
+                                         the upper and lower halves of the sample, joins
+                                         them a clock later, and holds the tap once for
+                                         each of the four partial products. Every sample
                                          reaches the output FIFO one clock later.
-Bank output scale ``scaled_re`` and      The products with the upper and lower halves of
-``scaled_im``                            ``SCALE`` are registered apart, and the second
-                                         rounding add joins them. The scale is held once
-                                         for each part.
+Bank output scale ``scaled_re`` and      The products of ``SCALE`` with the upper and lower
+``scaled_im``                            halves of the sample are registered apart, and the
+                                         second rounding add joins them. The scale is held
+                                         once for each of the four products.
 Butterflies and twiddle products of the  ``PIPELINE`` of the FFT engine (FFT Engine,
-three transforms                         section 1.5), one clock more per stage.
+three transforms                         section 1.5), one clock more per stage. A rotating
+                                         stage holds its rotation flag four times, the sum
+                                         takes the negation as a carry, and the twiddle's
+                                         carry into its high part has no sign bit.
 =======================================  ===================================================
 
 The copies carry the ``keep`` attribute, because synthesis otherwise merges
@@ -140,14 +144,14 @@ each path just fast enough for the estimate, with small cells and ripple
 adders, so the bare slack of a path moves from one run to the next and a
 net of large fan-out, which layout buffers, shows as a bare miss. The
 changes of section 1.3 therefore cut the fan-out of the operands as well as
-the depth of the products. In the unit runs the modulator and the 128-point
-transform meet the clock on the bare netlist, the bank misses it by 13.8 ps
-and the 1,024-point transform by 112.1 ps.
+the depth of the products. In the unit runs of section 1.2 every changed
+unit meets the clock on the bare netlist.
 
 The full-size run is held back by the scheduler path of section 1.1, which
-misses the clock by 892.5 ps by the estimate and 1,223.8 ps on the bare
+misses the clock by 843 ps by the estimate and 1,046.2 ps on the bare
 netlist. Until that path is pipelined, ``make synth-tx`` does not time the
-other units at the clock.
+other units at the clock, and its figures for them are those of the longer
+period.
 
 2 Layout
 ========
@@ -192,37 +196,42 @@ them. Its core is drawn twice as high as it is wide.
 2.2 Results
 -----------
 
-The table gives the result of ``make pnr`` for each unit that has been laid
-out: the standard cells after routing, the macros, the area of cells and
-macros, the density of the core, the worst setup and hold slack at each
-corner, the total negative slack over both corners, the router DRC
-violations and the equivalence of the routed netlist with the RTL. ``make
-pnr-UNIT`` reruns one unit and ``make equiv-UNIT`` its equivalence.
+The table gives the result of ``make pnr-UNIT`` for each unit: the standard
+cells after routing, the macros, the area of cells and macros, the density
+of the core, the worst setup and hold slack at each corner, the total
+negative slack over both corners, the router DRC violations and the
+equivalence of the routed netlist with the RTL. ``make equiv-UNIT`` reruns
+the equivalence alone.
 
-================  ======  ======  ========  =======  ========  =======  ========  =======  ======  ===  ===============
-Unit              Cells   Macros  Area um2  Density  Setup WC  Hold WC  Setup BC  Hold BC  TNS     DRC  Equivalence
-================  ======  ======  ========  =======  ========  =======  ========  =======  ======  ===  ===============
-``tx_regs``       18,323  0       2,366     0.51     +328.9    +70.3    +732.3    +29.6    0       0    proved
-``tx_input``      19,983  8       10,420    0.48     +632.8    +71.2    +781.8    +20.3    0       0    proved
-``tx_place``      51,644  36      18,492    0.49     +412.2    +69.8    +667.5    +22.1    0       0    proved
-``tx_scheduler``  86,237  9       40,049    0.48     -61.1     +54.3    +809.1    +17.3    -126.8  0    proved
-``tx_subband``    59,732  48      165,735   0.46     +24.8     +70.8    +837.3    +20.2    0       0    proved
-================  ======  ======  ========  =======  ========  =======  ========  =======  ======  ===  ===============
+================  ======  ======  ========  =======  ========  =======  ========  =======  ======  ===  ===========  ==========================
+Unit              Cells   Macros  Area um2  Density  Setup WC  Hold WC  Setup BC  Hold BC  TNS     DRC  Equivalence  Make target
+================  ======  ======  ========  =======  ========  =======  ========  =======  ======  ===  ===========  ==========================
+``tx_regs``       18,323  0       2,366     0.51     +328.9    +70.3    +732.3    +29.6    0       0    proved       ``make pnr-tx_regs``
+``tx_input``      19,983  8       10,420    0.48     +632.8    +71.2    +781.8    +20.3    0       0    proved       ``make pnr-tx_input``
+``tx_place``      51,644  36      18,492    0.49     +412.2    +69.8    +667.5    +22.1    0       0    proved       ``make pnr-tx_place``
+``tx_scheduler``  86,237  9       40,049    0.48     -61.1     +54.3    +809.1    +17.3    -126.8  0    proved       ``make pnr-tx_scheduler``
+``tx_subband``    26,106  24      83,246    0.46     +61.1     +70.4    +855.4    +23.1    0       0    proved       ``make pnr-tx_subband``
+``tx_modulator``  90,280  3       12,527    0.54     +558.0    +54.6    +1,098.7  +23.4    0       0    proved       ``make pnr-tx_modulator``
+``tx_fft128``     59,149  2       8,437     0.50     +761.5    +83.4    +1,172.7  +25.6    0       0    proved       ``make pnr-tx_fft128``
+================  ======  ======  ========  =======  ========  =======  ========  =======  ======  ===  ===========  ==========================
 
 Slacks are in picoseconds. Every unit in the table reached GDS with every net
-routed, no antenna violation and no global route overflow. The register file,
-the symbol input, the placement unit and the overlap-add buffer pass every
-sign-off check. The least setup slack of the overlap-add buffer lies on the
-port path from ``timeline_running`` to ``u_subband.ready``. Its row was
-measured with the earlier 22-bit sub-band samples (384 macros at full size),
-before the words were narrowed to 19 bits, so it is to be measured again. The
-scheduler misses setup at WC on the port path of section 2.3, and its row is
-its second attempt.
+routed, no antenna violation and no global route overflow. Every unit but the
+scheduler passes every sign-off check at the first attempt, and none of them
+needed a change of its RTL for layout. The scheduler misses setup at WC on the
+port path of section 2.3, and its row is its second attempt. The bank
+(``tx_pfb``) and the 1,024-point transform (``tx_fft1024``) have no result
+yet.
 
-The other units have no result. The modulator, the synthesis bank and the
-two transform instances were not laid out after their products were
-pipelined and their butterflies registered. ``tx_fft128`` was stopped in
-detailed placement on the earlier text, and ``tx_fft1024`` has not been run.
+The least setup slacks at WC lie on port paths in the overlap-add buffer
+(``timeline_running`` to ``ready``) and the modulator (``fetch_valid`` to the
+block buffer), and on a partial product of a twiddle multiplier in the
+128-point transform. The overlap-add buffer was laid out again with its
+19-bit words, which halved its macros. Its earlier row, with 22-bit samples,
+had 59,732 cells, 48 macros and +24.8 ps of setup slack at WC. The
+modulator, the bank and the transforms were laid out after their products
+were split and their butterflies registered (section 1.3), and the transform
+units with the ``ROUND_EVEN`` and ``PIPELINE`` settings of their instances.
 
 2.3 Scheduler Port Path
 -----------------------

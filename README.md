@@ -276,31 +276,31 @@ make target that measured it.
 | Loopback into the receiver, all five modulations | every symbol returned after lock | 10 channels lock within 96 to 225 records and hold both flags from then on, 0 symbol errors over 260 to 606 symbols each after lock, every record equal to the models' | `make test` (`tx_loopback/loopback_all`, reduced builds) |
 | Accuracy of the model's chosen widths, -50 to -6 dBFS | 55 dB | 66.5 dB worst | `make model-tx-study` |
 | Sub-band buffer in macros of 2,048 x 39 bits | 85% of their bits used | 192 macros, 97% used (384 at 56% with 22-bit samples) | `make model-tx-study` |
-| Full-size synthesis at 384 MHz, slow corner | no negative slack | not met, 499,559 cells, 1,510,282 um2, -892.5 ps estimated and -1,223.8 ps on the bare netlist, both on the scheduler's path from `slot_head` to `old_valid` | `make synth-tx` |
+| Full-size synthesis at 384 MHz, slow corner | no negative slack | not met, 495,155 cells, 865,092 um2, -843 ps estimated and -1,046.2 ps on the bare netlist, both on the scheduler's path from `slot_head` to `old_valid` | `make synth-tx` |
 
 The transmitter's own known issues are listed below, each with its best
 figure and the make target that measured it, or the reason it has none.
 
-- At full size the estimate misses the clock by 892.5 ps and the bare netlist
-  by 1,223.8 ps on one path of the scheduler, from the issue unit's
+- At full size the estimate misses the clock by 843 ps and the bare netlist
+  by 1,046.2 ps on one path of the scheduler, from the issue unit's
   `slot_head` to `old_valid`, which also missed it by 636 ps before the
   modulator, bank and transforms were pipelined (`make synth-tx`). Synthesis
   then builds the rest of the design for the longer period, so that run times
-  no other unit at the clock. Synthesized alone, the modulator (+218.3 ps)
-  and the 128-point transform (+7.3 ps) meet the clock on the bare netlist,
-  the bank misses it by 13.8 ps in one partial product of a MAC lane and the
-  1,024-point transform by 112.1 ps on the difference that a butterfly writes
-  back into its FIFO (`make synth-tx_modulator`, `make synth-tx_fft128`,
-  `make synth-tx_pfb`, `make synth-tx_fft1024`).
+  no other unit at the clock, and 1,576 endpoints of the bare netlist lie
+  below 0 ps. Synthesized alone, the modulator (+218.3 ps), the bank
+  (+55.0 ps), the 128-point transform (+139.5 ps) and the 1,024-point
+  transform (+21.0 ps) meet the clock on the bare netlist
+  (`make synth-tx_modulator`, `make synth-tx_pfb`, `make synth-tx_fft128`,
+  `make synth-tx_fft1024`).
 - Of the nine transmitter units of `make pnr`, the register file, the symbol
-  input and the placement unit pass every sign-off check. The overlap-add
-  buffer passed with its earlier 22-bit samples and has not been laid out
-  with the 19-bit words. The scheduler misses setup at WC by 61.1 ps (TNS
+  input, the placement unit, the overlap-add buffer, the modulator and the
+  128-point transform pass every sign-off check, with the routed netlist
+  proved equal to the RTL. The scheduler misses setup at WC by 61.1 ps (TNS
   -126.8 ps) after two attempts, on the port path from `done_channel`
   through the hold buffers of the port to the in-flight count, with hold,
   DRC and equivalence clean (`make pnr-tx_scheduler`, transmitter synthesis
-  and layout section 2.3). The modulator, the synthesis bank and the two
-  transform instances have no layout result.
+  and layout section 2.3). The synthesis bank and the 1,024-point transform
+  have no layout result yet (`make pnr-tx_pfb`, `make pnr-tx_fft1024`).
 - The transmit scheduler's job, order, frame and commit-boundary assertions
   and the symbol input's marked-record assertions are checked along one
   scripted trace each, to 372 and 72 clocks (`make formal`). Over every trace
