@@ -203,30 +203,32 @@ negative slack over both corners, the router DRC violations and the
 equivalence of the routed netlist with the RTL. ``make equiv-UNIT`` reruns
 the equivalence alone.
 
-================  ======  ======  ========  =======  ========  =======  ========  =======  ======  ===  ===========  ==========================
-Unit              Cells   Macros  Area um2  Density  Setup WC  Hold WC  Setup BC  Hold BC  TNS     DRC  Equivalence  Make target
-================  ======  ======  ========  =======  ========  =======  ========  =======  ======  ===  ===========  ==========================
-``tx_regs``       18,323  0       2,366     0.51     +328.9    +70.3    +732.3    +29.6    0       0    proved       ``make pnr-tx_regs``
-``tx_input``      19,983  8       10,420    0.48     +632.8    +71.2    +781.8    +20.3    0       0    proved       ``make pnr-tx_input``
-``tx_place``      51,644  36      18,492    0.49     +412.2    +69.8    +667.5    +22.1    0       0    proved       ``make pnr-tx_place``
-``tx_scheduler``  86,237  9       40,049    0.48     -61.1     +54.3    +809.1    +17.3    -126.8  0    proved       ``make pnr-tx_scheduler``
-``tx_subband``    26,106  24      83,246    0.46     +61.1     +70.4    +855.4    +23.1    0       0    proved       ``make pnr-tx_subband``
-``tx_modulator``  90,280  3       12,527    0.54     +558.0    +54.6    +1,098.7  +23.4    0       0    proved       ``make pnr-tx_modulator``
-``tx_fft128``     59,149  2       8,437     0.50     +761.5    +83.4    +1,172.7  +25.6    0       0    proved       ``make pnr-tx_fft128``
-================  ======  ======  ========  =======  ========  =======  ========  =======  ======  ===  ===========  ==========================
+================  =======  ======  ========  =======  ========  =======  ========  =======  ======  ===  ===========  ==========================
+Unit              Cells    Macros  Area um2  Density  Setup WC  Hold WC  Setup BC  Hold BC  TNS     DRC  Equivalence  Make target
+================  =======  ======  ========  =======  ========  =======  ========  =======  ======  ===  ===========  ==========================
+``tx_regs``       18,323   0       2,366     0.51     +328.9    +70.3    +732.3    +29.6    0       0    proved       ``make pnr-tx_regs``
+``tx_input``      19,983   8       10,420    0.48     +632.8    +71.2    +781.8    +20.3    0       0    proved       ``make pnr-tx_input``
+``tx_place``      51,644   36      18,492    0.49     +412.2    +69.8    +667.5    +22.1    0       0    proved       ``make pnr-tx_place``
+``tx_scheduler``  86,237   9       40,049    0.48     -61.1     +54.3    +809.1    +17.3    -126.8  0    proved       ``make pnr-tx_scheduler``
+``tx_subband``    26,106   24      83,246    0.46     +61.1     +70.4    +855.4    +23.1    0       0    proved       ``make pnr-tx_subband``
+``tx_modulator``  90,280   3       12,527    0.54     +558.0    +54.6    +1,098.7  +23.4    0       0    proved       ``make pnr-tx_modulator``
+``tx_fft128``     59,149   2       8,437     0.50     +761.5    +83.4    +1,172.7  +25.6    0       0    proved       ``make pnr-tx_fft128``
+``tx_pfb``        115,338  78      41,638    0.48     +98.8     +57.0    +566.3    +14.4    0       0    proved       ``make pnr-tx_pfb``
+``tx_fft1024``    90,560   8       14,698    0.49     +516.6    +75.3    +1,110.3  +23.3    0       0    proved       ``make pnr-tx_fft1024``
+================  =======  ======  ========  =======  ========  =======  ========  =======  ======  ===  ===========  ==========================
 
 Slacks are in picoseconds. Every unit in the table reached GDS with every net
 routed, no antenna violation and no global route overflow. Every unit but the
 scheduler passes every sign-off check at the first attempt, and none of them
 needed a change of its RTL for layout. The scheduler misses setup at WC on the
-port path of section 2.3, and its row is its second attempt. The bank
-(``tx_pfb``) and the 1,024-point transform (``tx_fft1024``) have no result
-yet.
+port path of section 2.3, and its row is its second attempt.
 
 The least setup slacks at WC lie on port paths in the overlap-add buffer
-(``timeline_running`` to ``ready``) and the modulator (``fetch_valid`` to the
-block buffer), and on a partial product of a twiddle multiplier in the
-128-point transform. The overlap-add buffer was laid out again with its
+(``timeline_running`` to ``ready``), the modulator (``fetch_valid`` to the
+block buffer) and the bank (``run`` to ``stream_open``), on a partial product
+of a twiddle multiplier in the 128-point transform, and on a butterfly sum of
+stage 4 in the 1,024-point transform. The least hold slack at BC, +14.4 ps in
+the bank, lies on the history's write data into a macro. The overlap-add buffer was laid out again with its
 19-bit words, which halved its macros. Its earlier row, with 22-bit samples,
 had 59,732 cells, 48 macros and +24.8 ps of setup slack at WC. The
 modulator, the bank and the transforms were laid out after their products

@@ -100,9 +100,27 @@ proves every routed netlist equal to its RTL. The least margins are +17.8 ps
 of setup at WC and +6.1 ps of hold at BC, both in the scheduler, which is
 placed at a lower density than the other units so that its hold repair
 finds room. The figures of each unit are in the synthesis and layout
-section of the specification. The transmitter's units are laid out the same
-way (transmitter synthesis and layout section), and their state is given
-with the transmitter's known issues.
+section of the specification.
+
+The transmitter's nine units are laid out the same way, in its reduced build
+of 32 sub-bands and 256 channels. The table gives the least setup slack at
+WC and hold slack at BC of each unit, in picoseconds, with the make target
+that measured it. Every unit has every net routed and no router DRC or
+antenna violation, and the equivalence checker proves every routed netlist
+equal to its RTL. All but the scheduler pass every sign-off check. The other
+figures are in the transmitter synthesis and layout section.
+
+| Unit           | Setup WC | Hold BC | Make target              |
+|----------------|----------|---------|--------------------------|
+| `tx_regs`      | +328.9   | +29.6   | `make pnr-tx_regs`       |
+| `tx_input`     | +632.8   | +20.3   | `make pnr-tx_input`      |
+| `tx_scheduler` | -61.1    | +17.3   | `make pnr-tx_scheduler`  |
+| `tx_place`     | +412.2   | +22.1   | `make pnr-tx_place`      |
+| `tx_subband`   | +61.1    | +23.1   | `make pnr-tx_subband`    |
+| `tx_modulator` | +558.0   | +23.4   | `make pnr-tx_modulator`  |
+| `tx_pfb`       | +98.8    | +14.4   | `make pnr-tx_pfb`        |
+| `tx_fft128`    | +761.5   | +25.6   | `make pnr-tx_fft128`     |
+| `tx_fft1024`   | +516.6   | +23.3   | `make pnr-tx_fft1024`    |
 
 `make synth` synthesizes the full-size receiver. The estimate of the layout
 meets the clock with 0.02 ps to spare, on a half-band product of channel
@@ -292,15 +310,12 @@ figure and the make target that measured it, or the reason it has none.
   transform (+21.0 ps) meet the clock on the bare netlist
   (`make synth-tx_modulator`, `make synth-tx_pfb`, `make synth-tx_fft128`,
   `make synth-tx_fft1024`).
-- Of the nine transmitter units of `make pnr`, the register file, the symbol
-  input, the placement unit, the overlap-add buffer, the modulator and the
-  128-point transform pass every sign-off check, with the routed netlist
-  proved equal to the RTL. The scheduler misses setup at WC by 61.1 ps (TNS
-  -126.8 ps) after two attempts, on the port path from `done_channel`
-  through the hold buffers of the port to the in-flight count, with hold,
-  DRC and equivalence clean (`make pnr-tx_scheduler`, transmitter synthesis
-  and layout section 2.3). The synthesis bank and the 1,024-point transform
-  have no layout result yet (`make pnr-tx_pfb`, `make pnr-tx_fft1024`).
+- Of the nine transmitter units of `make pnr`, all but the scheduler pass
+  every sign-off check, with the routed netlist proved equal to the RTL. The
+  scheduler misses setup at WC by 61.1 ps (TNS -126.8 ps) after two
+  attempts, on the port path from `done_channel` through the hold buffers of
+  the port to the in-flight count, with hold, DRC and equivalence clean
+  (`make pnr-tx_scheduler`, transmitter synthesis and layout section 2.3).
 - The transmit scheduler's job, order, frame and commit-boundary assertions
   and the symbol input's marked-record assertions are checked along one
   scripted trace each, to 372 and 72 clocks (`make formal`). Over every trace
