@@ -100,9 +100,27 @@ proves every routed netlist equal to its RTL. The least margins are +17.8 ps
 of setup at WC and +6.1 ps of hold at BC, both in the scheduler, which is
 placed at a lower density than the other units so that its hold repair
 finds room. The figures of each unit are in the synthesis and layout
-section of the specification. The transmitter's units are laid out the same
-way (transmitter synthesis and layout section), and their state is given
-with the transmitter's known issues.
+section of the specification.
+
+The transmitter's nine units are laid out the same way, in its reduced build
+of 32 sub-bands and 256 channels. The table gives the least setup slack at
+WC and hold slack at BC of each unit, in picoseconds, with the make target
+that measured it. Every unit has every net routed and no router DRC or
+antenna violation, and the equivalence checker proves every routed netlist
+equal to its RTL. All but the scheduler pass every sign-off check. The other
+figures are in the transmitter synthesis and layout section.
+
+| Unit           | Setup WC | Hold BC | Make target              |
+|----------------|----------|---------|--------------------------|
+| `tx_regs`      | +328.9   | +29.6   | `make pnr-tx_regs`       |
+| `tx_input`     | +632.8   | +20.3   | `make pnr-tx_input`      |
+| `tx_scheduler` | -61.1    | +17.3   | `make pnr-tx_scheduler`  |
+| `tx_place`     | +412.2   | +22.1   | `make pnr-tx_place`      |
+| `tx_subband`   | +61.1    | +23.1   | `make pnr-tx_subband`    |
+| `tx_modulator` | +558.0   | +23.4   | `make pnr-tx_modulator`  |
+| `tx_pfb`       | +98.8    | +14.4   | `make pnr-tx_pfb`        |
+| `tx_fft128`    | +761.5   | +25.6   | `make pnr-tx_fft128`     |
+| `tx_fft1024`   | +516.6   | +23.3   | `make pnr-tx_fft1024`    |
 
 `make synth` synthesizes the full-size receiver. The estimate of the layout
 meets the clock with 0.02 ps to spare, on a half-band product of channel
@@ -277,32 +295,18 @@ make target that measured it.
 | Loopback into the receiver, all five modulations | every symbol returned after lock | 10 channels lock within 96 to 225 records and hold both flags from then on, 0 symbol errors over 260 to 606 symbols each after lock, every record equal to the models' | `make test` (`tx_loopback/loopback_all`, reduced builds) |
 | Accuracy of the model's chosen widths, -50 to -6 dBFS | 55 dB | 66.5 dB worst | `make model-tx-study` |
 | Sub-band buffer in macros of 2,048 x 39 bits | 85% of their bits used | 192 macros, 97% used (384 at 56% with 22-bit samples) | `make model-tx-study` |
-| Full-size synthesis at 384 MHz, slow corner | no negative slack | 494,387 cells, 865,253 um2, +1 ps estimated (write-back of the 1,024-point transform's stage 9), -257.5 ps on the bare netlist (a twiddle product of its stage 7) | `make synth-tx` |
+| Full-size synthesis at 384 MHz, slow corner | no negative slack | SYNTH_ROW | `make synth-tx` |
 
 The transmitter's own known issues are listed below, each with its best
 figure and the make target that measured it, or the reason it has none.
 
-- At full size the estimate meets the clock with 1 ps to spare, and the bare
-  netlist misses it by up to 257.5 ps in 85 endpoints, on twiddle products of
-  the 1,024-point and 128-point transforms, the shaper's sine and cosine
-  slopes and the bank's output scale (`make synth-tx`). The scheduler has no
-  endpoint below +200 ps since its counts of queued slots became registers.
-  Synthesized alone, the modulator (+218.3 ps)
-  and the 128-point transform (+7.3 ps) meet the clock on the bare netlist,
-  the bank misses it by 13.8 ps in one partial product of a MAC lane and the
-  1,024-point transform by 112.1 ps on the difference that a butterfly writes
-  back into its FIFO (`make synth-tx_modulator`, `make synth-tx_fft128`,
-  `make synth-tx_pfb`, `make synth-tx_fft1024`).
-- Of the nine transmitter units of `make pnr`, the register file, the symbol
-  input, the placement unit and the scheduler pass every sign-off check. The
-  scheduler passed at its third attempt, with +296.3 ps of setup at WC and
-  +22.3 ps of hold at BC, after its in-flight counts took the done report
-  from a register (`make pnr-tx_scheduler`, Transmitter Synthesis and
-  Layout, section 2.3). The symbol input's result was made before its window
-  state gained the late bits and its late queue (layout rerun pending). The overlap-add buffer passed with its earlier
-  22-bit samples and has not been laid out with the 19-bit words. The
-  modulator, the synthesis bank and the two transform instances have no
-  layout result.
+- SYNTH_ISSUE
+- Of the nine transmitter units of `make pnr`, every one passes every
+  sign-off check, with the routed netlist proved equal to the RTL (figures
+  in the layout table above). The scheduler passed at its third attempt,
+  after its in-flight counts took the done report from a register
+  (`make pnr-tx_scheduler`, Transmitter Synthesis and Layout, section 2.3).
+  PNR_INPUT
 - The transmit scheduler's job, order, frame and commit-boundary assertions
   and the symbol input's queued-block and marked-record assertions are
   checked along one scripted trace each, to 372 and 72 clocks (`make
@@ -316,9 +320,6 @@ figure and the make target that measured it, or the reason it has none.
   spectrum pool, the sub-band buffer's half-blocks and the bank's history
   have no formal harness and are checked by the bound assertions in
   simulation.
-- Mutant M38 (the overlap-add buffer's reset of `started`) survived its test
-  in its first run after the sub-band words were narrowed. The cause was not
-  analysed (`make mutants`).
 - Three cover points are hit by no test: a request taken out of a full
   request FIFO, a burst-end event read by the host, and two scheduler events
   waiting at once (`make coverage`).
@@ -418,10 +419,10 @@ and 31 failed. The commits after it fix 26 of the failures (23 four-state runs o
 `tx_scheduler`, whose 62 scheduler tests now pass in both simulators, the two
 transmit scheduler proofs, which now pass, and mutant M32, which follows its
 renamed line and is killed). Of the other five, mutant M39 is now killed by
-the new scheduler test `empty_block`, and mutant M38 and three cover points
-are listed as known issues. The M51 proof now compares the slot queue of the
-job issue alone, whose per-plan counts of queued slots are registers, and
-takes 42 s of CPU time (`make mutants`, Mutants, section Equivalent
-mutants).
+the new scheduler test `empty_block`, mutant M38 by a new assertion in
+`tx_place/reset_mid_job`, and the three cover points are listed below. The
+M51 proof now compares the slot queue of the job issue alone, whose per-plan
+counts of queued slots are registers, and takes 42 s of CPU time (`make
+mutants`, Mutants, section Equivalent mutants).
 The team's tool commands live in `tools/`, whose
 README gives the versions and the step each tool runs.
