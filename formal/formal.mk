@@ -23,7 +23,8 @@ FORMAL_RUNS ?= record_fifo:prove \
                scheduler:restart \
                tx_scheduler:flight \
                tx_scheduler:scenario \
-               tx_input:scenario
+               tx_input:scenario \
+               tx_place:prove
 
 # Deeper bounded runs, too slow for every merge and kept out of make formal
 FORMAL_DEEP_RUNS    ?= scheduler:admitted_deep \
@@ -31,20 +32,27 @@ FORMAL_DEEP_RUNS    ?= scheduler:admitted_deep \
                        scheduler:progress
 FORMAL_DEEP_TIMEOUT ?= 3600
 
+# Unbounded proofs whose induction does not close yet, each a target of its
+# own that fails until its invariants are written
+FORMAL_OPEN_RUNS    ?= tx_subband:prove \
+                       tx_pfb:prove
+
 FORMAL_TARGETS      := $(foreach run,$(FORMAL_RUNS),formal-$(subst :,-,$(run)))
 FORMAL_DEEP_TARGETS := $(foreach run,$(FORMAL_DEEP_RUNS),formal-$(subst :,-,$(run)))
+FORMAL_OPEN_TARGETS := $(foreach run,$(FORMAL_OPEN_RUNS),formal-$(subst :,-,$(run)))
 FORMAL_RUN           = $(PYTHON) dv/timing.py --step formal --kind proof --cpu-limit $(FORMAL_TIMEOUT) --name
 
-.PHONY: formal formal-deep $(FORMAL_TARGETS) $(FORMAL_DEEP_TARGETS)
+.PHONY: formal formal-deep $(FORMAL_TARGETS) $(FORMAL_DEEP_TARGETS) $(FORMAL_OPEN_TARGETS)
 
 $(FORMAL_DEEP_TARGETS): FORMAL_TIMEOUT = $(FORMAL_DEEP_TIMEOUT)
 
 # A run passes when the tool reports its expected result, so a timeout fails
-# it. A bounded run whose set has a <task>_cover task passes only when that
-# task, at the same depth, finds one trace that meets every one of its covers.
+# it. A run whose set has a <task>_cover task passes only when that task
+# finds one trace that meets every one of its covers, at the same depth for
+# a bounded run and at the cover task's own depth for an unbounded proof.
 # The clocked assertion of a cover task fails one step after the clock that
 # meets its last cover, so that clock is reported.
-$(FORMAL_TARGETS) $(FORMAL_DEEP_TARGETS): formal-%:
+$(FORMAL_TARGETS) $(FORMAL_DEEP_TARGETS) $(FORMAL_OPEN_TARGETS): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
 	@set=$(word 1,$(subst -, ,$*)); task=$(word 2,$(subst -, ,$*)); \
 	 verdict=pass; note=""; \
@@ -54,7 +62,9 @@ $(FORMAL_TARGETS) $(FORMAL_DEEP_TARGETS): formal-%:
 	 [ $$code = 124 ] && note=" stopped by its time-out of $(FORMAL_TIMEOUT) s of CPU time"; \
 	 if sby --dumptasks formal/$$set.sby | grep -qx "$${task}_cover"; then \
 	   depth=$$(sby --dumpcfg formal/$$set.sby $$task | awk '$$1 == "depth" {print $$2}'); \
+	   mode=$$(sby --dumpcfg formal/$$set.sby $$task | awk '$$1 == "mode" {print $$2}'); \
 	   cover_depth=$$(sby --dumpcfg formal/$$set.sby $${task}_cover | awk '$$1 == "depth" {print $$2}'); \
+	   [ "$$mode" = prove ] && depth=$$cover_depth; \
 	   covers=reached; \
 	   $(FORMAL_RUN) $*_cover -- sby -f -d $(FORMAL_BUILD)/$*_cover formal/$$set.sby $${task}_cover \
 	     > $(FORMAL_BUILD)/$*_cover.log 2>&1; code=$$?; \
@@ -66,7 +76,11 @@ $(FORMAL_TARGETS) $(FORMAL_DEEP_TARGETS): formal-%:
 	   [ -n "$$step" ] || covers=unreached; \
 	   clock=$${step:+$$((step - 1))}; \
 	   [ $$covers = reached ] || verdict=fail; \
-	   note=" depth $$depth, covers $$covers by clock $${clock:-none}$$note"; \
+	   if [ "$$mode" = prove ]; then \
+	     note=" unbounded, covers $$covers by clock $${clock:-none} of $$depth$$note"; \
+	   else \
+	     note=" depth $$depth, covers $$covers by clock $${clock:-none}$$note"; \
+	   fi; \
 	 fi; \
 	 echo "$$verdict formal $*$$note (see $(FORMAL_BUILD)/$*.log)" > $(FORMAL_BUILD)/$*.result
 

@@ -10,7 +10,7 @@ prove_cover
 prove: mode prove
 prove: depth 16
 prove_cover: mode bmc
-prove_cover: depth 1500
+prove_cover: depth 1320
 prove_cover: expect fail
 
 [engines]

@@ -1,0 +1,36 @@
+# =============================================================================
+# tx_subband.sby : overlap-add half-block proofs and their cover trace
+# =============================================================================
+
+[tasks]
+prove
+prove_cover
+
+[options]
+prove: mode prove
+prove: depth 16
+prove_cover: mode bmc
+prove_cover: depth 6000
+prove_cover: expect fail
+
+[engines]
+prove: smtbmc yices
+prove_cover: abc bmc3
+
+[script]
+prove: read_slang -D GDC_FORMAL --top gdc_formal_tx_subband gdc_pkg.sv gdc_tx_pkg.sv gdc_stream_if.sv gdc_event_if.sv gdc_tx_timeline_if.sv gdc_ram_sp.sv gdc_tx_subband.sv gdc_formal_tx_subband.sv
+prove_cover: read_slang -D GDC_FORMAL -D GDC_FORMAL_SCENARIO -D GDC_FORMAL_REACH --top gdc_formal_tx_subband gdc_pkg.sv gdc_tx_pkg.sv gdc_stream_if.sv gdc_event_if.sv gdc_tx_timeline_if.sv gdc_ram_sp.sv gdc_tx_subband.sv gdc_formal_tx_subband.sv
+prep -top gdc_formal_tx_subband
+memory_map
+opt -fast
+prove_cover: chformal -assert -remove gdc_formal_tx_subband/* gdc_formal_tx_subband/a_reach_covers %d
+
+[files]
+rtl/gdc_pkg.sv
+rtl/tx/gdc_tx_pkg.sv
+rtl/if/gdc_stream_if.sv
+rtl/if/gdc_event_if.sv
+rtl/tx/if/gdc_tx_timeline_if.sv
+rtl/ram/gdc_ram_sp.sv
+rtl/tx/subband/gdc_tx_subband.sv
+formal/gdc_formal_tx_subband.sv
