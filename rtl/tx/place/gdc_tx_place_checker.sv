@@ -28,11 +28,14 @@ module gdc_tx_place_checker
 
   input logic                     reader_uses,
   input logic [TX_POOL_BUF_W-1:0] reader_spectrum,
+  input logic                     reader_start,
+  input logic [TX_POOL_BUF_W-1:0] start_spectrum,
 
   input logic                     inverse_valid,
   input logic                     inverse_ready,
   input tx_inverse_desc_t         inverse_desc,
   input logic                     release_valid,
+  input logic [TX_POOL_BUF_W-1:0] release_spectrum,
 
   input logic                     out_valid,
   input logic                     out_first,
@@ -76,6 +79,47 @@ module gdc_tx_place_checker
   a_inverse_owns_spectrum : assert property (
     reader_uses |-> !(slot_valid && (slot_spectrum == reader_spectrum))
                  && !(write_slot && (write_spectrum == reader_spectrum)));
+
+  // ===========================================================================
+  // Pool ownership
+  // ===========================================================================
+
+  // A spectrum belongs to its inverse job from the job's start to its
+  // release. No bin may be added to it then, and it is released only after
+  // all of its bins have been read.
+  localparam int READ_COUNT_W = TX_BIN_W + 1;
+
+  logic [TX_POOL-1:0]      owned;
+  logic [READ_COUNT_W-1:0] reads [TX_POOL];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owned <= '0;
+      for (int buffer = 0; buffer < TX_POOL; buffer++) begin
+        reads[buffer] <= '0;
+      end
+    end else begin
+      if (release_valid) begin
+        owned[release_spectrum] <= 1'b0;
+      end
+      if (reader_start) begin
+        owned[start_spectrum] <= 1'b1;
+        reads[start_spectrum] <= '0;
+      end else if (reader_uses) begin
+        reads[reader_spectrum] <= reads[reader_spectrum] + 1'b1;
+      end
+    end
+  end
+
+  a_pool_write_owned : assert property (write_slot |-> !owned[write_spectrum]);
+
+  a_pool_start_free : assert property (reader_start |-> !owned[start_spectrum]);
+
+  a_pool_read_owned : assert property (reader_uses |-> owned[reader_spectrum]);
+
+  a_pool_release_read : assert property (
+    release_valid |-> owned[release_spectrum]
+                   && (reads[release_spectrum] == READ_COUNT_W'(TX_SPEC_BINS)));
 
   // ===========================================================================
   // Inverse jobs and spectrum stream
