@@ -318,7 +318,11 @@ so.
        that no completed half-block is read before its inverse job has
        written it (``a_read_after_write``), and ``dv/tx_place`` ``late_block``
        drops late blocks with their events. The full-load top-level test is
-       in ``dv/tx_top_load``.
+       in ``dv/tx_top_load``. The pool run of ``make formal``
+       (tx_place-prove) proves without a depth limit that no spectrum is
+       added to or freed before its inverse job has read it. The half-block
+       proof (``make formal-tx_subband-prove``) does not close its induction
+       yet and stays outside ``make formal``.
    * - T2
      - With the plan boundary at the bank's frame boundary, a commit that
        ended in the last lead slots gave a moved channel two jobs in one
@@ -330,8 +334,8 @@ so.
        and just before the last lead slots) and the checker's
        ``a_activation_boundary``. The scripted trace of ``make formal``
        (tx_scheduler-scenario) moves a channel in flight between sub-bands and
-       checks one job in every frame for it. No top-level test of these moves
-       is written yet.
+       checks one job in every frame for it. No run over every trace reaches
+       the move, and no top-level test of these moves is written yet.
    * - T3
      - Reset clears no RAM, so the first inverse job added an unwritten tail
        and the bank summed unwritten history. A sub-band's last channel
@@ -348,7 +352,10 @@ so.
        mid-traffic. At the top level ``tx_top`` ``commits`` disables and
        re-enables a sub-band's only channel, and ``overrun`` forces a drop
        with a consumer 15% faster than the bound and checks the next block
-       bit-exact with no tail.
+       bit-exact with no tail. The bank checker asserts that a MAC pass
+       starts only on a written transform (``a_frame_written``). The history
+       proof (``make formal-tx_pfb-prove``) does not close its induction yet
+       and stays outside ``make formal``.
    * - T4
      - 64-bit records left 4 bits of sequence, so a late host or a restart
        aliased old records into the new window.

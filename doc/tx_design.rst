@@ -358,12 +358,12 @@ equal to the scheduler from before they were split out, at the formal size, by
 7 Formal Proofs
 ===============
 
-The transmit scheduler and the symbol input are checked with SymbiYosys on
-the formal build (``+define+GDC_FORMAL``, 4 sub-bands and 8 channels). Each
-proof set has one harness in ``formal/`` and one ``.sby`` file, in the manner
-of the receiver's Formal Proofs. ``make formal`` runs the sets listed here
-beside the receiver's and writes one line per run to
-``build/results/formal.txt``.
+The transmit scheduler, the symbol input, the spectrum pool, the overlap-add
+buffer and the synthesis bank's history are checked with SymbiYosys on the
+formal build (``+define+GDC_FORMAL``, 4 sub-bands and 8 channels). Each proof
+set has one harness in ``formal/`` and one ``.sby`` file, in the manner of
+the receiver's Formal Proofs. ``make formal`` runs the sets that pass beside
+the receiver's and writes one line per run to ``build/results/formal.txt``.
 
 7.1 Time Base
 -------------
@@ -392,6 +392,12 @@ clocks. That spacing takes in the bank's 64 clocks and every slower pace, and
 the scripted trace ticks every 16 clocks so that two plan boundaries fall
 within its depth. No property of these sets depends on a deadline.
 
+The placement unit, the overlap-add buffer and the synthesis bank keep their
+full block sizes in the formal build (128 bins a job, 1,024 bins a spectrum,
+256 branches and 24 history frames), so a spectrum is read in 1,024 clocks
+and a MAC pass takes 768. Their proofs are unbounded for that reason, and
+their cover traces are the only runs that follow a block to its end.
+
 7.2 Environment
 ---------------
 
@@ -407,6 +413,14 @@ tx_scheduler  ``gdc_tx_scheduler`` with its     Bank stub, job ready, done repor
 tx_input      ``gdc_tx_input`` with its         Records, jobs, fetch ready, job ends and the
               arbiter, retire buffer, poster    enabled channels from the solver, or scripted,
               and request FIFO                  with one record marked
+tx_place      ``gdc_tx_place`` with its pool    Channel bins and inverse jobs from the solver
+              banks, profile port and           under the scheduler's pool rule, or scripted
+              inverse queue
+tx_subband    ``gdc_tx_subband``                Bank ticks, RUN and inverse transform blocks
+                                                from the solver under the issue timeline
+tx_pfb        ``gdc_tx_pfb`` with its history,  Sub-band samples, RUN and consumer ready from
+              run control, coefficient port,    the solver, and a stand-in for the 256-point
+              lanes and output FIFO             transform
 ============  ================================  ==================================================
 
 In the scheduler set a done report names a channel whose job has been taken
@@ -438,9 +452,34 @@ for an old generation of channel 1, then a job of channel 0 that consumes
 blocks 0 and 1, a restarting job, and a record of the old generation after
 it.
 
+In the pool set a channel job's 128 bins come on consecutive clocks with any
+gap between jobs, at any bin offset and frame parity. A job may start only
+into a spectrum that is free, which it then claims, into one that is still
+filling, or into one whose inverse job has been offered and still owes jobs,
+which is the scheduler's rule for its pool. An inverse job is offered for a
+filling spectrum with the number of jobs of its block, which may exceed the
+jobs started so far, and is held until the unit takes it. Empty inverse jobs
+come at any time. Profile accesses are tied off. The script gives spectrum 0
+two jobs and spectrum 1 one, offers each inverse job once its block has
+started, gives spectrum 0 a second block while spectrum 1 is read, and ends
+with an empty inverse job.
+
+In the half-block set the bank stub ticks only once the previous PFB frame's
+256 samples have left the unit, and enters and leaves its running state a
+clock after RUN, as the bank's run control does. A block is 1,024 samples in
+pairs j and j + 512 on consecutive clocks, with any gap between pairs. Per
+sub-band the blocks come in frame order, each not before its issue slot has
+started (``TX_LEAD`` slots ahead of its first read) and at most 64 frames
+after it, and RUN rises only when no block is on its way in. In the history
+set the transform stand-in gives one output transform in natural order for
+each input transform, at any time after its last input point and with any
+gaps, in input order, with up to four waiting.
+
 Each harness asserts reset in the first clock itself rather than assuming it
 on an input, so that the engine folds it into constants, and the scripted
-runs leave no input free. Memories start with any content in every run.
+runs leave no input free. Memories start with any content in every run, and
+the three datapath sets read only addresses, valid bits and tags, so the
+solver drops the memories' contents and the arithmetic from the model.
 
 7.3 Properties
 --------------
@@ -472,12 +511,26 @@ or dropped and counted with its      ``a_mark_drop_reason``,              ``a_ac
 reason, and no block is fetched      ``a_mark_in_range``,                 ``a_record_in_window``,
 after it has left the window         ``a_mark_fetched``, ``a_tag_held``,  ``a_absent_zero``
                                      ``a_absent_zero``                    (``gdc_tx_input_checker``)
-No spectrum overwritten before its   None                                 ``a_inverse_owns_spectrum``
-inverse job has read it, no                                               (``gdc_tx_place_checker``),
-half-block read before it is                                              ``a_read_after_write``
-written, and only valid history                                           (``gdc_tx_subband_checker``),
-                                                                          ``a_frame_written``
-                                                                          (``gdc_tx_pfb_checker``)
+No spectrum in the pool is           ``a_pool_write_owned``,              ``a_pool_write_owned``,
+overwritten before its inverse job   ``a_pool_read_complete``,            ``a_pool_start_free``,
+has read it                          ``a_pool_read_owned``,               ``a_pool_read_owned``,
+                                     ``a_pool_release_read``,             ``a_pool_release_read``,
+                                     ``a_pool_one_pick``,                 ``a_inverse_owns_spectrum``,
+                                     ``a_pool_banks_apart``,              ``a_read_write_banks``,
+                                                                          ``a_one_pick``
+                                                                          (``gdc_tx_place_checker``)
+                                     ``a_pool_reader_alone``,
+                                     ``a_inv_*``
+No completed half-block is read      ``a_half_read_after_write``,         ``a_read_after_write``
+before it is written or written      ``a_half_read_whole``,               (``gdc_tx_subband_checker``)
+while it is still being read         ``a_half_write_after_read``,
+                                     ``a_half_in_time``, ``a_inv_*``
+The bank's history reads only        ``a_history_valid_whole``,           ``a_frame_written``,
+valid frames                         ``a_history_valid_age``,             ``a_write_clear_of_reads``
+                                     ``a_history_number``,                (``gdc_tx_pfb_checker``)
+                                     ``a_history_slot_range``,
+                                     ``a_history_start_whole``,
+                                     ``a_history_write_clear``
 ===================================  ===================================  ===============================
 
 The scheduler harness keeps its own shadow table, the committed, active and
@@ -494,12 +547,42 @@ harness holds in flight and to the descriptor waiting on ``job``, and state
 that the walk loads only a channel that it found free. They make
 ``a_one_in_flight`` inductive.
 
+The pool harness keeps the scheduler's view of each spectrum (free, filling,
+queued for its inverse job, read) with the jobs started, owed and declared
+for its block. A spectrum's bins still on their way to their write are taken
+from the unit's input register, pair reorder and accumulation pipeline. Its
+``a_inv_*`` assertions state, for each spectrum and state, which of the
+offer, the inverse queue, the reader and the release register hold it, that
+the queue entries carry the job count of their block, that the unit's
+accumulated jobs and the last bins in flight add up to the jobs started, and
+that the input register, the bank phase and the swap of a job follow the
+bins sent. With them the pool properties are proved by k-induction at depth
+16, which spans the input register and the accumulation pipeline.
+
+The placement checker keeps the same ownership in simulation. A spectrum
+belongs to its inverse job from the job's start to its release, no bin may
+be added to it in that time, and it is released only after its 1,024 reads.
+A bin still on its way when the inverse job starts is written after the
+start, so the checker's ``a_pool_write_owned`` stands in for
+``a_pool_read_complete``.
+
+The half-block harness keeps, for each half, the block written in time and
+lets it go one PFB frame after the walk has begun the next block, so that no
+kept frame number falls behind the wrap. It expects the walk to read a half
+exactly when it holds the block of the walk's frame. The history harness
+numbers the transforms and the MAC passes from the rise of RUN and expects
+tap t of pass k to read transform k - t, and a tap older than the rise to
+read as zero. Both sets have invariants on the input register, the bank
+position, the walk and the FIFO order, and on the ready flags and slot
+states, but not yet enough for their induction to close (section 7.6).
+
 7.4 Runs and Results
 --------------------
 
 The runs of ``make formal`` are listed below by target, with their depth in
 clocks from reset and the CPU time of the run and of its cover task, as the
 targets recorded them in ``build/timing/formal.tsv`` on the shared machine.
+The depth of an unbounded proof is that of its induction.
 
 ================================  ========  =====  ==============================  ========
 Target                            Engine    Depth  Result                          CPU
@@ -510,10 +593,28 @@ Target                            Engine    Depth  Result                       
                                                    trace, covers met by clock 367  134 s
 ``formal-tx_input-scenario``      abc bmc3  72     No failure along the scripted   10 s and
                                                    trace, covers met by clock 65   8 s
+``formal-tx_place-prove``         smtbmc    16     Pool properties and             46 s and
+                                  yices            ``a_inv_*`` proved unbounded,   35 s
+                                                   covers met by clock 1,301 of
+                                                   1,320
 ================================  ========  =====  ==============================  ========
 
-The five processes take about 200 s of CPU time together, most of it in the
-cover task of the scheduler set, whose trace is written out clock by clock.
+The seven processes take about 280 s of CPU time together, against the
+transmitter's share of about 400 s in the CI's budget. Two further targets
+run the same way outside ``make formal``, because their induction does not
+close yet. Each fails, and each is listed with the transmitter's known
+issues.
+
+============================  ========  =====  =====================================
+Target                        Engine    Depth  Result
+============================  ========  =====  =====================================
+``formal-tx_subband-prove``   smtbmc    16     No failure from reset to clock 16,
+                              yices            induction step fails on
+                                               ``a_inv_written``
+``formal-tx_pfb-prove``       smtbmc    16     No failure from reset to clock 16,
+                              yices            induction step fails on
+                                               ``a_history_valid_age``
+============================  ========  =====  =====================================
 
 7.5 Covers
 ----------
@@ -524,40 +625,58 @@ that not every cover has been met (``a_reach_covers``), as in the receiver's
 Formal Proofs, section 5. The covers and the clock at which the scripted
 trace meets each are listed below.
 
-=======================  ==================  =====  ================================================
-Cover                    Run                 Clock  Event
-=======================  ==================  =====  ================================================
-``c_restart_taken``      tx_scheduler        180    A job carries a restart, the first after the
-                                                    rise of RUN
-``c_second_boundary``    tx_scheduler        324    The second plan boundary with a plan active
-``c_moved_applied``      tx_scheduler        324    A commit that moves a channel between
-                                                    sub-bands is applied at that boundary
-``c_retried``            tx_scheduler        367    A channel passed over while in flight is
-                                                    retried after a higher channel of its block
-``c_moved_paid``         tx_scheduler        367    The moved channel gets its job of the new plan
-``c_mark_fetched``       tx_input            31     The marked block leaves in a fetch
-``c_mark_passed``        tx_input            36     A job end moves the window past it
-``c_restart_fetch``      tx_input            59     A restarting job is fetched after that
-``c_generation_drop``    tx_input            65     A record of the old generation is dropped
-=======================  ==================  =====  ================================================
+===========================  ==================  =====  ================================================
+Cover                        Run                 Clock  Event
+===========================  ==================  =====  ================================================
+``c_restart_taken``          tx_scheduler        180    A job carries a restart, the first after the
+                                                        rise of RUN
+``c_second_boundary``        tx_scheduler        324    The second plan boundary with a plan active
+``c_moved_applied``          tx_scheduler        324    A commit that moves a channel between
+                                                        sub-bands is applied at that boundary
+``c_retried``                tx_scheduler        367    A channel passed over while in flight is
+                                                        retried after a higher channel of its block
+``c_moved_paid``             tx_scheduler        367    The moved channel gets its job of the new plan
+``c_mark_fetched``           tx_input            31     The marked block leaves in a fetch
+``c_mark_passed``            tx_input            36     A job end moves the window past it
+``c_restart_fetch``          tx_input            59     A restarting job is fetched after that
+``c_generation_drop``        tx_input            65     A record of the old generation is dropped
+``c_pool_read_beside_fill``  tx_place            270    One spectrum is read while another is added to
+``c_pool_reused``            tx_place            1,298  A job claims a spectrum that has been read and
+                                                        released
+``c_pool_empty_taken``       tx_place            1,301  The unit takes an empty inverse job
+===========================  ==================  =====  ================================================
 
 The first commit of the scheduler script is applied at clock 126 with RUN at
 0, and the second is requested at clock 133 and applied at the boundary of
-issue frame 2.
+issue frame 2. The cover task of the history set, which ``make
+formal-tx_pfb-prove`` runs after its proof, meets a read of an older valid
+transform and a tap that reads as zero by clock 1,291 of 2,000, in 140 s of
+CPU time. The cover task of the half-block set meets not every one of its
+covers within 6,000 clocks.
 
 7.6 Limits
 ----------
 
-That no channel has two jobs in flight is proved unbounded over every trace
-of the scheduler set's environment. The other properties are checked along
-the scripted traces only, which reach every cover above. Three tasks of the
-``.sby`` files go further over every trace but stay outside ``make formal``:
-``timed`` keeps the scheduler script's registers and ticks and leaves job
-ready, done reports and releases free, ``driven`` frees the ticks as well, and
-``free`` leaves the whole environment of a set free. The known issues give
-the depth that each reached. The input
-set checks a record that is accepted before the job that reads its position
-has read its window. A record accepted after it is passed over by that job's
-advance without being fetched or counted as a drop. No harness covers the
-pool, the half-blocks of the sub-band buffer or the bank's history, which are
-checked by the concurrent assertions alone.
+That no channel has two jobs in flight, and the pool properties, are proved
+unbounded over every trace of their sets' environments. The scheduler's
+order, frame, boundary and restart properties and the input's marked-record
+properties are checked along the scripted traces only, which reach every
+cover above. Three tasks of the ``.sby`` files go further over every trace
+but stay outside ``make formal``: ``timed`` keeps the scheduler script's
+registers and ticks and leaves job ready, done reports and releases free,
+``driven`` frees the ticks as well, and ``free`` leaves the whole environment
+of a set free. The known issues give the depth that each reached.
+
+The input set checks a record that is accepted before the job that reads its
+position has read its window. A record accepted after it is passed over by
+that job's advance without being fetched or counted as a drop.
+
+The pool proof covers the placement unit under the scheduler's pool rule.
+That the scheduler claims only a free spectrum and releases it only on the
+placement unit's release is not part of it. The half-block and history
+properties are checked by the concurrent assertions in simulation, and by
+their harnesses only to clock 16, which is no block. The half-block
+induction still needs invariants that bound how far a block in progress may
+lag the bank position, and the history induction needs invariants that tie
+the pass and transform counts to the base, read and write slots and to the
+slot states.

@@ -126,9 +126,11 @@ duplicated from the symbol engine's record port to the output stream, and
 that no channel has two jobs in flight. The other scheduler properties are
 checked by bounded runs whose cover tasks must reach a job, a restart, a
 retry and a plan switch within their depth (see the known issues). For the
-transmitter it proves the same for the in-flight marks of its scheduler and
-checks its job issue, plan boundary and symbol input along scripted traces
-(Transmitter Design, section 7). `make formal-deep` runs three deeper
+transmitter it proves the same for the in-flight marks of its scheduler,
+proves without a depth limit that no spectrum of the pool is added to or
+freed before its inverse job has read it, and checks its job issue, plan
+boundary and symbol input along scripted traces (Transmitter Design,
+section 7). `make formal-deep` runs three deeper
 bounded runs. `make mutants` runs 45 planted faults, 30 in the receiver (21
 killed by their tests, 8 proved equivalent, 1 waived) and 15 in the
 transmitter (10 killed, 3 proved equivalent, 2 surviving, see the
@@ -307,9 +309,12 @@ figure and the make target that measured it, or the reason it has none.
   of the scheduler's register script with free job timing they hold to 237
   clocks (sby task `timed`), and over every trace of the input's free
   environment to 20 clocks (sby task `free`), both outside `make formal`. The
-  spectrum pool, the sub-band buffer's half-blocks and the bank's history
-  have no formal harness and are checked by the bound assertions in
-  simulation.
+  spectrum pool is proved unbounded under the scheduler's pool rule (`make
+  formal-tx_place-prove`), a rule that the scheduler's own proof does not
+  state yet. The proofs of the sub-band buffer's half-blocks and
+  the bank's history do not close their induction (`make
+  formal-tx_subband-prove`, `make formal-tx_pfb-prove`, outside `make
+  formal`), so those two are checked by the bound assertions in simulation.
 - Mutants M38 (the overlap-add buffer's reset of `started`) and M39 (the
   job issue's `had_jobs` mark) survived their tests in their first run after
   the sub-band words were narrowed and the scheduler's control moved into
