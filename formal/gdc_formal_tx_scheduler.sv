@@ -468,6 +468,22 @@ module gdc_formal_tx_scheduler
     end
   end
 
+  // A spectrum that a block's jobs have used stays held until its release
+  logic [TX_POOL-1:0] spectrum_held;
+
+  always_ff @(posedge clk) begin
+    if (!reset_n) begin
+      spectrum_held <= '0;
+    end else begin
+      if (inverse.release_valid) begin
+        spectrum_held[inverse.release_spectrum] <= 1'b0;
+      end
+      if (job.valid && job.ready) begin
+        spectrum_held[job.desc.spectrum] <= 1'b1;
+      end
+    end
+  end
+
 `ifdef GDC_FORMAL_SCRIPT
   // ===========================================================================
   // Register script
@@ -871,6 +887,11 @@ module gdc_formal_tx_scheduler
       end
       if (inverse_push && push_desc.empty) begin
         a_inverse_empty : assert (!block_open && (push_block == '0));
+      end
+
+      // A block claims only a spectrum that no earlier block still holds
+      if (handshake && !block_open) begin
+        a_pool_claim_free : assert (!spectrum_held[job.desc.spectrum]);
       end
       a_expected_room : assert (!(slot_start && (expected_count == (EXPECTED_W + 1)'(EXPECTED_DEPTH))));
 
