@@ -520,7 +520,8 @@ has read it                          ``a_pool_read_owned``,               ``a_po
                                                                           ``a_one_pick``
                                                                           (``gdc_tx_place_checker``)
                                      ``a_pool_reader_alone``,
-                                     ``a_inv_*``
+                                     ``a_inv_*``, ``a_pool_claim_free``
+                                     (tx_scheduler)
 No completed half-block is read      ``a_half_read_after_write``,         ``a_read_after_write``
 before it is written or written      ``a_half_read_whole``,               (``gdc_tx_subband_checker``)
 while it is still being read         ``a_half_write_after_read``,
@@ -672,8 +673,9 @@ position has read its window. A record accepted after it is passed over by
 that job's advance without being fetched or counted as a drop.
 
 The pool proof covers the placement unit under the scheduler's pool rule.
-That the scheduler claims only a free spectrum and releases it only on the
-placement unit's release is not part of it. The half-block and history
+That the scheduler gives a block only a spectrum that no earlier block still
+holds (``a_pool_claim_free``) is checked along the scheduler's scripted trace
+only. The half-block and history
 properties are checked by the concurrent assertions in simulation, and by
 their harnesses only to clock 16, which is no block. The half-block
 induction still needs invariants that bound how far a block in progress may

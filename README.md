@@ -310,8 +310,8 @@ figure and the make target that measured it, or the reason it has none.
   clocks (sby task `timed`), and over every trace of the input's free
   environment to 20 clocks (sby task `free`), both outside `make formal`. The
   spectrum pool is proved unbounded under the scheduler's pool rule (`make
-  formal-tx_place-prove`), a rule that the scheduler's own proof does not
-  state yet. The proofs of the sub-band buffer's half-blocks and
+  formal-tx_place-prove`), a rule that the scheduler's harness checks along
+  its scripted trace only. The proofs of the sub-band buffer's half-blocks and
   the bank's history do not close their induction (`make
   formal-tx_subband-prove`, `make formal-tx_pfb-prove`, outside `make
   formal`), so those two are checked by the bound assertions in simulation.
