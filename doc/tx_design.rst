@@ -558,7 +558,8 @@ the queue entries carry the job count of their block, that the unit's
 accumulated jobs and the last bins in flight add up to the jobs started, and
 that the input register, the bank phase and the swap of a job follow the
 bins sent. With them the pool properties are proved by k-induction at depth
-16, which spans the input register and the accumulation pipeline.
+12, which spans the input register, the pair reorder and the accumulation
+pipeline. At depth 8 the induction step fails.
 
 The placement checker keeps the same ownership in simulation. A spectrum
 belongs to its inverse job from the job's start to its release, no bin may
@@ -594,13 +595,13 @@ Target                            Engine    Depth  Result                       
                                                    trace, covers met by clock 367  134 s
 ``formal-tx_input-scenario``      abc bmc3  72     No failure along the scripted   10 s and
                                                    trace, covers met by clock 65   8 s
-``formal-tx_place-prove``         smtbmc    16     Pool properties and             46 s and
-                                  yices            ``a_inv_*`` proved unbounded,   35 s
+``formal-tx_place-prove``         smtbmc    12     Pool properties and             26 s and
+                                  yices            ``a_inv_*`` proved unbounded,   32 s
                                                    covers met by clock 1,301 of
                                                    1,320
 ================================  ========  =====  ==============================  ========
 
-The seven processes take about 280 s of CPU time together, against the
+The seven processes take about 260 s of CPU time together, against the
 transmitter's share of about 400 s in the CI's budget. Two further targets
 run the same way outside ``make formal``, because their induction does not
 close yet. Each fails, and each is listed with the transmitter's known

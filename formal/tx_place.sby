@@ -8,7 +8,7 @@ prove_cover
 
 [options]
 prove: mode prove
-prove: depth 16
+prove: depth 12
 prove_cover: mode bmc
 prove_cover: depth 1320
 prove_cover: expect fail
