@@ -142,10 +142,12 @@ duplicated from the symbol engine's record port to the output stream, and
 that no channel has two jobs in flight. The other scheduler properties are
 checked by bounded runs whose cover tasks must reach a job, a restart, a
 retry and a plan switch within their depth (see the known issues). For the
-transmitter it proves the same for the in-flight marks of its scheduler and
-checks its job issue, plan boundary and symbol input along scripted traces,
-and the symbol input also over every record trace of a short job script
-(Transmitter Design, section 7). `make formal-deep` runs three deeper
+transmitter it proves the same for the in-flight marks of its scheduler,
+proves without a depth limit that no spectrum of the pool is added to or
+freed before its inverse job has read it, and checks its job issue, plan
+boundary and symbol input along scripted traces, and the symbol input also
+over every record trace of a short job script (Transmitter Design, section
+7). `make formal-deep` runs three deeper
 bounded runs. `make mutants` runs 45 planted faults, 30 in the receiver (21
 killed by their tests, 8 proved equivalent, 1 waived) and 15 in the
 transmitter (11 killed, 3 proved equivalent, 1 surviving, see the
@@ -317,9 +319,12 @@ figure and the make target that measured it, or the reason it has none.
   36 clocks, past a restart, a stale record and a late block
   (`make formal-tx_input-records`), and with free jobs as well to 25 clocks
   (sby task `free` with its depth raised, outside `make formal`). The
-  spectrum pool, the sub-band buffer's half-blocks and the bank's history
-  have no formal harness and are checked by the bound assertions in
-  simulation.
+  spectrum pool is proved unbounded under the scheduler's pool rule (`make
+  formal-tx_place-prove`), a rule that the scheduler's harness checks along
+  its scripted trace only. The proofs of the sub-band buffer's half-blocks and
+  the bank's history do not close their induction (`make
+  formal-tx_subband-prove`, `make formal-tx_pfb-prove`, outside `make
+  formal`), so those two are checked by the bound assertions in simulation.
 - Three cover points are hit by no test: a request taken out of a full
   request FIFO, a burst-end event read by the host, and two scheduler events
   waiting at once (`make coverage`).
