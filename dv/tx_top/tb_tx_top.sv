@@ -170,6 +170,14 @@ module tb_tx_top;
   int          duplicates_expected = 0;
   bit          end_of_burst[int][int];
 
+  typedef struct {
+    int channel;
+    int generation;
+    int sequence_number;
+  } backlog_t;
+
+  backlog_t    backlog_requests[$];
+
   task automatic read_phase(int phase);
     int          fd;
     int unsigned word;
@@ -274,6 +282,17 @@ module tb_tx_top;
     end
     $fclose(fd);
 
+    backlog_requests.delete();
+    fd = open_vector($sformatf("backlog_%0d.txt", phase));
+    begin
+      backlog_t waiting;
+      while ($fscanf(fd, "%d %d %d", waiting.channel, waiting.generation, waiting.sequence_number) == 3)
+        backlog_requests.push_back(waiting);
+    end
+    $fclose(fd);
+    if (backlog_requests.size() != cfg($sformatf("backlog_%0d", phase)))
+      $fatal(1, "backlog_%0d.txt holds %0d requests", phase, backlog_requests.size());
+
     end_of_burst.delete();
     fd = open_vector($sformatf("eob_%0d.txt", phase));
     begin
@@ -313,6 +332,30 @@ module tb_tx_top;
   int              records_duplicated = 0;
   int              request_generation_of[int];
   bit              generation_changed = 0;
+  int              backlog_size = 0;
+  int              backlog_drains = 0;
+  int              backlog_run = 0;
+  int              backlog_longest_run = 0;
+  longint unsigned backlog_first_clock = 0;
+  longint unsigned backlog_last_clock = 0;
+
+  // The requests that wait for a stalled host leave in the order of posting
+  function automatic void take_backlog(logic [31:0] word);
+    backlog_t wanted = backlog_requests.pop_front();
+    if (request_channel(word) != wanted.channel || request_generation(word) != wanted.generation
+        || request_sequence(word) != wanted.sequence_number)
+      fail($sformatf("backlog request %0d expected channel %0d generation %0d sequence %0d, observed 0x%08h",
+                     backlog_size - backlog_requests.size() - 1, wanted.channel, wanted.generation,
+                     wanted.sequence_number, word));
+    if (backlog_requests.size() == backlog_size - 1) begin
+      backlog_first_clock = cycles;
+      backlog_run         = 0;
+    end
+    backlog_run         = cycles == backlog_last_clock + 1 ? backlog_run + 1 : 1;
+    backlog_longest_run = backlog_run > backlog_longest_run ? backlog_run : backlog_longest_run;
+    backlog_last_clock  = cycles;
+    if (backlog_requests.size() == 0 && backlog_size == REQUEST_FIFO) backlog_drains++;
+  endfunction
 
   function automatic void take_request(logic [31:0] word);
     int       channel = request_channel(word);
@@ -330,6 +373,7 @@ module tb_tx_top;
                      request_generation(word), request_sequence(word)));
       return;
     end
+    if (backlog_requests.size() != 0) take_backlog(word);
     wanted = expected_requests[channel].pop_front();
     if (request_generation_of.exists(channel) && request_generation_of[channel] != request_generation(word))
       generation_changed = 1'b1;
@@ -735,6 +779,8 @@ module tb_tx_top;
     records_held     = 0;
     request_stall    = cfg($sformatf("stall_%0d", phase));
     records_duplicated = 0;
+    backlog_size     = backlog_requests.size();
+    backlog_longest_run = 0;
     request_generation_of.delete();
     dac_fast_first   = cfg($sformatf("fast_first_%0d", phase));
     dac_fast_last    = cfg($sformatf("fast_last_%0d", phase));
@@ -928,6 +974,12 @@ module tb_tx_top;
     end
     if (pending.size() != 0 || s_axis_tvalid)
       fail($sformatf("%0d records not taken at the end", pending.size() + int'(s_axis_tvalid)));
+    if (backlog_requests.size() != 0)
+      fail($sformatf("%0d of the %0d requests that waited for the host not taken", backlog_requests.size(),
+                     backlog_size));
+    if (backlog_size != 0)
+      $display("backlog of %0d requests taken in %0d clocks from clock %0d, longest run %0d", backlog_size,
+               backlog_last_clock - backlog_first_clock + 1, backlog_first_clock, backlog_longest_run);
     $display("requests %0d, records offered %0d, taken %0d, held %0d", requests_taken, records_offered,
              records_taken, records_held);
     if (records_held != cfg($sformatf("holds_%0d", phase)))
@@ -1093,6 +1145,74 @@ module tb_tx_top;
     reset_in_flow        = 1'b0;
     reset_commit_pending = 1'b0;
     reset_request_full   = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Reset from an unknown state
+  // ===========================================================================
+
+  localparam int X_RUN_CLOCKS = 3000;
+
+  // The data inputs were unknown through reset. A record, ready output ports
+  // and an APB read follow at once, then the reset values and a quiet run with
+  // both output ports ready.
+  task automatic reset_x_test();
+    int unsigned data;
+    bit          error;
+    int          waited;
+    int          channel = 3;
+
+    cycle_limit   = cycles + 64'(X_RUN_CLOCKS) + 64'd20_000;
+    s_axis_tvalid = 1'b1;
+    s_axis_tdata  = record_word(channel, 0, 0, block_symbols(1, channel, 0), 1'b0);
+    m_req_tready  = 1'b1;
+    m_axis_tready = 1'b1;
+    record_taken  = 1'b0;
+    fork
+      apb(1'b0, ID, 0, data, error);
+      begin
+        waited = 0;
+        while (!record_taken && waited < 8) begin
+          tick();
+          waited++;
+        end
+        s_axis_tvalid = 1'b0;
+        if (!record_taken) fail("record offered after reset not taken in 8 clocks");
+      end
+    join
+    if (error || data != ID_VALUE) fail($sformatf("ID read 0x%08h PSLVERR %0d after reset", data, error));
+
+    // The record meets no plan and is dropped as disabled
+    repeat (32) tick();
+    expect_reg(RECORD_DROP_COUNT, 1);
+    expect_reg(IRQ_STATUS, 1 << IRQ_RECORD_DROP | 1 << IRQ_EVENT_PENDING);
+    expect_reg(EVENT_STATUS, 1);
+    expect_reg(EVENT_DATA, event_word(EVENT_RECORD_DROP, channel));
+    write_reg(IRQ_STATUS, IRQ_ALL);
+
+    expect_reg(CTRL, 0);
+    expect_reg(COMMIT, 0);
+    expect_reg(COMMIT_STATUS, 0);
+    expect_reg(IRQ_ENABLE, 0);
+    expect_reg(OUT_SCALE, OUT_SCALE_UNITY);
+    expect_reg(UNDERRUN_COUNT, 0);
+    expect_reg(SUBBAND_OVERRUN_COUNT, 0);
+    expect_reg(CLIP_COUNT, 0);
+    expect_reg(UNDERFLOW_COUNT, 0);
+    expect_reg(EVENT_STATUS, 0);
+    expect_reg(IRQ_STATUS, 0);
+    write_reg(CHAN_INDEX, channel);
+    expect_reg(CHAN_DATA0, 0);
+    write_reg(STATUS_INDEX, channel);
+    expect_reg(STATUS_DATA0, 0);
+    expect_reg(STATUS_DATA1, 0);
+
+    // No sample or request with RUN clear
+    repeat (X_RUN_CLOCKS) tick();
+    if (m_axis_tvalid !== 1'b0 || m_req_tvalid !== 1'b0) fail("sample or request offered with RUN clear");
+    m_req_tready  = 1'b0;
+    m_axis_tready = 1'b0;
+    expect_reg(ID, ID_VALUE);
   endtask
 
   // ===========================================================================
@@ -1516,17 +1636,16 @@ module tb_tx_top;
   // Scenario cover points
   // ===========================================================================
 
-  // Requests taken on consecutive clocks, which reach the request FIFO's
-  // depth only after a stall with the FIFO full
-  int request_run = 0;
+  // The last request of a full FIFO's backlog taken
+  int backlog_drains_seen = 0;
+  bit backlog_drained = 0;
 
   always @(posedge clk) begin
-    if (!rst_n || !(m_req_tvalid && m_req_tready)) request_run <= 0;
-    else request_run <= request_run + 1;
+    backlog_drained     <= backlog_drains != backlog_drains_seen;
+    backlog_drains_seen <= backlog_drains;
   end
 
-  c_tx_request_backlog : cover property (@(posedge clk) disable iff (!rst_n) request_run == REQUEST_FIFO - 1
-                                         && m_req_tvalid && m_req_tready);
+  c_tx_request_backlog : cover property (@(posedge clk) disable iff (!rst_n) backlog_drained);
   c_tx_end_of_burst_record : cover property (@(posedge clk) disable iff (!rst_n)
                                              s_axis_tvalid && s_axis_tready && s_axis_tdata[48]);
   c_tx_held_record : cover property (@(posedge clk) disable iff (!rst_n)
@@ -1623,11 +1742,20 @@ module tb_tx_top;
     s_axis_tdata  = '0;
     m_req_tready  = 1'b0;
     m_axis_tready = 1'b0;
+    if (test_name == "reset_x") begin
+      s_axis_tdata = 'x;
+      paddr        = 'x;
+      pwdata       = 'x;
+      pstrb        = 'x;
+      pprot        = 'x;
+    end
     tick();
     reset_design();
 
     if (test_name == "registers") begin
       registers_test();
+    end else if (test_name == "reset_x") begin
+      reset_x_test();
     end else begin
       read_config();
       for (int phase = 0; phase < cfg("phases"); phase++) begin

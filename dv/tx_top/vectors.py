@@ -228,6 +228,8 @@ def tests(p):
                               Phase(late_slot_plan(p, 20), seed=0x8009, blocks_after_start=1)]),
         Test("reset_full", [reset_full_phase(p),
                             Phase(late_slot_plan(p, 30), seed=0x800B, blocks_after_start=1)]),
+        Test("backlog", [backlog_phase(p)], host_delay=HOST_DELAY // 4),
+        Test("burst_end", [burst_end_phase(p)], host_delay=HOST_DELAY // 4),
     ]
 
 
@@ -338,6 +340,28 @@ def reset_commit_phase(p):
 def reset_full_phase(p):
     items = bursts_phase(p).entries
     return Phase(items, seed=0x800A, stall=1 << 20, reset_sample=80 * p.TX_PFB_FRAME)
+
+
+# 72 channels in slots 16 to 24, whose restart jobs in frame 0 post 576
+# requests while m_req_tready is low. The FIFO takes 512 of them, and the last
+# 8 channels post theirs at their jobs of frame 1.
+def backlog_phase(p):
+    items = [entry(p, 600 + 8 * number + k, subband_of_slot(p.TX_LEAD + number, p), 120 * k - 420,
+                   25000, (MOD_QPSK, MOD_BPSK, MOD_8PSK)[k % 3], profile=k, gain=0x1400)
+             for number in range(9) for k in range(8)]
+    return Phase(items, seed=0x900C, blocks_after_start=0, stall=30)
+
+
+# Channel 5 sends one block, so its burst starts and ends in its job of
+# frame 1, while the bursts of channels 6 and 40 run on. The run ends before
+# channel 5's next burst starts, and the events fit the queue.
+def burst_end_phase(p):
+    items = [
+        entry(p, 5, subband_of_slot(p.TX_LEAD, p), 20, 25000, MOD_QPSK),
+        entry(p, 6, subband_of_slot(p.TX_LEAD + 1, p), -90, 25000, MOD_DQPSK, fine_freq=0x0040),
+        entry(p, 40, subband_of_slot(p.TX_LEAD + 2, p), 150, 12500, MOD_8PSK, profile=2),
+    ]
+    return Phase(items, seed=0x900D, blocks_after_start=0, eob={(5, 0)})
 
 
 # -----------------------------------------------------------------------------
@@ -692,6 +716,8 @@ def write_test(test, folder, tables, p):
         fast = [pfb * p.TX_PFB_FRAME for pfb in phase.fast] or [-1, -1]
         config[f"fast_first_{number}"], config[f"fast_last_{number}"] = fast
         config[f"requests_waiting_{number}"] = requests_waiting(phase, run, p)
+        backlog = stalled_requests(phase, run, p)
+        config[f"backlog_{number}"] = len(backlog)
 
         # The event checks hold no clip event unless the phase clips on purpose
         if np.any(run.clips) and not phase.clip:
@@ -727,6 +753,9 @@ def write_test(test, folder, tables, p):
         with open(folder / f"duplicates_{number}.txt", "w") as handle:
             for channel, sequence, pfb in run.duplicates:
                 handle.write(f"{channel} {sequence} {pfb * p.TX_PFB_FRAME}\n")
+        with open(folder / f"backlog_{number}.txt", "w") as handle:
+            for _, channel, generation, sequence in backlog:
+                handle.write(f"{channel} {generation} {sequence}\n")
         with open(folder / f"eob_{number}.txt", "w") as handle:
             for channel, sequence in sorted(phase.eob):
                 handle.write(f"{channel} {sequence}\n")
@@ -769,6 +798,14 @@ def requests_waiting(phase, run, p):
     posted = [issue for issue, _, _, _ in run.requests if issue < reset_pfb]
     assert all(issue < reset_pfb - 20 for issue in posted), "a job posts requests near the reset"
     return len(posted)
+
+
+def stalled_requests(phase, run, p):
+    """Requests that wait in the FIFO when a stalled host starts taking them,
+    in the order of posting, or none for a phase that is reset first."""
+    if phase.stall < 0 or phase.reset_sample >= 0:
+        return []
+    return [request for request in run.requests if request[0] < phase.stall]
 
 
 def signed16(value):
