@@ -373,7 +373,10 @@ so.
      - ``dv/tx_place`` ``forwarding`` and ``random_load`` at one bin per
        clock, ``dv/tx_modulator`` (every job accepted 128 clocks after the
        last), and the full-size synthesis of the transmitter
-       (``make synth-tx``).
+       (``make synth-tx``). At the top level ``tx_top_load`` ``throughput``
+       runs 2,048 channels at 25 kbaud, one channel job per 128 clocks, with
+       no underrun, dropped record, overrun or underflow and every sample
+       bit-exact.
 
 5 Transmit Lead and Restart
 ===========================
@@ -434,7 +437,9 @@ rows T9 to T16 are the reviewer's.
        ports and registers section states.
      - ``dv/tx_scheduler`` ``restart_rule`` and the checker's
        ``a_restart_owed``. At the top level ``tx_top`` ``commits`` changes
-       gain, bin offset and fine frequency mid-burst, bit-exact.
+       gain, bin offset and fine frequency mid-burst. The channels keep their
+       generation and window, every request is checked against the model, and
+       the output is bit-exact across the boundary.
    * - T9
      - A commit made while stopped is checked from idle. RUN rose during its
        build, so it was applied at an issue slot 0 behind the work of the

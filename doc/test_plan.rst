@@ -209,8 +209,10 @@ Profile access held off by a window  spectrum select checker
 ADC overload burst, AGC recovery     top-level testbench (``overload``)
 Record FIFO full                     output checker
 Event queue full                     output checker
-Request FIFO full, then taken        transmitter top-level testbench (``bursts``)
-End-of-burst record                  transmitter top-level testbench (``bursts``)
+Request FIFO full, then taken        transmitter top-level testbench
+                                     (``backlog``, ``bursts``)
+End-of-burst record                  transmitter top-level testbench (``bursts``,
+                                     ``burst_end``)
 Held record taken                    transmitter top-level testbench (``bursts``,
                                      ``commits``)
 Transmit event queue full while      transmitter top-level testbench (``bursts``)
@@ -223,7 +225,9 @@ Transmit record of each modulation   transmitter top-level testbench (``mixed``)
 Record dropped as disabled, as an    transmitter top-level testbench
 old generation, outside the window   (``reset_mid``, ``commits``, ``bursts``,
 and as a duplicate                   ``overrun``)
-Underrun and burst-end events        transmitter top-level testbench (``bursts``)
+Underrun event                       transmitter top-level testbench (``bursts``)
+Burst-end event read by firmware     transmitter top-level testbench
+                                     (``burst_end``)
 Sub-band overrun event, block late   transmitter top-level testbench
 for its first read                   (``overrun``), sub-band buffer checker
 Clip and underflow events            transmitter top-level testbench (``clip``)
@@ -658,7 +662,12 @@ Testbench                Cases
                          15% faster than the bound that forces a block drop, whose
                          next block carries no tail, and a record sent twice. Resets in
                          mid-traffic with a commit pending and with the request FIFO
-                         full
+                         full. A full request FIFO drained in the order of posting,
+                         a burst that starts and ends in one job with its burst-end
+                         event read, and a reset with the data inputs unknown, which
+                         also runs in the four-state simulator from X and from a
+                         random state with every control output known after reset
+                         (``make test4-top``)
 ``dv/tx_top_load``       Throughput of 2,048 channels, the 6.25 kHz raster of 2,048
                          channels, spectral purity at 64 positions and accuracy from
                          -50 to -6 dBFS (Transmitter Design, section 5)

@@ -268,7 +268,7 @@ make target that measured it.
 
 | Target                                   | Required                 | Measured                                             | Make target |
 |------------------------------------------|--------------------------|------------------------------------------------------|-------------|
-| Output bit-exact against the model, all five modulations, 6.25 to 25 kbaud, odd sub-bands and bin offsets, wrap past bin 0, nominal and jittered consumer, reset in mid-traffic, bursts, held and stale records, a full request FIFO, commits under traffic, clipping, a block dropped late under a consumer 15% faster than its bound, reset with a commit pending and with the request FIFO full | every sample | every sample of 1.2 to 3.1 million clocks per test bit-exact | `make test` (`tx_top/mixed`, `tx_top/jitter`, `tx_top/reset_mid`, `tx_top/random_ram`, `tx_top/bursts`, `tx_top/commits`, `tx_top/clip`, `tx_top/pool_wait`, `tx_top/overrun`, `tx_top/reset_commit`, `tx_top/reset_full`) |
+| Output bit-exact against the model, all five modulations, 6.25 to 25 kbaud, odd sub-bands and bin offsets, wrap past bin 0, nominal and jittered consumer, reset in mid-traffic, bursts, held and stale records, a full request FIFO drained in the order of posting, a burst that ends in its first job, commits under traffic, clipping, a block dropped late under a consumer 15% faster than its bound, reset with a commit pending and with the request FIFO full | every sample | every sample of 0.6 to 3.1 million clocks per test bit-exact | `make test` (`tx_top/mixed`, `tx_top/jitter`, `tx_top/reset_mid`, `tx_top/random_ram`, `tx_top/bursts`, `tx_top/commits`, `tx_top/clip`, `tx_top/pool_wait`, `tx_top/overrun`, `tx_top/reset_commit`, `tx_top/reset_full`, `tx_top/backlog`, `tx_top/burst_end`) |
 | Throughput, 2,048 channels at 25 kbaud, host answering within one frame, nominal and jittered consumer, four frames after fill | no underrun, drop, overrun or underflow, symbols within one | 0 underruns, 0 dropped records, 0 overruns, 0 underflows, every channel 128 symbols of 128, every sample bit-exact | `make test` (`tx_top_load/throughput`, `tx_top_load/throughput_jitter`) |
 | 6.25 kHz raster, 2,048 channels at 6.25 kbaud in sub-bands 64 to 127, two frames after fill | admitted, no underrun, drop, overrun or underflow | admitted, 0 underruns, 0 dropped records, 0 overruns, 0 underflows, every channel 16 symbols of 16, every sample bit-exact | `make test` (`tx_top_load/raster`) |
 | Spectral purity, one channel at each of 64 positions, windows 12.5 kHz or more beyond the band edge | 75 dB | 80.1 dB worst (sub-band 192, bin offset 255, at unity gain and scale) | `make test` (`tx_top_load/purity`) |
@@ -314,17 +314,21 @@ figure and the make target that measured it, or the reason it has none.
   job issue's `had_jobs` mark) survived their tests in their first run after
   the sub-band words were narrowed and the scheduler's control moved into
   shared modules. The cause was not analysed (`make mutants`).
-- Three cover points are hit by no test: a request taken out of a full
-  request FIFO, a burst-end event read by the host, and two scheduler events
-  waiting at once (`make coverage`).
+- The shared scheduler event module's cover `c_two_waiting` asks for an
+  applied and a rejected commit result waiting in the same clock, which
+  cannot happen because one commit is pending at a time and its result waits
+  at most behind one overrun event. A commit result waiting beside an overrun
+  event can occur only in the receiver, whose scheduler posts the overrun,
+  and no test places the two in one clock (`make coverage`).
 - A record accepted after the job that reads its block has taken its window
   state, and before that job ends, is cleared by the job's advance without
   being fetched or counted as a dropped record, so only the modulator's
   underrun count shows it. This was found by reasoning on the symbol input's
   proof harness, which exempts the case, and no test builds it.
-- The transmitter's top level runs in the four-state simulator only as the
-  gate-level `registers` test on the reduced netlist (`make gate`). The unit
-  testbenches run there too (`make test4`).
+- Of the transmitter's top-level tests only `reset_x` runs on the RTL in the
+  four-state simulator, from X and from three random states
+  (`make test4-top`), and `registers` on the reduced netlist (`make gate`).
+  The unit testbenches run there too (`make test4`).
 - The load check admits the receiver's plans with up to 36 channels in a
   sub-band, including the 6.25 kHz raster, but rejects some that the receiver
   admits with more, for example 51 channels in each of five consecutive slots
