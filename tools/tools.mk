@@ -33,26 +33,32 @@ test4:
 	  --exclude $(TOP_BENCHES) \
 	  --results $(RESULTS)/test4.txt
 
-# Top-level reset from X, then from random states of the design. The DPI-C
-# source reaches the command line through tb.f, and naming it again links it twice.
-TOP4_RESET  := $(SIM4) -f dv/top/tb.f --top tb_top --seed 8 +test=reset_x
-TOP4_STATES := x random:1 random:2 random:3
-TOP4_LIMIT  := 150
+# Top-level resets from X, then from random states of the design, for the
+# receiver and the transmitter: folder, bench, design and start states. The
+# DPI-C source reaches the command line through tb.f, and naming it again
+# links it twice.
+TOP4_BENCHES := top:tb_top:gdc_top:x,random:1,random:2,random:3 \
+                tx_top:tb_tx_top:gdc_tx_top:x,random:1,random:2,random:3
+TOP4_LIMIT   := 150
 
 test4-top:
-	@mkdir -p $(RESULTS) $(BUILD)/top
+	@mkdir -p $(RESULTS)
 	@: > $(RESULTS)/test4-top.txt
-	@for state in $(TOP4_STATES); do \
-	  options=""; [ $$state != x ] && options="--two-state=$$state --two-state-module gdc_top"; \
-	  log=$(BUILD)/top/reset_x.test4-$${state/:/}.log; \
-	  $(TIMED) test4-top --name reset_x-$${state/:/} --cpu-limit $(TOP4_LIMIT) -- $(TOP4_RESET) $$options \
-	    > $$log 2>&1; code=$$?; \
-	  if [ $$code = 0 ] && grep -q '^TEST PASSED reset_x' $$log; \
-	  then echo "pass test4 top/reset_x $$state" >> $(RESULTS)/test4-top.txt; \
-	  elif [ $$code = 124 ]; then \
-	    echo "fail test4 top/reset_x $$state stopped by its time-out of $(TOP4_LIMIT) s of CPU time (see $$log)" \
-	      >> $(RESULTS)/test4-top.txt; \
-	  else echo "fail test4 top/reset_x $$state (see $$log)" >> $(RESULTS)/test4-top.txt; fi; \
+	@for bench in $(TOP4_BENCHES); do \
+	  IFS=: read -r unit tb design states <<< "$$bench"; \
+	  mkdir -p $(BUILD)/$$unit; \
+	  for state in $${states//,/ }; do \
+	    options=""; [ $$state != x ] && options="--two-state=$$state --two-state-module $$design"; \
+	    log=$(BUILD)/$$unit/reset_x.test4-$${state/:/}.log; \
+	    $(TIMED) test4-top --name $$unit-reset_x-$${state/:/} --cpu-limit $(TOP4_LIMIT) -- \
+	      $(SIM4) -f dv/$$unit/tb.f --top $$tb --seed 8 +test=reset_x $$options > $$log 2>&1; code=$$?; \
+	    if [ $$code = 0 ] && grep -q '^TEST PASSED reset_x' $$log; \
+	    then echo "pass test4 $$unit/reset_x $$state" >> $(RESULTS)/test4-top.txt; \
+	    elif [ $$code = 124 ]; then \
+	      echo "fail test4 $$unit/reset_x $$state stopped by its time-out of $(TOP4_LIMIT) s of CPU time (see $$log)" \
+	        >> $(RESULTS)/test4-top.txt; \
+	    else echo "fail test4 $$unit/reset_x $$state (see $$log)" >> $(RESULTS)/test4-top.txt; fi; \
+	  done; \
 	done
 	@$(CHECK_RESULTS) $(RESULTS)/test4-top.txt
 	@cat $(RESULTS)/test4-top.txt
