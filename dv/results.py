@@ -3,17 +3,22 @@
 # results.py : merge check results and apply the known issues
 # =============================================================================
 
+import argparse
 import os
 import pathlib
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD_ROOT = pathlib.Path(os.environ.get("GDC_BUILD", ROOT / "build")).resolve()
+TIMEOUT_CODE = "124"
+
+# Every result line of a run stopped by its limit holds these words
+TIMED_OUT = "stopped by its time-out"
 
 
-def known_keys():
+def known_keys(path=None):
     keys = {}
-    path = ROOT / "dv" / "known_issues.txt"
+    path = pathlib.Path(path or ROOT / "dv" / "known_issues.txt")
     if not path.exists():
         return keys
     for line in path.read_text().splitlines():
@@ -36,12 +41,17 @@ def result_key(words):
 
 
 def mark_known(lines, keys=None):
-    """Failures listed in the known issues, turned into known lines."""
+    """Failures listed in the known issues, turned into known lines.
+
+    A run stopped by its time-out stays a failure, even where its check is a
+    known issue, because it did not reach the result that the issue gives.
+    """
     keys = known_keys() if keys is None else keys
     marked = []
     for line in lines:
         words = line.split()
-        if len(words) >= 3 and words[0] == "fail" and result_key(words) in keys:
+        if len(words) >= 3 and words[0] == "fail" and result_key(words) in keys \
+                and TIMED_OUT not in line:
             line = "known " + line[len("fail "):] + f" ({keys[result_key(words)]})"
         marked.append(line)
     return marked
@@ -63,15 +73,25 @@ def check(paths):
 
 
 # Every CI step writes one of these, so a missing file is a step that did not run
-EXPECTED = ("lint", "model", "test", "test-units", "test4", "test4-top", "elab", "coverage",
-            "mutants", "formal")
+EXPECTED = ("lint", "model", "selftest", "test", "test-units", "test4", "test4-top", "elab",
+            "coverage", "mutants", "formal")
 
 
-def main():
-    if sys.argv[1:2] == ["--check"]:
-        return check(sys.argv[2:])
-    results = BUILD_ROOT / "results"
-    keys = known_keys()
+def stopped_pieces(timing):
+    """A failure line for every recorded piece that its time-out stopped."""
+    lines = []
+    for path in sorted(pathlib.Path(timing).glob("*.tsv")):
+        for row in path.read_text().splitlines():
+            words = row.split("\t")
+            if len(words) == 8 and words[7] == TIMEOUT_CODE:
+                step, kind, name, wall = words[0], words[1], words[2], float(words[5])
+                lines.append(f"fail time-out {step} {kind} {name} {TIMED_OUT} after {wall:.0f} s "
+                             f"of wall time (see {path.name})")
+    return lines
+
+
+def summary(results, timing, keys, make_status=None):
+    """Lines of the CI summary and its exit code."""
     lines = [f"fail missing {name}.txt, the step did not run"
              for name in EXPECTED if not (results / f"{name}.txt").exists()]
     for path in sorted(results.glob("*.txt")):
@@ -79,7 +99,32 @@ def main():
             continue
         lines += mark_known([line for line in path.read_text().splitlines() if len(line.split()) >= 3],
                             keys)
-    (results / "all.txt").write_text("\n".join(lines) + "\n")
+    lines += stopped_pieces(timing)
+    failed = sum(line.startswith("fail") for line in lines)
+
+    # Every step fails only on a failure that is not a known issue, so make
+    # and the summary must agree
+    if make_status and not failed:
+        lines.append(f"fail make ci exited with {make_status} with no failure counted")
+    if not lines:
+        lines.append("fail no result lines, no step ran")
+    return lines
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--check", nargs="+", metavar="RESULTS",
+                        help="mark the known issues in one step's files and fail on any other failure")
+    parser.add_argument("--make-status", type=int, default=None, help="exit code of make ci")
+    parser.add_argument("--build", default=str(BUILD_ROOT), help="build folder of the run")
+    parser.add_argument("--known", default=str(ROOT / "dv" / "known_issues.txt"))
+    args = parser.parse_args()
+    if args.check:
+        return check(args.check)
+    build = pathlib.Path(args.build)
+    (build / "results").mkdir(parents=True, exist_ok=True)
+    lines = summary(build / "results", build / "timing", known_keys(args.known), args.make_status)
+    (build / "results" / "all.txt").write_text("\n".join(lines) + "\n")
     for line in lines:
         if not line.startswith("pass"):
             print(line)
@@ -88,7 +133,7 @@ def main():
     known = sum(line.startswith("known") for line in lines)
     print(f"known issues that do not fail CI: {known}")
     print(f"results: {passed} passed, {failed} failed")
-    return 1 if failed or not lines else 0
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
