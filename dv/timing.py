@@ -38,7 +38,7 @@ def record(step, kind, name, start, end, cpu, code):
         handle.write("\t".join(row) + "\n")
 
 
-def run(command, log=None, timeout=None, env=None, cwd=ROOT, timing=None, cpu_limit=None):
+def run(command, log=None, timeout=None, env=None, cwd=ROOT, timing=None, cpu_limit=None, append=False):
     """Run a command in its own process group and return its exit code.
 
     The CPU time is the user and system time of the command and of every
@@ -47,12 +47,13 @@ def run(command, log=None, timeout=None, env=None, cwd=ROOT, timing=None, cpu_li
     the command, which does not depend on how loaded the machine is, and it
     brings a wall-clock guard of four times its value. A command stopped by
     either limit gets code 124 and a line saying so at the end of its log.
-    timing is (step, kind, name), or None to record nothing.
+    timing is (step, kind, name), or None to record nothing. With append the
+    log is extended.
     """
     if cpu_limit:
         command = ["bash", "-c", f'ulimit -S -t {int(cpu_limit)} && exec "$@"', "limit"] + list(command)
         timeout = min(timeout or 4 * cpu_limit, 4 * cpu_limit)
-    handle = open(log, "w") if log else None
+    handle = open(log, "a" if append else "w") if log else None
     start = time.time()
     try:
         process = subprocess.Popen(command, cwd=cwd, env=env, stdout=handle,
@@ -119,9 +120,9 @@ def limit_text(timeout=None, cpu_limit=None):
 # Report
 # =============================================================================
 
-def read_rows():
+def read_rows(folder=None):
     rows = []
-    for path in sorted(TIMING_DIR.glob("*.tsv")):
+    for path in sorted(pathlib.Path(folder or TIMING_DIR).glob("*.tsv")):
         for line in path.read_text().splitlines():
             words = line.split("\t")
             if len(words) != len(COLUMNS):
@@ -214,6 +215,177 @@ def report(out, largest):
 
 
 # =============================================================================
+# Estimate
+# =============================================================================
+
+def share(cores, numerator, denominator):
+    return max(1, cores * numerator // denominator)
+
+
+def ci_plan(cores):
+    """Steps of make ci on a number of cores, as the Makefile sets them up.
+
+    Each step gives the steps it waits for, its job slots, and for the
+    testbench runs the builds side by side and the compiler jobs of each.
+    This table must follow the ci target of the Makefile.
+    """
+    builds = max(1, cores // 4)
+    return {
+        "formal":     ((), share(cores, 1, 4), 0, 1),
+        "lint":       ((), 1, 0, 1),
+        "elab":       ((), 1, 0, 1),
+        "test4-top":  ((), 1, 0, 1),
+        "model":      ((), 1, 0, 1),
+        "selftest":   ((), 1, 0, 1),
+        "test-top":   ((), cores, builds, cores // builds),
+        "test-units": ((), share(cores, 1, 2), builds, cores // builds),
+        "mutants":    (("test-units",), share(cores, 1, 2), 0, 2),
+        "test4":      (("test-units",), share(cores, 1, 2), 0, 1),
+        "coverage":   (("test-top", "mutants", "test4"), 1, 0, 1),
+    }
+
+
+# Share of an undivided build's CPU time that the verilation takes, on one core
+VERILATE_SHARE = 0.2
+
+
+class Job:
+    """Pieces that run one after another in one job slot."""
+
+    def __init__(self, step, pieces, slot, threads, needs=()):
+        self.step, self.slot, self.needs = step, slot, list(needs)
+        self.parts = []
+        for row in pieces:
+            if row["kind"] == "build" and threads > 1 and row.get("whole"):
+                self.parts.append([row["cpu"] * VERILATE_SHARE, 1])
+                self.parts.append([row["cpu"] * (1 - VERILATE_SHARE), threads])
+            else:
+                self.parts.append([row["cpu"], threads if row["kind"] == "build" else 1])
+        self.order = min((row["start"] for row in pieces), default=0.0)
+        self.leader = None
+        self.start = self.end = None
+
+
+def ci_jobs(rows, cores):
+    """The recorded pieces of a CI run, as the jobs of make ci on a number of cores."""
+    plan = ci_plan(cores)
+    pieces = [row for row in rows if row["kind"] != "step"]
+    steps = {row["name"]: row for row in rows if row["kind"] == "step"}
+    jobs = []
+    for step, (_, slots, builds, threads) in plan.items():
+        own = sorted((row for row in pieces if row["step"] == step), key=lambda row: row["start"])
+        if not own and step in steps:
+            own = [dict(steps[step], kind="piece")]
+        if builds:
+            # Tests wait for the build and vectors of their testbench
+            units = {}
+            split = {row["name"] for row in own if row["kind"] == "verilate"}
+            for row in own:
+                unit = row["name"].split("/")[0]
+                units.setdefault(unit, {"build": [], "vectors": [], "test": []})
+                kind = "build" if row["kind"] in ("build", "verilate") else row["kind"]
+                if kind == "build" and row["kind"] == "build" and unit not in split:
+                    row = dict(row, whole=True)
+                units[unit].setdefault(kind, []).append(row)
+            for unit, parts in units.items():
+                build = Job(step, parts["build"], "build", threads) if parts["build"] else None
+                side = [Job(step, [row], None, 1) for row in parts["vectors"]]
+                total = sum(row["cpu"] for kind in parts.values() for row in kind)
+                for job in side:
+                    job.leader = build
+                if build:
+                    build.order = -total
+                    jobs.append(build)
+                jobs += side
+                ready = ([build] if build else []) + side
+                for row in parts["test"]:
+                    jobs.append(Job(step, [row], "test", 1, ready))
+                    jobs[-1].order = -row["cpu"]
+        elif step in ("mutants", "formal"):
+            # A mutant's build, test and proof, and a run and its cover task, share a slot
+            chains = {}
+            for row in own:
+                chains.setdefault(row["name"].removesuffix("_cover"), []).append(row)
+            jobs += [Job(step, chain, "run", threads) for chain in chains.values()]
+        else:
+            jobs += [Job(step, [row], "run", 1) for row in own]
+    return plan, jobs
+
+
+def estimate(rows, cores):
+    """Replay the pieces of a CI run on a number of cores.
+
+    Jobs start when their step may start, the pieces they wait for have
+    ended and their step has a free slot. Testbench builds and tests start
+    longest first, as the lists of make ci intend, and the other jobs in the
+    order they were recorded.
+    Running pieces share the cores by their threads, as the kernel shares
+    them, so a build of four compiler jobs gets four shares. Returns the
+    predicted wall time and the start and end of every step.
+    """
+    plan, jobs = ci_jobs(rows, cores)
+    limits = {(step, slot): count for step, (_, count, builds, _) in plan.items()
+              for slot, count in (("run", count), ("test", count), ("build", builds or 1))}
+    busy = {key: 0 for key in limits}
+    ended = {}
+    waiting = sorted(jobs, key=lambda job: job.order)
+    running = []
+    now = 0.0
+    while waiting or running:
+        for job in list(waiting):
+            after = plan[job.step][0]
+            if any(step not in ended for step in after) or \
+                    any(need.end is None for need in job.needs):
+                continue
+            if job.slot is None and job.leader is not None and job.leader.start is None:
+                continue
+            if job.slot and busy[job.step, job.slot] >= limits[job.step, job.slot]:
+                continue
+            waiting.remove(job)
+            if job.slot:
+                busy[job.step, job.slot] += 1
+            job.start = now
+            running.append(job)
+        if not running:
+            break
+        threads = sum(job.parts[0][1] for job in running)
+        rate = min(1.0, cores / threads)
+        step_time = min(job.parts[0][0] / (job.parts[0][1] * rate) for job in running)
+        now += step_time
+        for job in list(running):
+            job.parts[0][0] -= step_time * job.parts[0][1] * rate
+            if job.parts[0][0] <= 1e-6:
+                job.parts.pop(0)
+                if not job.parts:
+                    job.end = now
+                    running.remove(job)
+                    if job.slot:
+                        busy[job.step, job.slot] -= 1
+        for step in plan:
+            own = [job for job in jobs if job.step == step]
+            if step not in ended and all(job.end is not None for job in own):
+                ended[step] = max((job.end for job in own), default=now)
+    spans = {}
+    for step in plan:
+        own = [job for job in jobs if job.step == step and job.start is not None]
+        if own:
+            spans[step] = (min(job.start for job in own), max(job.end for job in own))
+    return now, spans
+
+
+def estimate_text(cores, folder=None):
+    rows = read_rows(folder)
+    total, spans = estimate(rows, cores)
+    cpu = sum(row["cpu"] for row in rows if row["kind"] != "step")
+    lines = [f"estimate on {cores} cores: {total:.0f} s ({total / 60:.0f} minutes), "
+             f"CPU {cpu:.0f} s, no run shorter than {cpu / cores:.0f} s",
+             "", "step              start s    end s"]
+    for step, (start, end) in sorted(spans.items(), key=lambda item: item[1]):
+        lines.append(f"{step:<14} {start:>10.0f} {end:>8.0f}")
+    return "\n".join(lines) + "\n"
+
+
+# =============================================================================
 # Command line
 # =============================================================================
 
@@ -229,9 +401,15 @@ def main():
     parser.add_argument("--report", action="store_true", help="write the time report")
     parser.add_argument("--out", default=str(TIMING_DIR / "report.txt"))
     parser.add_argument("--largest", type=int, default=10)
+    parser.add_argument("--estimate", type=int, metavar="CORES",
+                        help="replay the recorded run on this many cores and print its wall time")
+    parser.add_argument("--dir", help="timing folder to read, by default build/timing")
     parser.add_argument("command", nargs=argparse.REMAINDER)
     args = parser.parse_args()
 
+    if args.estimate:
+        print(estimate_text(args.estimate, args.dir), end="")
+        return 0
     if args.report:
         print(report(args.out, args.largest), end="")
         return 0
