@@ -20,7 +20,7 @@ BUILD_ROOT = pathlib.Path(os.environ.get("GDC_BUILD", ROOT / "build")).resolve()
 PASS_PATTERN = "TEST PASSED {name}"
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
-COMPILE = "verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style"
+VERILATE = "verilator --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style"
 
 # The per-clock code of a model is compiled at -O2, after the default -Os,
 # because a transmit scheduler test then took a quarter less CPU time. The
@@ -29,15 +29,21 @@ COMPILE = "verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style"
 # unit testbenches whose tests take a few seconds in all are built without
 # optimisation, which cuts their builds by a third to three quarters and
 # makes their tests three to seven times slower.
-OPTIMIZED = ["-MAKEFLAGS", "OPT_FAST=-O2", "-MAKEFLAGS", "OPT_GLOBAL=-O2"]
-UNOPTIMIZED = ["-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O2"]
+OPTIMIZED = ["OPT_FAST=-O2", "OPT_GLOBAL=-O2"]
+UNOPTIMIZED = ["OPT_FAST=-O0", "OPT_GLOBAL=-O2"]
 LONG_BENCHES = {"top", "top_load", "tx_top", "tx_top_load", "tx_loopback", "loops",
                 "tx_scheduler", "scheduler_full", "subband", "subband_reduced", "tx_place"}
+
+# The model's files are grouped into a fixed number of compiler runs. By
+# default the grouping follows the build's job count, which differs between
+# the test and mutant builds and between machines, and a different grouping
+# keeps the compiler cache from matching any grouped file.
+OUTPUT_GROUPS = ["--output-groups", "0"]
 
 # A build that the mutants repeat on copies with one line changed is made
 # without precompiled headers, because the header file differs in every build
 # and keeps the compiler cache from matching any file of the model
-CACHEABLE_FLAGS = ["-MAKEFLAGS", "VK_PCH_I_FAST= VK_PCH_I_SLOW="]
+CACHEABLE_FLAGS = ["VK_PCH_I_FAST=", "VK_PCH_I_SLOW="]
 C_COMPILE = ["gcc", "-std=c99", "-pedantic", "-Wall", "-Wextra", "-Werror"]
 
 
@@ -99,16 +105,28 @@ def build_c_unit(unit, args):
     return None
 
 
-def compile_command(compile, unit, folder, jobs, coverage, cacheable):
-    """Testbench build, which the mutant runner repeats on its copies."""
-    command = shlex.split(compile) + ["-j", str(jobs), "-f", f"dv/{unit}/tb.f",
-                                      "--top-module", f"tb_{unit}", "--Mdir", str(folder)]
-    command += OPTIMIZED if unit in LONG_BENCHES else UNOPTIMIZED
+def build_commands(verilate, unit, folder, jobs, coverage, cacheable):
+    """Verilation and compilation of a testbench, which the mutant runner repeats on its copies."""
+    command = shlex.split(verilate) + OUTPUT_GROUPS + [
+        "-f", f"dv/{unit}/tb.f", "--top-module", f"tb_{unit}", "--Mdir", str(folder)]
     if coverage:
         command += COVERAGE_FLAGS
+    compile = ["make", "-C", str(folder), "-f", f"Vtb_{unit}.mk", "-j", str(jobs)]
+    compile += OPTIMIZED if unit in LONG_BENCHES else UNOPTIMIZED
     if cacheable:
-        command += CACHEABLE_FLAGS
-    return command
+        compile += CACHEABLE_FLAGS
+    return [("verilate", command), ("build", compile)]
+
+
+def build_model(commands, log, timeout, cwd, step, name):
+    """Run the build commands into one log, and return the first failing code or 0."""
+    log.unlink(missing_ok=True)
+    for kind, command in commands:
+        code = timing.run(command, log=log, timeout=timeout, cwd=cwd, timing=(step, kind, name),
+                          append=True)
+        if code != 0:
+            return code
+    return 0
 
 
 def build_unit(unit, args):
@@ -119,7 +137,7 @@ def build_unit(unit, args):
     build.mkdir(parents=True, exist_ok=True)
     where = os.path.relpath(build, ROOT)
     jobs = args.compile_jobs or max(1, timing.cores() // args.build_jobs)
-    command = compile_command(args.compile, unit, build / "obj", jobs, args.coverage,
+    commands = build_commands(args.verilate, unit, build / "obj", jobs, args.coverage,
                               unit in args.cacheable)
     if args.coverage:
         for database in (build / "tests").glob("*.dat"):
@@ -134,8 +152,8 @@ def build_unit(unit, args):
             model = [sys.executable, str(vectors), "--out", str(BUILD_ROOT / unit / "vectors")]
             written = side.submit(run, model, build / "vectors.log", args.build_timeout, env,
                                   (args.step, "vectors", unit))
-        compiled = run(command, build / "compile.log", args.build_timeout,
-                       piece=(args.step, "build", unit))
+        compiled = build_model(commands, build / "compile.log", args.build_timeout, ROOT,
+                               args.step, unit)
         generated = written.result() if written else 0
         if generated != 0:
             return f"vector generation {failure(generated, args)}, see {where}/vectors.log"
@@ -175,7 +193,7 @@ def run_test(unit, name, seed, extra, args):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("units", nargs="*")
-    parser.add_argument("--compile", default=COMPILE)
+    parser.add_argument("--verilate", default=VERILATE, help="verilator command of the builds")
     parser.add_argument("--simulator", default="",
                         help="run the tests in this simulator, which compiles and runs in one call")
     parser.add_argument("--tag", default="test", help="kind written in the result lines")

@@ -68,11 +68,10 @@ def run_mutant(row, args):
         if words and words[0] == test:
             seed = words[1] if len(words) > 1 else "1"
     build = work / "build" / unit
-    compile_command = run_tests.compile_command(run_tests.COMPILE, unit, build / "obj", args.build_jobs,
-                                                args.coverage, args.coverage)
+    commands = run_tests.build_commands(run_tests.VERILATE, unit, build / "obj", args.build_jobs,
+                                        args.coverage, args.coverage)
     build.mkdir(parents=True, exist_ok=True)
-    code = timing.run(compile_command, log=build / "compile.log", timeout=args.build_timeout, cwd=work,
-                      timing=("mutants", "build", ident))
+    code = run_tests.build_model(commands, build / "compile.log", args.build_timeout, work, "mutants", ident)
     if code == timing.TIMEOUT_CODE:
         return ident, "timeout", f"build {timing.limit_text(args.build_timeout)} at {where}"
     if code:
