@@ -35,7 +35,7 @@ TIMED          = $(PYTHON) dv/timing.py --kind $(or $(TIMED_KIND),piece) --step
 -include tools/tools.mk
 include formal/formal.mk
 
-.PHONY: all ci lint test coverage mutants elab model-test model-measure model-study model-loops model-tx-study synth pnr clean
+.PHONY: all ci lint test coverage mutants elab model-test selftest model-measure model-study model-loops model-tx-study synth pnr clean
 
 all: lint test elab
 
@@ -51,15 +51,16 @@ comma          := ,
 space          := $(subst ,, )
 share           = $(shell echo $$(( $(CORES) * $(1) / $(2) > 0 ? $(CORES) * $(1) / $(2) : 1 )))
 
-# The proofs, lint, elaboration and the top-level four-state reset runs need
-# no test build and start at once, the longest proofs first. The two-state
-# tests collect coverage as they run, in two runs side by side. The top-level
-# benches of CI_TOP_BENCHES, whose tests are the longest, take most cores.
-# The unit benches take the rest, and the mutants and the four-state unit
-# tests follow them at once, since they need only the unit results and
-# vectors. The coverage report is made when both runs have ended. The
-# longest top-level tests start as soon as their build ends, ahead of the
-# other tests.
+# The proofs, the model and CI self-tests, lint, elaboration and the top-level
+# four-state reset runs need no test build and start at once, the longest
+# proofs first. The two-state tests collect coverage as they run, in two runs
+# side by side. The top-level benches of CI_TOP_BENCHES, whose tests are the
+# longest, take most cores. The unit benches take the rest, those with the
+# longest tests first, and the mutants and the four-state unit tests follow
+# them at once, since they need only the unit results and vectors. The
+# coverage report is made when both runs have ended. The longest tests start
+# as soon as their build ends, ahead of the other tests. dv/timing.py
+# --estimate replays this schedule and must follow it.
 CI_TEST_JOBS   ?= $(CORES)
 CI_UNIT_JOBS   ?= $(call share,1,2)
 CI_FORMAL_JOBS ?= $(call share,1,4)
@@ -67,7 +68,11 @@ CI_PARALLEL    ?= 2
 CI_TOP_BENCHES ?= $(TOP_BENCHES)
 CI_EARLY       ?=
 CI_LATE        ?= $(TEST_EXTRA)
-CI_LONGEST     ?= tx_top_load/purity top/lock tx_loopback/loopback_all top_load/accuracy
+CI_LONGEST     ?= tx_loopback/loopback_all tx_top_load/purity top/lock top_load/selectivity \
+                  top_load/accuracy top/retune top/overload
+CI_UNIT_FIRST  ?= tx_scheduler tx_regs fft scheduler_full scheduler symbol tx_place tx_pfb
+CI_UNIT_LONGEST ?= tx_regs/saturation tx_scheduler/random_6 tx_scheduler/random_2 \
+                  tx_scheduler/random_5 tx_scheduler/random_1 tx_scheduler/random_4
 FORMAL_FIRST   ?= formal-scheduler-admitted formal-issue-scenario formal-scheduler-bmc \
                   formal-output-prove formal-issue-bmc formal-record_fifo-prove
 CI_STEP        := $(PYTHON) dv/timing.py --kind step --step ci --name
@@ -78,13 +83,13 @@ ci:
 	@mkdir -p $(RESULTS); rm -rf $(BUILD)/timing; status=0; early=""; \
 	$(CI_STEP) formal -- $(MAKE) --no-print-directory -k -j$(CI_FORMAL_JOBS) \
 	  $(filter $(FORMAL_TARGETS),$(FORMAL_FIRST)) formal > $(BUILD)/ci-formal.log 2>&1 & early="$$!"; \
-	for target in lint elab $(CI_EARLY); do \
+	for target in model-test selftest lint elab $(CI_EARLY); do \
 	  $(CI_STEP) $$target -- $(MAKE) --no-print-directory $$target > $(BUILD)/ci-$$target.log 2>&1 & \
 	  early="$$early $$!"; \
 	done; \
-	$(MAKE) --no-print-directory model-test || status=1; \
 	( part=0; \
 	  $(CI_STEP) test-units -- $(CI_TESTS) --exclude $(CI_TOP_BENCHES) --jobs $(CI_UNIT_JOBS) \
+	    --first $(CI_UNIT_FIRST) --longest $(CI_UNIT_LONGEST) \
 	    --step test-units --results $(RESULTS)/test-units.txt || part=1; \
 	  $(CI_STEP) late -- $(MAKE) --no-print-directory -k -j$(CI_PARALLEL) --output-sync=target \
 	    TEST_COVERAGE=1 MUTANT_RESULTS=$(RESULTS)/test-units.txt mutants $(CI_LATE) || part=1; \
@@ -95,7 +100,7 @@ ci:
 	cat $(BUILD)/ci-units.log; \
 	$(CI_STEP) coverage -- $(MAKE) --no-print-directory TEST_COVERAGE=1 coverage || status=1; \
 	for job in $$early; do wait $$job || status=1; done; \
-	for target in formal lint elab $(CI_EARLY); do cat $(BUILD)/ci-$$target.log; done; \
+	for target in formal model-test selftest lint elab $(CI_EARLY); do cat $(BUILD)/ci-$$target.log; done; \
 	$(PYTHON) dv/timing.py --report; \
 	exit $$status
 
@@ -144,7 +149,7 @@ TEST_FIRST    ?= top top_load tx_top_load tx_loopback loops tx_top scheduler_ful
 TOP_BENCHES   := top_load top tx_top_load tx_loopback tx_top loops
 TEST_UNITS    ?=
 
-test: model-test
+test: model-test selftest
 	@status=0; \
 	$(PYTHON) dv/run_tests.py $(TEST_UNITS) $(COVERAGE_RUN) $(TEST_LIMIT) --jobs $(TEST_JOBS) \
 	  --first $(TEST_FIRST) --results $(RESULTS)/test.txt || status=1; \
@@ -181,6 +186,16 @@ model-test:
 	else echo "fail test model/pytest (see $(BUILD)/model-test.log)" > $(RESULTS)/model.txt; fi
 	@$(CHECK_RESULTS) $(RESULTS)/model.txt
 	@cat $(RESULTS)/model.txt
+
+# Tests of the CI's own summary, time-outs and schedule estimate
+selftest:
+	@mkdir -p $(RESULTS)
+	@if $(TIMED) selftest --name pytest -- $(PYTHON) -m pytest -q -p no:cacheprovider dv/tests \
+	  > $(BUILD)/selftest.log 2>&1; \
+	then echo "pass test ci/selftest" > $(RESULTS)/selftest.txt; \
+	else echo "fail test ci/selftest (see $(BUILD)/selftest.log)" > $(RESULTS)/selftest.txt; fi
+	@$(CHECK_RESULTS) $(RESULTS)/selftest.txt
+	@cat $(RESULTS)/selftest.txt
 
 model-measure:
 	$(PYTHON) dv/model/measure.py
