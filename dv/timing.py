@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import fnmatch
 import os
 import pathlib
 import signal
@@ -373,8 +374,18 @@ def estimate(rows, cores):
     return now, spans
 
 
-def estimate_text(cores, folder=None):
-    rows = read_rows(folder)
+def adjust(rows, changes):
+    """Set the CPU time of the pieces whose label matches, as PATTERN=SECONDS or PATTERN=xFACTOR."""
+    for change in changes:
+        pattern, _, value = change.rpartition("=")
+        for row in rows:
+            if row["kind"] != "step" and fnmatch.fnmatch(label(row), pattern):
+                row["cpu"] = row["cpu"] * float(value[1:]) if value.startswith("x") else float(value)
+    return rows
+
+
+def estimate_text(cores, folder=None, changes=()):
+    rows = adjust(read_rows(folder), changes)
     total, spans = estimate(rows, cores)
     cpu = sum(row["cpu"] for row in rows if row["kind"] != "step")
     lines = [f"estimate on {cores} cores: {total:.0f} s ({total / 60:.0f} minutes), "
@@ -404,11 +415,14 @@ def main():
     parser.add_argument("--estimate", type=int, metavar="CORES",
                         help="replay the recorded run on this many cores and print its wall time")
     parser.add_argument("--dir", help="timing folder to read, by default build/timing")
+    parser.add_argument("--cpu", action="append", default=[], metavar="PATTERN=SECONDS",
+                        help="for the estimate, set the CPU time of the pieces whose 'step kind name' "
+                             "matches, or scale it with =xFACTOR")
     parser.add_argument("command", nargs=argparse.REMAINDER)
     args = parser.parse_args()
 
     if args.estimate:
-        print(estimate_text(args.estimate, args.dir), end="")
+        print(estimate_text(args.estimate, args.dir, args.cpu), end="")
         return 0
     if args.report:
         print(report(args.out, args.largest), end="")
