@@ -29,8 +29,11 @@ LINT_SETS ?= full:rtl/gdc_full.f:gdc_top: \
 VERILATOR_LINT := verilator --lint-only -Wall rtl/lint.vlt
 SLANG          := slang --quiet
 
-# Timed commands leave wall and CPU time in build/timing: STEP NAME -- COMMAND
-TIMED          = $(PYTHON) dv/timing.py --kind $(or $(TIMED_KIND),piece) --step
+# Timed commands leave wall and CPU time in build/timing: STEP NAME -- COMMAND.
+# Each has a CPU-time limit, so that no step can hang CI, and a command may
+# give its own after this one.
+PIECE_LIMIT   ?= 900
+TIMED          = $(PYTHON) dv/timing.py --kind $(or $(TIMED_KIND),piece) --cpu-limit $(PIECE_LIMIT) --step
 
 -include tools/tools.mk
 include formal/formal.mk
@@ -164,7 +167,8 @@ coverage:
 	  $(PYTHON) dv/run_tests.py --coverage --tag coverage-test --build-timeout $(BUILD_LIMIT) $(TEST_LIMIT) \
 	    --results $(RESULTS)/coverage-tests.txt || status=1; \
 	fi; \
-	$(PYTHON) dv/coverage_report.py --results $(RESULTS)/coverage.txt || status=1; \
+	$(TIMED) coverage --name report -- $(PYTHON) dv/coverage_report.py --results $(RESULTS)/coverage.txt \
+	  || status=1; \
 	exit $$status
 
 # Planted faults whose tests passed in this run
