@@ -22,23 +22,32 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 VERILATE = "verilator --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style"
 
-# The per-clock code of a model is compiled at -O2, after the default -Os,
-# because a transmit scheduler test then took a quarter less CPU time. The
-# code that runs once keeps the default of no optimisation, because at -O2
-# its largest file of a top-level model took ten minutes to compile. The
+# The per-clock code of a model is compiled at -O1 in the testbenches whose
+# tests take a minute or more in all. With the functions split, -O1 halved
+# the compile time of the top-level models against -O2 and made a top test
+# 2% slower. tx_scheduler keeps -O2, because its tests take fourteen times as
+# long as its build, and -O2 made them a quarter faster than the default -Os.
+# The code that runs once keeps the default of no optimisation, because at
+# -O2 its largest file of a top-level model took ten minutes to compile. The
 # unit testbenches whose tests take a few seconds in all are built without
 # optimisation, which cuts their builds by a third to three quarters and
 # makes their tests three to seven times slower.
-OPTIMIZED = ["OPT_FAST=-O2", "OPT_GLOBAL=-O2"]
-UNOPTIMIZED = ["OPT_FAST=-O0", "OPT_GLOBAL=-O2"]
+FAST_OPTIMIZATION = {"tx_scheduler": "-O2"}
 LONG_BENCHES = {"top", "top_load", "tx_top", "tx_top_load", "tx_loopback", "loops",
                 "tx_scheduler", "scheduler_full", "subband", "subband_reduced", "tx_place"}
+
+# Functions of the model are split at 1,000 statements, because the
+# compiler's time grows faster than the length of a function, and the
+# largest per-clock functions of a top-level model held 10,000 to 48,000
+# lines. The split cut the compile time of the loops model at -O2 by two
+# fifths.
+SPLIT_FUNCTIONS = ["--output-split-cfuncs", "1000"]
 
 # The model's files are grouped into a fixed number of compiler runs. By
 # default the grouping follows the build's job count, which differs between
 # the test and mutant builds and between machines, and a different grouping
 # keeps the compiler cache from matching any grouped file.
-OUTPUT_GROUPS = ["--output-groups", "0"]
+OUTPUT_GROUPS = ["--output-groups", "4"]
 
 # A build that the mutants repeat on copies with one line changed is made
 # without precompiled headers, because the header file differs in every build
@@ -107,12 +116,13 @@ def build_c_unit(unit, args):
 
 def build_commands(verilate, unit, folder, jobs, coverage, cacheable):
     """Verilation and compilation of a testbench, which the mutant runner repeats on its copies."""
-    command = shlex.split(verilate) + OUTPUT_GROUPS + [
+    command = shlex.split(verilate) + OUTPUT_GROUPS + SPLIT_FUNCTIONS + [
         "-f", f"dv/{unit}/tb.f", "--top-module", f"tb_{unit}", "--Mdir", str(folder)]
     if coverage:
         command += COVERAGE_FLAGS
     compile = ["make", "-C", str(folder), "-f", f"Vtb_{unit}.mk", "-j", str(jobs)]
-    compile += OPTIMIZED if unit in LONG_BENCHES else UNOPTIMIZED
+    fast = FAST_OPTIMIZATION.get(unit, "-O1") if unit in LONG_BENCHES else "-O0"
+    compile += [f"OPT_FAST={fast}", "OPT_GLOBAL=-O2"]
     if cacheable:
         compile += CACHEABLE_FLAGS
     return [("verilate", command), ("build", compile)]
