@@ -22,25 +22,24 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 VERILATE = "verilator --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style"
 
-# The per-clock code of a model is compiled at -O1 in the testbenches whose
-# tests take a minute or more in all. With the functions split, -O1 halved
-# the compile time of the top-level models against -O2 and made a top test
-# 2% slower. tx_scheduler keeps -O2, because its tests take fourteen times as
-# long as its build, and -O2 made them a quarter faster than the default -Os.
-# The code that runs once keeps the default of no optimisation, because at
-# -O2 its largest file of a top-level model took ten minutes to compile. The
+# The per-clock code of a model is compiled at -O1 or -O2 in the testbenches
+# whose tests take a minute or more in all. With the functions split, a top
+# test ran 16% longer at -O1 than at -O2, and -O1 saved a third of the top
+# build, a fifth of its unsplit build. -O2 is kept where 16% of the tests'
+# CPU time outweighs that fifth. The
+# code that runs once keeps the default of no optimisation, because at -O2
+# its largest file of a top-level model took ten minutes to compile. The
 # unit testbenches whose tests take a few seconds in all are built without
 # optimisation, which cuts their builds by a third to three quarters and
 # makes their tests three to seven times slower.
-FAST_OPTIMIZATION = {"tx_scheduler": "-O2"}
+FAST_OPTIMIZATION = {"top": "-O2", "top_load": "-O2", "tx_top": "-O2", "tx_scheduler": "-O2"}
 LONG_BENCHES = {"top", "top_load", "tx_top", "tx_top_load", "tx_loopback", "loops",
                 "tx_scheduler", "scheduler_full", "subband", "subband_reduced", "tx_place"}
 
 # Functions of the model are split at 1,000 statements, because the
 # compiler's time grows faster than the length of a function, and the
-# largest per-clock functions of a top-level model held 10,000 to 48,000
-# lines. The split cut the compile time of the loops model at -O2 by two
-# fifths.
+# largest functions of a top-level model held 7,000 to 23,000 lines. The
+# split cut the top build at -O2 by a third and made its tests 6% faster.
 SPLIT_FUNCTIONS = ["--output-split-cfuncs", "1000"]
 
 # The model's files are grouped into a fixed number of compiler runs. By
