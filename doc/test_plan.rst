@@ -413,9 +413,11 @@ line per check into ``build/results``, starting with ``pass``, ``fail`` or
 ``known``. A failure whose key is listed in ``dv/known_issues.txt`` is
 marked ``known`` in the step's own result file, and the step fails only on
 the other failures. ``make ci`` therefore exits with 0 exactly when the
-summary counts no failure, and the closing line of the CI run counts one
-more failure if the two disagree. A step that does not write its result
-file counts as a failure.
+summary counts no failure, and the summary counts one more failure if the
+two disagree. A step that does not write its result file counts as a
+failure, and so does every piece that its time-out stopped (section 9.3).
+The summary logic is tested by ``dv/tests/test_ci.py``, which ``make
+selftest`` runs in every CI run.
 
 The two-state tests run in two parts with coverage. The top-level
 testbenches (``top_load``, ``top``, ``tx_top_load``, ``tx_loopback``,
@@ -433,34 +435,40 @@ Every job count is derived from the number of cores that ``nproc`` reports,
 which ``taskset`` limits, as the following table shows for N cores. Every
 share is at least one job.
 
-=================  ==============================================  ==========
-Start              Steps                                           Jobs
-=================  ==============================================  ==========
-At once            Proofs, the six longest first                   N/4
-At once            Lint, elaboration, top-level four-state resets  One each
-After model tests  Top-level two-state tests                       N
-After model tests  Unit two-state tests                            N/2
-Unit tests done    Mutants and four-state unit tests side by side  N/2 each
-All tests done     Coverage report                                 One
-=================  ==============================================  ==========
+=================  ==================================================  ==========
+Start              Steps                                               Jobs
+=================  ==================================================  ==========
+At once            Proofs, the six longest first                       N/4
+At once            Model and CI self-tests, lint, elaboration,         One each
+                   top-level four-state resets
+At once            Top-level two-state tests                           N
+At once            Unit two-state tests                                N/2
+Unit tests done    Mutants and four-state unit tests side by side      N/2 each
+All tests done     Coverage report                                     One
+=================  ==================================================  ==========
 
-Builds start in the order of the list above, two at a time on 8 cores and
-one at a time on 2, and the compiler jobs of a build share the cores left
-to it. The tests of a testbench start as soon as its build ends, and the
-model writes the vectors of a testbench while it compiles. The four longest
-top-level tests (``tx_top_load/purity``, ``top/lock``,
-``tx_loopback/loopback_all`` and ``top_load/accuracy``, listed in
-``CI_LONGEST``) start ahead of every other test once their testbench is
+Builds start in the order of ``CI_TOP_BENCHES`` and ``CI_UNIT_FIRST``, the
+benches with the longest tests first, N/4 at a time, and the compiler jobs
+of a build share the cores left to it. The tests of a testbench start as
+soon as its build ends, and the model writes the vectors of a testbench
+while it compiles. The longest tests, listed in ``CI_LONGEST`` and
+``CI_UNIT_LONGEST``, start ahead of every other test once their testbench is
 built, so that none of them is left to the end of the run. The mutant rows
 with a proof start first, and the other rows take one row of each unit in
 turn.
 
+A build is verilated and compiled in two timed pieces. Verilator writes the
+model in a fixed number of compiler files (``--output-groups 4``), because
+by default the grouping follows the build's job count, and a mutant built
+with another job count than its unit's test build then found none of its
+grouped files in the compiler cache.
+
 The simulator's run-time library is compiled at -O2 in every build, and
-the per-clock code of a model is compiled at -O2 in the testbenches whose
-tests take a minute or more in all.
-These are the top-level testbenches, ``tx_scheduler``, ``scheduler_full``,
-``subband``, ``subband_reduced`` and ``tx_place``, listed in
-``LONG_BENCHES`` of ``dv/run_tests.py``. Every other testbench compiles
+the per-clock code of a model is compiled at -O1 in the testbenches whose
+tests take a minute or more in all, at -O2 in ``tx_scheduler`` (section
+9.5). These are the top-level testbenches, ``tx_scheduler``,
+``scheduler_full``, ``subband``, ``subband_reduced`` and ``tx_place``,
+listed in ``LONG_BENCHES`` of ``dv/run_tests.py``. Every other testbench compiles
 its per-clock code without optimisation, which cuts its build by a third
 to three quarters and makes its tests three to seven times slower, and a
 new testbench whose tests take longer must be added to the list. The code
@@ -473,10 +481,16 @@ cache is installed, which CI installs. The unit testbenches that the
 mutants use are built without precompiled headers, whose file differs in
 every build and keeps the cache from matching any file of the model. The
 mutants are then built with the same options as the tests, so that only the
-files that the fault changes are compiled again. A build of the output
-testbench took 46 s of CPU time (``dv/run_tests.py --coverage --cacheable
-output output``), and the builds of its mutants M07 and M12 after it took
-15 s and 14 s (``dv/mutants/run.py --coverage --only M07 M12``).
+files that the fault changes are compiled again. In the last run before the
+fixed grouping, the first mutant build of each unit found no grouped file in
+the cache and took up to 94 s of CPU time (M32 of ``symbol``). With the
+grouping turned off, the builds of M18, M22 and M33 of ``symbol`` after its
+test build took 7 to 10 s each, with 108 of 111 compiler calls served by the
+cache (``dv/mutants/run.py --coverage --only M22 M33 M18``). The grouping is
+fixed at 4 files rather than turned off, because the test build of
+``symbol`` then took 127.5 s of CPU time against 76.7 s, each of its files
+reading the headers that a precompiled header cannot hold in these builds.
+The mutant builds of a unit with 4 files were not measured alone.
 
 9.3 Time-outs
 -------------
@@ -485,7 +499,8 @@ The limits of tests and proofs are on CPU time, which does not depend on
 the load of the machine or on its number of cores. Each process of a run
 may use its limit, and the run is stopped at four times the limit of wall
 time in case it waits without using the CPU. Builds have a wall-clock limit
-of 5,400 s. The limits are given in the next table.
+of 5,400 s for each of their two pieces. The limits are given in the next
+table.
 
 ======================================  ===================================
 Run                                     Limit
@@ -497,11 +512,19 @@ Proof or cover task of ``make formal``  1,500 s of CPU time
 Mutant test                             600 s of CPU time
 Mutant proof                            3,600 s of CPU time
 Testbench build or vector generation    5,400 s
+Lint, elaboration, model and CI         900 s of CPU time
+self-tests, coverage report
 ======================================  ===================================
 
 A run stopped by its limit fails with a result line that names the limit,
 for example ``fail test top/lock stopped by its time-out of 2400 s of CPU
 time, see build/top/cov/lock.log``, and its log ends with the same reason.
+Such a line stays a failure where its check is a known issue, because the
+run did not reach the result that the issue describes. Every stopped piece
+is also recorded with exit code 124 in ``build/timing``, and the summary
+adds a line for each of them, such as ``fail time-out formal proof
+issue-bmc stopped by its time-out after 6000 s of wall time``, so that no
+step can lose a time-out in its own result file.
 
 9.4 Measured Time
 -----------------
@@ -514,66 +537,103 @@ time of each step, the ten largest pieces and the critical path, which is
 followed back from the piece that ended last to the piece that ended last
 before it started.
 
-The figures below come from one run of ``.ci/run`` (``make ci``) from a
-clean clone with an empty HOME on an 8-core machine that other jobs kept at
-a load of about 30. It ran at commit 4477fde, which already timed every
-piece and proved the equivalent mutants again, but still ran the tests as
-one step before the mutants. It passed 688 checks with 0 failures and 16
-known issues, and took 8,234 s of wall time and 27,455 s of CPU time. The
-CPU time of a piece is the one that a less loaded machine would also spend,
-give or take the effect of the shared caches, so the sum bounds any run of
-the same work. On two cores it cannot end in less than 229 minutes, and on
-eight in less than 57, whatever the schedule. The CPU time of each kind of
-piece is given in the next table.
+CI is required to finish within 30 minutes on 8 cores and within 90
+minutes on 2. The last run of ``.ci/run`` (``make ci``) before the changes
+of this section took 4,296 s of wall time and 21,340 s of CPU time, on an
+8-core machine that other jobs also loaded. Its ten largest pieces are
+listed in the following table, each with the make target that runs it
+alone. The builds and tests ran with coverage, as ``make test
+TEST_COVERAGE=1`` runs them.
 
-==========================================  ======  ===========
-Pieces                                      Count   CPU time s
-==========================================  ======  ===========
-Two-state tests of ``top``, ``top_load``,   37      12,056
-``tx_top_load``, ``tx_top`` and
-``tx_loopback``
-Two-state tests of ``tx_scheduler``         16      1,640
-Other two-state tests                       204     422
-Testbench builds with coverage              29      3,895
-Vector generation by the model              24      1,283
-Mutant proofs                               11      4,705
-Mutant builds and tests                     90      1,268
-Proofs and cover tasks of ``make formal``   15      1,486
-Four-state runs                             208     633
-Lint, elaboration and model self-tests      15      66
-==========================================  ======  ===========
+==============================  ==========  ===========  ===================================
+Piece                           CPU time s  Wall time s  Make target
+==============================  ==========  ===========  ===================================
+Proof of mutant M51             1,736       1,880        ``make mutants``
+Build of ``tx_loopback``        1,035       1,299        ``make test``
+Build of ``tx_top``             807         777          ``make test``
+Build of ``top``                700         1,134        ``make test``
+``tx_loopback/loopback_all``    603         726          ``make test``
+Build of ``tx_top_load``        497         978          ``make test``
+Vectors of ``top_load``         476         707          ``make test``
+Build of ``top_load``           432         649          ``make test``
+Proof ``scheduler-admitted``    394         580          ``make formal-scheduler-admitted``
+``top/lock``                    348         654          ``make test``
+==============================  ==========  ===========  ===================================
 
-The ten largest pieces are listed in the following table, all measured by
-``make ci`` in the step named.
+``python3 dv/timing.py --estimate N`` replays the pieces of the last run on
+N cores. It follows the steps, job counts and order of ``make ci``, starts
+the builds and tests longest first, and shares the cores among the running
+pieces by their threads. ``--cpu 'PATTERN=SECONDS'`` sets the CPU time of
+the matching pieces, to try a change before a run. Replayed on 2 cores with
+the schedule of section 9.2, the run above takes 11,255 s (188 minutes),
+and 9,941 s (166 minutes) with the proof of M51 at its earlier 150 s. On 2
+cores the estimate stands within 20 s of the CPU time divided by two, so
+only less CPU time can shorten a 2-core run, and it must fall to about
+10,800 s to meet 90 minutes. On 8 cores the same run is estimated at 3,901 s,
+and 2,745 s with the proof of M51 at 150 s. With the build options of
+section 9.5 as well, taken as 0.66 of the CPU time of the builds at -O2 and
+0.45 of those at -O1, 0.6 of each mutant build, 0.94 of the tests at -O2 and
+1.1 of those at -O1, the estimate is 8,898 s (148 minutes) on 2 cores and
+2,376 s (40 minutes) on 8 (``python3 dv/timing.py --estimate 2 --cpu
+'mutants proof M51=150' --cpu 'test-top build top=x0.66'`` and so on for
+each testbench). Neither meets its target, and the rest of the CPU time lies in
+the tests, the vectors and the proofs.
 
-======================================  ==========  =========  ===========
-Piece                                   CPU time s  Wall time  Step
-                                                    s
-======================================  ==========  =========  ===========
-Proof of mutant M51                     1,375       1,696      mutants
-Proof of mutant M50                     1,011       1,436      mutants
-``tx_top_load/purity``                  875         1,457      test
-Build of ``top`` with coverage          792         1,097      test
-``top/lock``                            763         1,360      test
-Proof of mutant M02                     745         1,374      mutants
-``tx_loopback/loopback_all``            701         1,161      test
-Build of ``top_load`` with coverage     621         781        test
-Build of ``tx_top`` with coverage       555         984        test
-``top_load/accuracy``                   519         895        test
-======================================  ==========  =========  ===========
+9.5 Build Options
+-----------------
 
-In that run the critical path went through the model self-tests, the build
-of ``top_load`` and nine top-level tests one after another in the same job
-slot, ending with ``tx_loopback/loopback_all`` at 4,718 s. The four-state
-runs then started, followed by the mutants, whose proofs of M23 and M51
-ended the run at 8,230 s. The present schedule starts the mutants and the
-four-state unit runs as soon as the unit tests end, with the rows that have
-a proof first, so that the mutant proofs run beside the top-level tests
-instead of after them. In that run the compiler cache served only the
-simulator's run-time library, and the 45 mutant builds took 972 s of CPU
-time.
+The testbench builds took 5,700 s of the 21,340 s of CPU time above, and the
+five top-level builds 3,471 s of them. Nearly all of a top-level build is
+the compiler's work on the per-clock code, and Verilator itself takes 13 to
+19 s. The compiler's time grows faster than the length of a function, and
+the largest functions of a top-level model held 7,000 to 23,000 lines.
+The next table gives the CPU time of single files of the ``tx_loopback``
+model with coverage, compiled alone with the options of its build by g++ 12.
 
-9.5 Reductions
+============================================  ======  ======  ======  ======
+File of the model                             -O0 s   -Os s   -O1 s   -O2 s
+============================================  ======  ======  ======  ======
+Initial block, 1.5 MB, 23,000-line function           16.3    13.8    22.2
+Per-clock code, 0.8 MB, 7,200-line function                   17.8    44.1
+Coroutines and evaluation loop, 0.9 MB                        27.1    58.9
+Coverage set-up, 8.7 MB, one function         39.2
+Code that runs once, 1.5 MB                   6.9
+============================================  ======  ======  ======  ======
+
+Split at 1,000 statements (``--output-split-cfuncs 1000``), the ``loops``
+model compiled at -O2 in 98.7 s of CPU time against 120.7 s, and the
+``top`` model with coverage in 486 s at -O2 and 325 s at -O1, against 700 s
+for its unsplit -O2 build in the last CI run. Of the 325 s, 151 s went to
+the file with the testbench's coroutines and the evaluation loop, which
+took 31 s at -O0. The test ``top/firmware_example`` was run on each build
+at the same time, so that the machine's load was the same for all. It took
+97.0 s of CPU time on the unsplit -O2 build of the last CI run, 91.6 s on
+the split -O2 build and 106.4 s on the split -O1 build. With the file of
+the coroutines and the evaluation loop at -O0 it took 136.4 s, against
+109.5 s on the split -O1 build in an earlier pair of runs, so that file
+keeps the level of the rest.
+
+Every build is therefore split at 1,000 statements. In the testbenches of
+``LONG_BENCHES`` the per-clock code is compiled at -O2 where 16% of the
+tests' CPU time outweighs a fifth of the unsplit build (``top``,
+``top_load``, ``tx_top`` and ``tx_scheduler``) and at -O1 in the others
+(``tx_loopback``, ``tx_top_load``, ``loops``, ``scheduler_full``,
+``subband``, ``subband_reduced`` and ``tx_place``). The ``loops`` build with
+coverage then took 50.4 s of CPU time against 69.7 s in the last CI run, and
+its passing tests 29.8 s against 20.9 s. These figures were measured with
+``dv/run_tests.py`` on its own and with g++ on the files that it writes, on
+a machine that other jobs kept at a load of about 20.
+
+clang 19, installed from Debian's packages, compiled the 1.5 MB
+initial-block file in 14.0 s at -O1 and 16.5 s at -O2, the coverage set-up in 53.4 s and
+the code that runs once in 6.8 s. It gains nothing at -O1 and loses on the
+coverage set-up, so the builds stay with g++. Verilator passes no -g, so
+the variable tracking of g++ is already off. Every testbench uses delays
+and events inside its tasks, at least in its clock generator, so every
+build needs ``--timing``. Dropping it would need a clock driven from C++
+and test sequences without delays.
+
+9.6 Reductions
 --------------
 
 The transmit and receive schedulers updated their restart and status marks
@@ -608,9 +668,9 @@ The 11 testbenches are ``condition``, ``header``, ``output``, ``pfb``,
 ``ram``, ``regs``, ``scheduler``, ``scheduler_pool``, ``spectrum``,
 ``subband_formal`` and ``tx_header``. With the marks as vectors every one
 of the 23 ``tx_scheduler`` tests passed, and together they took 181 s
-without coverage and 219 s with it in ``make ci``. In the run of section
-9.4 the 16 ``tx_scheduler`` tests of the time took 1,640 s. In the same
-``make ci`` run the build of ``top_load`` with coverage took 818 s.
+without coverage and 219 s with it in ``make ci``. In an earlier run of
+``make ci``, at commit 4477fde, the 16 ``tx_scheduler`` tests of the time
+took 1,640 s and the build of ``top_load`` with coverage 818 s.
 
 10 Transmitter
 ==============
