@@ -159,8 +159,8 @@ def label(row):
     return f"{row['step']} {row['kind']} {row['name']}"
 
 
-def report(out, largest):
-    rows = read_rows()
+def report(out, largest, folder=None):
+    rows = read_rows(folder)
     steps = [row for row in rows if row["kind"] == "step"]
     pieces = [row for row in rows if row["kind"] != "step"]
     lines = []
@@ -206,6 +206,13 @@ def report(out, largest):
             name = label(group[0]) if len(group) == 1 else \
                 f"{group[0]['step']} {group[0]['kind']}, {len(group)} pieces from {group[0]['name']}"
             lines.append(f"{start:>7.0f} {wall:>7.0f}   {name}")
+        lines.append("")
+        for cores in (2, 8):
+            try:
+                total, _ = estimate([dict(row) for row in rows], cores)
+                lines.append(f"replayed on {cores} cores (dv/timing.py --estimate {cores}): {total:.0f} s")
+            except (KeyError, ValueError, ZeroDivisionError) as error:
+                lines.append(f"no replay on {cores} cores: {error!r}")
         stopped = [row for row in rows if row["code"] == str(TIMEOUT_CODE)]
         for row in stopped:
             lines.append(f"time-out: {label(row)} after {row['wall']:.0f} s")
@@ -425,7 +432,7 @@ def main():
         print(estimate_text(args.estimate, args.dir, args.cpu), end="")
         return 0
     if args.report:
-        print(report(args.out, args.largest), end="")
+        print(report(args.out, args.largest, args.dir), end="")
         return 0
     command = args.command[1:] if args.command[:1] == ["--"] else args.command
     if not command or not args.step or not args.name:
