@@ -561,7 +561,7 @@ Proof ``scheduler-admitted``    394         580          ``make formal-scheduler
 ==============================  ==========  ===========  ===================================
 
 ``python3 dv/timing.py --estimate N`` replays the pieces of the last run on
-N cores. It follows the steps, job counts and order of ``make ci``, starts
+N cores, and the time report ends with the replay on 2 and on 8 cores. It follows the steps, job counts and order of ``make ci``, starts
 the builds and tests longest first, and shares the cores among the running
 pieces by their threads. ``--cpu 'PATTERN=SECONDS'`` sets the CPU time of
 the matching pieces, to try a change before a run. Replayed on 2 cores with
