@@ -565,16 +565,16 @@ N cores, and the time report ends with the replay on 2 and on 8 cores. It follow
 the builds and tests longest first, and shares the cores among the running
 pieces by their threads. ``--cpu 'PATTERN=SECONDS'`` sets the CPU time of
 the matching pieces, to try a change before a run. Replayed on 2 cores with
-the schedule of section 9.2, the run above takes 11,255 s (188 minutes),
+the schedule of section 9.2, the run above takes 11,281 s (188 minutes),
 and 9,941 s (166 minutes) with the proof of M51 at its earlier 150 s. On 2
 cores the estimate stands within 20 s of the CPU time divided by two, so
 only less CPU time can shorten a 2-core run, and it must fall to about
-10,800 s to meet 90 minutes. On 8 cores the same run is estimated at 3,901 s,
-and 2,745 s with the proof of M51 at 150 s. With the build options of
+10,800 s to meet 90 minutes. On 8 cores the same run is estimated at 3,938 s,
+and 2,546 s with the proof of M51 at 150 s. With the build options of
 section 9.5 as well, taken as 0.66 of the CPU time of the builds at -O2 and
 0.45 of those at -O1, 0.6 of each mutant build, 0.94 of the tests at -O2 and
 1.1 of those at -O1, the estimate is 8,898 s (148 minutes) on 2 cores and
-2,376 s (40 minutes) on 8 (``python3 dv/timing.py --estimate 2 --cpu
+2,247 s (37 minutes) on 8 (``python3 dv/timing.py --estimate 2 --cpu
 'mutants proof M51=150' --cpu 'test-top build top=x0.66'`` and so on for
 each testbench). Neither meets its target, and the rest of the CPU time lies in
 the tests, the vectors and the proofs.

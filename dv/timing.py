@@ -253,8 +253,9 @@ def ci_plan(cores):
     }
 
 
-# Share of an undivided build's CPU time that the verilation takes, on one core
-VERILATE_SHARE = 0.2
+# Share of an undivided build's CPU time that the verilation takes, on one
+# core. Verilator took 13 to 19 s of the top-level builds of 700 to 1,035 s.
+VERILATE_SHARE = 0.03
 
 
 class Job:
