@@ -600,6 +600,10 @@ Coverage set-up, 8.7 MB, one function         39.2
 Code that runs once, 1.5 MB                   6.9
 ============================================  ======  ======  ======  ======
 
+The time of a file follows its functions, not its size, and grouping files
+changes nothing: at -O2 a group of four files of the ``tx_loopback`` model
+took 120.7 s, and its three large files compiled one by one 125.2 s.
+
 Split at 1,000 statements (``--output-split-cfuncs 1000``), the ``loops``
 model compiled at -O2 in 98.7 s of CPU time against 120.7 s, and the
 ``top`` model with coverage in 486 s at -O2 and 325 s at -O1, against 700 s
