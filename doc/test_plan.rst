@@ -484,13 +484,14 @@ mutants are then built with the same options as the tests, so that only the
 files that the fault changes are compiled again. In the last run before the
 fixed grouping, the first mutant build of each unit found no grouped file in
 the cache and took up to 94 s of CPU time (M32 of ``symbol``). With the
-grouping turned off, the builds of M18, M22 and M33 of ``symbol`` after its
-test build took 7 to 10 s each, with 108 of 111 compiler calls served by the
-cache (``dv/mutants/run.py --coverage --only M22 M33 M18``). The grouping is
-fixed at 4 files rather than turned off, because the test build of
-``symbol`` then took 127.5 s of CPU time against 76.7 s, each of its files
-reading the headers that a precompiled header cannot hold in these builds.
-The mutant builds of a unit with 4 files were not measured alone.
+grouping fixed at 4 files and the functions split (section 9.5), the builds
+of M06, M18 and M33 of ``symbol`` after its test build took 8.5 to 9.8 s of
+CPU time each, verilation included, with 60 of 63 compiler calls served by
+the cache (``dv/mutants/run.py --coverage --only M18 M33 M06``). With the
+grouping turned off they took about as long, but the test build of
+``symbol`` took 127.5 s of CPU time against 76.7 s, because each of its
+files then reads the headers that a precompiled header cannot hold in these
+builds.
 
 9.3 Time-outs
 -------------
