@@ -485,7 +485,7 @@ files that the fault changes are compiled again. In the last run before the
 fixed grouping, the first mutant build of each unit found no grouped file in
 the cache and took up to 94 s of CPU time (M32 of ``symbol``). With the
 grouping fixed at 4 files and the functions split (section 9.5), the builds
-of M06, M18 and M33 of ``symbol`` after its test build took 8.5 to 9.8 s of
+of M06, M18 and M33 of ``symbol`` after its test build took 8.7 to 9.8 s of
 CPU time each, verilation included, with 60 of 63 compiler calls served by
 the cache (``dv/mutants/run.py --coverage --only M18 M33 M06``). With the
 grouping turned off they took about as long, but the test build of
