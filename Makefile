@@ -66,7 +66,7 @@ share           = $(shell echo $$(( $(CORES) * $(1) / $(2) > 0 ? $(CORES) * $(1)
 # --estimate replays this schedule and must follow it.
 CI_TEST_JOBS   ?= $(CORES)
 CI_UNIT_JOBS   ?= $(call share,1,2)
-CI_FORMAL_JOBS ?= $(call share,1,4)
+CI_FORMAL_JOBS ?= $(call share,3,8)
 CI_PARALLEL    ?= 2
 CI_TOP_BENCHES ?= $(TOP_BENCHES)
 CI_EARLY       ?=
