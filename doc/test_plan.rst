@@ -433,12 +433,13 @@ unit runs.
 
 Every job count is derived from the number of cores that ``nproc`` reports,
 which ``taskset`` limits, as the following table shows for N cores. Every
-share is at least one job.
+share is at least one job. On 8 cores the proofs take three jobs, so that
+they end with the top-level tests once those take less CPU time.
 
 =================  ==================================================  ==========
 Start              Steps                                               Jobs
 =================  ==================================================  ==========
-At once            Proofs, the six longest first                       N/4
+At once            Proofs, the six longest first                       3N/8
 At once            Model and CI self-tests, lint, elaboration,         One each
                    top-level four-state resets
 At once            Top-level two-state tests                           N
@@ -570,12 +571,12 @@ the schedule of section 9.2, the run above takes 11,281 s (188 minutes),
 and 9,941 s (166 minutes) with the proof of M51 at its earlier 150 s. On 2
 cores the estimate stands within 20 s of the CPU time divided by two, so
 only less CPU time can shorten a 2-core run, and it must fall to about
-10,800 s to meet 90 minutes. On 8 cores the same run is estimated at 3,938 s,
-and 2,546 s with the proof of M51 at 150 s. With the build options of
+10,800 s to meet 90 minutes. On 8 cores the same run is estimated at 3,939 s,
+and 2,547 s with the proof of M51 at 150 s. With the build options of
 section 9.5 as well, taken as 0.66 of the CPU time of the builds at -O2 and
 0.45 of those at -O1, 0.6 of each mutant build, 0.94 of the tests at -O2 and
 1.1 of those at -O1, the estimate is 8,898 s (148 minutes) on 2 cores and
-2,247 s (37 minutes) on 8 (``python3 dv/timing.py --estimate 2 --cpu
+2,250 s (38 minutes) on 8 (``python3 dv/timing.py --estimate 2 --cpu
 'mutants proof M51=150' --cpu 'test-top build top=x0.66'`` and so on for
 each testbench). Neither meets its target, and the rest of the CPU time lies in
 the tests, the vectors and the proofs.
