@@ -465,12 +465,12 @@ with another job count than its unit's test build then found none of its
 grouped files in the compiler cache.
 
 The simulator's run-time library is compiled at -O2 in every build, and
-the per-clock code of a model is compiled at -O1 in the testbenches whose
-tests take a minute or more in all, at -O2 in ``tx_scheduler`` (section
-9.5). These are the top-level testbenches, ``tx_scheduler``,
-``scheduler_full``, ``subband``, ``subband_reduced`` and ``tx_place``,
-listed in ``LONG_BENCHES`` of ``dv/run_tests.py``. Every other testbench compiles
-its per-clock code without optimisation, which cuts its build by a third
+the per-clock code of a model is compiled at -O1 or -O2 (section 9.5) in
+the testbenches whose tests take a minute or more in all. These are the
+top-level testbenches, ``tx_scheduler``, ``scheduler_full``, ``subband``,
+``subband_reduced`` and ``tx_place``, listed in ``LONG_BENCHES`` of
+``dv/run_tests.py``. Every other testbench compiles its per-clock code
+without optimisation, which cuts its build by a third
 to three quarters and makes its tests three to seven times slower, and a
 new testbench whose tests take longer must be added to the list. The code
 that runs once, at the start of a test, is compiled without optimisation
