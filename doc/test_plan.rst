@@ -573,11 +573,12 @@ cores the estimate stands within 20 s of the CPU time divided by two, so
 only less CPU time can shorten a 2-core run, and it must fall to about
 10,800 s to meet 90 minutes. On 8 cores the same run is estimated at 3,939 s,
 and 2,547 s with the proof of M51 at 150 s. With the build options of
-section 9.5 as well, taken as 0.66 of the CPU time of the builds at -O2 and
-0.45 of those at -O1, 0.6 of each mutant build, 0.94 of the tests at -O2 and
-1.1 of those at -O1, the estimate is 8,898 s (148 minutes) on 2 cores and
-2,250 s (38 minutes) on 8 (``python3 dv/timing.py --estimate 2 --cpu
-'mutants proof M51=150' --cpu 'test-top build top=x0.66'`` and so on for
+section 9.5 as well, taken as the measured 0.59 of the ``top`` build and
+0.18 of the ``tx_loopback`` build, 0.66 of the other builds at -O2 and 0.45
+of those at -O1, 0.6 of each mutant build, 0.94 of the tests at -O2 and 1.1
+of those at -O1, the estimate is 8,734 s (146 minutes) on 2 cores and
+2,211 s (37 minutes) on 8 (``python3 dv/timing.py --estimate 2 --cpu
+'mutants proof M51=150' --cpu 'test-top build top=x0.59'`` and so on for
 each testbench). Neither meets its target, and the rest of the CPU time lies in
 the tests, the vectors and the proofs.
 
@@ -626,9 +627,13 @@ tests' CPU time outweighs a fifth of the unsplit build (``top``,
 (``tx_loopback``, ``tx_top_load``, ``loops``, ``scheduler_full``,
 ``subband``, ``subband_reduced`` and ``tx_place``). The ``loops`` build with
 coverage then took 50.4 s of CPU time against 69.7 s in the last CI run, and
-its passing tests 29.8 s against 20.9 s. These figures were measured with
-``dv/run_tests.py`` on its own and with g++ on the files that it writes, on
-a machine that other jobs kept at a load of about 20.
+its passing tests 29.8 s against 20.9 s. With the build commands of
+``dv/run_tests.py`` alone, at a load of about 12, the ``tx_loopback`` build
+with coverage at -O1 took 182 s of CPU time, against 1,035 s in the last CI
+run, and the ``top`` build with coverage at -O2 took 413 s, against 700 s.
+Verilation took 18 s and 11 s of them. The other figures of this section
+were measured with ``dv/run_tests.py`` on its own and with g++ on the files
+that it writes, on a machine that other jobs kept at a load of about 20.
 
 clang 19, installed from Debian's packages, compiled the 1.5 MB
 initial-block file in 14.0 s at -O1 and 16.5 s at -O2, the coverage set-up in 53.4 s and

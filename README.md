@@ -214,8 +214,8 @@ not fail CI.
   top-level tests run millions of clocks (`make gate`).
 - `make ci` is not yet within 30 minutes on 8 cores or 90 minutes on 2.
   Replayed from the last run's timing with the present build options and
-  the proof of mutant M51 at its earlier 150 s, it is estimated at 38
-  minutes on 8 cores and 148 on 2 (`python3 dv/timing.py --estimate`), and
+  the proof of mutant M51 at its earlier 150 s, it is estimated at 37
+  minutes on 8 cores and 146 on 2 (`python3 dv/timing.py --estimate`), and
   on 2 cores only less CPU time can shorten it (test plan, section 9.4).
 
 ## Transmitter
