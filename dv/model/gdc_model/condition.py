@@ -43,6 +43,28 @@ def sincos(phase):
     return sin, cos
 
 
+_TABLE_LIST = _TABLE.tolist()
+
+
+def sincos_int(phase):
+    """sincos of one phase on Python ints, for the per-record loops."""
+    phase &= 0xFFFFFF
+    quadrant = phase >> 22
+    index = (phase >> 13) & 0x1FF
+    offset = (phase & 0x1FFF) - 4096
+    low = _TABLE_LIST[index]
+    high = _TABLE_LIST[511 - index]
+    s = low + ((offset * SLOPE_CONSTANT * high + (1 << 35)) >> 36)
+    c = high - ((offset * SLOPE_CONSTANT * low + (1 << 35)) >> 36)
+    if quadrant == 0:
+        return s, c
+    if quadrant == 1:
+        return c, -s
+    if quadrant == 2:
+        return -s, -c
+    return -c, s
+
+
 # -----------------------------------------------------------------------------
 # Channel state
 # -----------------------------------------------------------------------------

@@ -4,7 +4,7 @@
 
 from dataclasses import dataclass
 
-from .condition import sincos
+from .condition import sincos_int
 from .params import FULL
 
 ETA_ONE      = 1 << 24
@@ -65,13 +65,22 @@ CARRIER_GEARS = {
 
 def sat(value, width):
     top = (1 << (width - 1)) - 1
-    return max(-top - 1, min(top, value))
+    if value > top:
+        return top
+    if value < -top - 1:
+        return -top - 1
+    return value
 
 
 def rq(value, shift, width):
     if shift > 0:
         value = (value + (1 << (shift - 1))) >> shift
-    return sat(value, width)
+    top = (1 << (width - 1)) - 1
+    if value > top:
+        return top
+    if value < -top - 1:
+        return -top - 1
+    return value
 
 
 def sgn(value):
@@ -79,7 +88,11 @@ def sgn(value):
 
 
 def clamp(value, low, high):
-    return max(low, min(high, value))
+    if value > high:
+        return high
+    if value < low:
+        return low
+    return value
 
 
 # -----------------------------------------------------------------------------
@@ -186,14 +199,9 @@ def mitchell_log(re, im):
 def agc_scale(sample, gain, p=FULL):
     whole = gain >> 16
     mantissa = 65536 + gain - 65536 * whole
-    parts = []
-    for value in sample:
-        product = value * mantissa
-        if whole <= 16:
-            parts.append(rq(product, 16 - whole, p.AGC_W))
-        else:
-            parts.append(sat(product << (whole - 16), p.AGC_W))
-    return tuple(parts)
+    if whole <= 16:
+        return tuple(rq(value * mantissa, 16 - whole, p.AGC_W) for value in sample)
+    return tuple(sat((value * mantissa) << (whole - 16), p.AGC_W) for value in sample)
 
 
 def agc_update(sample, gain, cfg, p=FULL):
@@ -201,17 +209,35 @@ def agc_update(sample, gain, cfg, p=FULL):
     return sat(gain + rq(32 * error, cfg.agc_shift, p.GAIN_W), p.GAIN_W)
 
 
+TOP_24 = (1 << 23) - 1
+BOTTOM_24 = -(1 << 23)
+
+
 def farrow(window, mu, p=FULL):
+    top = (1 << (p.AGC_W - 1)) - 1
+    bottom = -top - 1
     result = []
-    for part in range(2):
-        a, b, c, d = (sample[part] for sample in window)
+    for part in (0, 1):
+        a = window[0][part]
+        b = window[1][part]
+        c = window[2][part]
+        d = window[3][part]
         c3 = -a + 3 * b - 3 * c + d
         c2 = 3 * a - 6 * b + 3 * c
         c1 = -2 * a - 3 * b + 6 * c - d
-        t2 = rq(c3 * mu, 17, 24) + c2
-        t1 = rq(t2 * mu, 17, 24) + c1
-        t0 = rq(t1 * mu, 17, 24)
-        result.append(sat(b + rq(10923 * t0, 16, 24), p.AGC_W))
+
+        # Horner steps, each rq(t * mu, 17, 24)
+        t = (c3 * mu + (1 << 16)) >> 17
+        t = (TOP_24 if t > TOP_24 else BOTTOM_24 if t < BOTTOM_24 else t) + c2
+        t = (t * mu + (1 << 16)) >> 17
+        t = (TOP_24 if t > TOP_24 else BOTTOM_24 if t < BOTTOM_24 else t) + c1
+        t = (t * mu + (1 << 16)) >> 17
+        t = TOP_24 if t > TOP_24 else BOTTOM_24 if t < BOTTOM_24 else t
+
+        # rq(10923 t, 16, 24) and the interpolant's saturation
+        t = (10923 * t + (1 << 15)) >> 16
+        t = b + (TOP_24 if t > TOP_24 else BOTTOM_24 if t < BOTTOM_24 else t)
+        result.append(top if t > top else bottom if t < bottom else t)
     return tuple(result)
 
 
@@ -258,8 +284,8 @@ def cross_detector(q, ymid, freq, p=FULL):
     """Turn of q against the mid interpolant, less half the loop frequency."""
     u_re = rq(q[0] * ymid[0] + q[1] * ymid[1], CROSS_SHIFT, p.AGC_W)
     u_im = rq(q[1] * ymid[0] - q[0] * ymid[1], CROSS_SHIFT, p.AGC_W)
-    sin, cos = sincos((freq >> 1) % PHASE_MODULO)
-    return rq(u_im * int(cos) - u_re * int(sin), CROSS_OUT_SHIFT, p.AGC_W)
+    sin, cos = sincos_int((freq >> 1) % PHASE_MODULO)
+    return rq(u_im * cos - u_re * sin, CROSS_OUT_SHIFT, p.AGC_W)
 
 
 def carrier_gear(exponent, acquire, locked, cfg):
@@ -426,8 +452,7 @@ def _on_time(state, q, channel, overload, cfg, p, mod):
     state.yprev = q
 
     # Derotation
-    sin, cos = sincos(state.theta)
-    sin, cos = int(sin), int(cos)
+    sin, cos = sincos_int(state.theta)
     z = (rq(q[0] * cos + q[1] * sin, 17, p.AGC_W),
          rq(q[1] * cos - q[0] * sin, 17, p.AGC_W))
 
@@ -476,7 +501,8 @@ def _on_time(state, q, channel, overload, cfg, p, mod):
     # AGC's range, which BPSK reaches in one part at twice the level of the others
     level = cfg.timing_lock_threshold
     timing_range = TIMING_RANGE << 1 if exponent == 1 else TIMING_RANGE
-    if max(abs(part) for part in q + state.ymid) < timing_range:
+    if (abs(q[0]) < timing_range and abs(q[1]) < timing_range
+            and abs(state.ymid[0]) < timing_range and abs(state.ymid[1]) < timing_range):
         timing = abs(q[0]) + abs(q[1]) - abs(state.ymid[0]) - abs(state.ymid[1])
         state.tmetric += rq(timing - state.tmetric, 6, TMETRIC_W)
         state.timing_lock, state.tdwell = timing_lock_update(state.timing_lock, state.tdwell,

@@ -25,6 +25,16 @@ def test_sine_table_and_error():
     assert np.all(np.abs(sin) <= 131071) and np.all(np.abs(cos) <= 131071)
 
 
+def test_scalar_sincos_matches_table():
+    rng = np.random.default_rng(RNG_SEED)
+    phase = np.concatenate([rng.integers(0, 1 << 24, 20000),
+                            np.arange(0, 1 << 24, 1 << 13), np.arange(0, 1 << 24, 1 << 13) - 1])
+    phase &= 0xFFFFFF
+    sin, cos = condition.sincos(phase)
+    scalar = np.array([condition.sincos_int(int(value)) for value in phase])
+    assert np.array_equal(scalar[:, 0], sin) and np.array_equal(scalar[:, 1], cos)
+
+
 def test_halfband_dc_gain():
     assert condition.HALFBAND_TAPS.sum() == 1 << 17
     state = condition.ConditionState()
