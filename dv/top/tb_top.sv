@@ -212,6 +212,7 @@ module tb_top;
 
   longint unsigned expected[int][$];
   int              records_expected;
+  int              records_pending;
   int              records_received;
   int              record_errors;
   int              ready_percent;
@@ -224,12 +225,14 @@ module tb_top;
     longint unsigned word;
     expected.delete();
     records_expected = 0;
+    records_pending  = 0;
     records_received = 0;
     fd = tb_top_pkg::open_vector($sformatf("records_%0d.txt", phase));
     while ($fscanf(fd, "%d %d %h", channel, sequence_number, word) == 3) begin
       expected[channel].push_back(word);
       records_expected++;
     end
+    records_pending = records_expected;
     $fclose(fd);
   endtask
 
@@ -252,6 +255,7 @@ module tb_top;
                                channel, tb_record_sequence(expected[channel][0]),
                                expected[channel][0], word));
       void'(expected[channel].pop_front());
+      records_pending--;
     end
   endfunction
 
@@ -263,10 +267,9 @@ module tb_top;
     if (rst_n && tb_top_pkg::checks_on && m_axis_tvalid && m_axis_tready) check_record(m_axis_tdata);
   end
 
+  // Kept as a count, because the drain polls it every clock
   function automatic int records_missing();
-    int missing = 0;
-    foreach (expected[channel]) missing += expected[channel].size();
-    return missing;
+    return records_pending;
   endfunction
 
   // ===========================================================================
@@ -520,7 +523,10 @@ module tb_top;
       string words[$];
       split(script[i], words);
       if (section == "run" && words[0] != "pre" && words[0] != "end") begin
-        wait (adc_next >= words[0].atoi());
+        // The sample number is converted once, because a wait re-evaluates
+        // its whole condition at every time step
+        int at = words[0].atoi();
+        wait (adc_next >= at);
         tick();
         script_action(script[i]);
       end else if (words[0] == section) begin

@@ -64,6 +64,7 @@ module tb_top_load;
     if (coefficients.size() != PFB_TAPS) $fatal(1, "coef.txt holds %0d taps", coefficients.size());
     if (profile_bins.size() != PROFILES * PROFILE_BINS)
       $fatal(1, "profiles.txt holds %0d bins", profile_bins.size());
+    ready_percent = cfg("ready_percent");
   endtask
 
   task automatic read_phase(int phase);
@@ -217,8 +218,10 @@ module tb_top_load;
 
   longint unsigned expected[int][$];
   int              received[int];
+  int              records_pending;
   int              records_received;
   int              record_errors;
+  int              ready_percent;
   bit              records_checked;
   bit              consumer_on;
 
@@ -229,12 +232,14 @@ module tb_top_load;
     longint unsigned word;
     expected.delete();
     received.delete();
+    records_pending  = 0;
     records_received = 0;
     records_checked  = cfg($sformatf("records_%0d", phase)) >= 0;
     if (!records_checked) return;
     fd = tb_top_load_pkg::open_vector($sformatf("records_%0d.txt", phase));
     while ($fscanf(fd, "%d %d %h", channel, sequence_number, word) == 3) begin
       expected[channel].push_back(word);
+      records_pending++;
     end
     $fclose(fd);
   endtask
@@ -259,12 +264,13 @@ module tb_top_load;
                                channel, tb_record_sequence(expected[channel][0]),
                                expected[channel][0], word));
       void'(expected[channel].pop_front());
+      records_pending--;
     end
   endfunction
 
   // Ready on a random half of the clocks
   always @(negedge clk) begin
-    m_axis_tready <= consumer_on && ($urandom_range(99) < cfg("ready_percent"));
+    m_axis_tready <= consumer_on && ($urandom_range(99) < ready_percent);
   end
 
   always @(posedge clk) begin
@@ -272,10 +278,9 @@ module tb_top_load;
       check_record(m_axis_tdata);
   end
 
+  // Kept as a count, because the drain polls it every clock
   function automatic int records_missing();
-    int missing = 0;
-    foreach (expected[channel]) missing += expected[channel].size();
-    return missing;
+    return records_pending;
   endfunction
 
   // ===========================================================================
