@@ -91,19 +91,31 @@ module gdc_scheduler_checker
   assign restart_expected = restart_due[job_desc.channel]
                          || (restart_due_new[job_desc.channel] && job_active);
 
-  // Restart marks that the next job must take
-  logic [CHANNELS-1:0] restart_select;
+  // Restart marks that the next job must take. The restarted channel is
+  // cleared bit by bit, since a one-hot vector of it would cost the simulator
+  // a shift of the whole vector on every clock.
+  logic                restart_taken;
   logic [CHANNELS-1:0] due_next;
   logic [CHANNELS-1:0] due_new_next;
+  logic [CHANNELS-1:0] change_next;
 
-  assign restart_select = (handshake && job_desc.restart) ? CHANNELS'(1) << job_desc.channel : '0;
+  assign restart_taken = handshake && job_desc.restart;
 
   always_comb begin
-    due_next     = restart_due & ~restart_select;
-    due_new_next = restart_due_new & ~(job_active ? restart_select : '0);
+    due_next     = restart_due;
+    due_new_next = restart_due_new;
+    change_next  = change_restart;
+    if (restart_taken) begin
+      due_next[job_desc.channel]    = 1'b0;
+      change_next[job_desc.channel] = 1'b0;
+      if (job_active) begin
+        due_new_next[job_desc.channel] = 1'b0;
+      end
+    end
     if (activate) begin
       due_next     = due_next | due_new_next;
       due_new_next = changed;
+      change_next  = change_next | changed;
     end
     if (run_mark) begin
       due_next = due_next | active_enabled;
@@ -148,7 +160,7 @@ module gdc_scheduler_checker
 
       restart_due     <= due_next;
       restart_due_new <= due_new_next;
-      change_restart  <= (change_restart & ~restart_select) | (activate ? changed : '0);
+      change_restart  <= change_next;
 
       if (handshake) begin
         issued[job_desc.channel]      <= 1'b1;

@@ -39,38 +39,58 @@ module gdc_scheduler_marks
   assign issue_active  = (issue_plan == active_buffer);
   assign issue_restart = restart_old[issue_channel] || (restart_new[issue_channel] && issue_active);
 
-  // One-hot decodes of the issued channel and the channel whose status is stored
-  logic [CHANNELS-1:0] issue_select;
-  logic [CHANNELS-1:0] store_select;
-  logic [CHANNELS-1:0] change_select;
+  // The next marks are written bit by bit at the issued and stored channels,
+  // because a one-hot decode of a channel costs the simulator a shift of the
+  // whole vector on every clock. The channels are read only under their
+  // valid, so that a channel number left unknown between jobs leaves the
+  // marks known in the four-state runs.
+  logic                issue_arm;
+  logic                store_clear;
   logic [CHANNELS-1:0] old_next;
   logic [CHANNELS-1:0] new_next;
-  logic [CHANNELS-1:0] status_arm;
-  logic [CHANNELS-1:0] status_clear;
+  logic [CHANNELS-1:0] blank_next;
+  logic [CHANNELS-1:0] armed_next;
 
-  // The channel is decoded only under its valid, so that a channel number
-  // left unknown between jobs leaves the marks known in the four-state runs
-  assign issue_select  = issue_load ? CHANNELS'(1) << issue_channel : '0;
-  assign store_select  = status_store ? CHANNELS'(1) << status_store_channel : '0;
-  assign change_select = activate ? changed : '0;
+  // STATUS stays blank from a change until a job under the new entry stores
+  // status. A change wins over an issue, and an issue over a store.
+  assign issue_arm   = issue_load && status_blank[issue_channel]
+                       && !(activate && changed[issue_channel])
+                       && (issue_active || !status_wait_new[issue_channel]);
+  assign store_clear = status_store && status_armed[status_store_channel]
+                       && !(activate && changed[status_store_channel])
+                       && !(issue_arm && (issue_channel == status_store_channel));
 
   always_comb begin
-    old_next = restart_old & ~issue_select;
-    new_next = restart_new & ~(issue_active ? issue_select : '0);
+    old_next   = restart_old;
+    new_next   = restart_new;
+    blank_next = status_blank;
+    armed_next = status_armed;
+
+    if (issue_load) begin
+      old_next[issue_channel] = 1'b0;
+      if (issue_active) begin
+        new_next[issue_channel] = 1'b0;
+      end
+    end
+
     if (activate) begin
-      old_next = old_next | new_next;
-      new_next = changed;
+      old_next   = old_next | new_next;
+      new_next   = changed;
+      blank_next = blank_next | changed;
+      armed_next = armed_next & ~changed;
     end
     if (restart_all) begin
       old_next = old_next | active_enabled;
     end
-  end
 
-  // STATUS stays blank from a change until a job under the new entry stores
-  // status. A change wins over an issue, and an issue over a store.
-  assign status_arm   = issue_select & status_blank & ~change_select
-                        & (issue_active ? '1 : ~status_wait_new);
-  assign status_clear = store_select & status_armed & ~change_select & ~status_arm;
+    if (issue_arm) begin
+      armed_next[issue_channel] = 1'b1;
+    end
+    if (store_clear) begin
+      blank_next[status_store_channel] = 1'b0;
+      armed_next[status_store_channel] = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -82,8 +102,8 @@ module gdc_scheduler_marks
     end else begin
       restart_old  <= old_next;
       restart_new  <= new_next;
-      status_blank <= (status_blank | change_select) & ~status_clear;
-      status_armed <= (status_armed | status_arm) & ~change_select & ~status_clear;
+      status_blank <= blank_next;
+      status_armed <= armed_next;
       if (activate) begin
         status_wait_new <= changed;
       end
