@@ -580,9 +580,33 @@ The transmit and receive schedulers updated their restart and status marks
 in loops over the 2,048 channels, and the receive scheduler's checker its
 restart marks in a third. The simulator ran each loop bit by bit in every
 clock, and in a ``tx_scheduler`` test the transmit loop took 92% of the CPU
-time. All three now update the marks as vectors from one decode of each
+time. All three then updated the marks as vectors from one decode of each
 channel number, with the same logic. The old and new next-state functions
 were proved equal at 8 channels, and the checker's also at 256.
+
+The decode is a shift of a 2,048-bit vector, which the simulator also ran
+in every clock, and in a profile of ``top/odd_odd`` these shifts and the
+vector logic around them were among the largest costs outside the
+datapath. The marks module, which the transmit scheduler shares, and the
+receive scheduler's checker therefore clear or set only the bit of the
+issued, restarted or stored channel, and work on whole vectors only at an
+activation or a restart of every channel. The marks module was proved equal
+to its earlier text by eqy at 8 and 256 channels, and the checker's
+next-state functions by a SAT proof of the two texts at 8 and 256 channels.
+
+The symbol model took the sine and cosine of the carrier and cross-product
+phases from the NumPy function of the conditioning model, on arrays of one
+element and twice in every record, which was 45% of the time of the vector
+writers of the receiver's top-level benches. It now uses an equal function
+on Python integers, and its rounding and saturation compare instead of
+calling ``min`` and ``max``. The vector files of ``top``, ``top_load`` and
+``loops`` are byte for byte the same as before.
+
+The top-level testbenches summed the queues of every channel to find the
+missing records in every clock of the drain, and now keep the count as the
+records are checked. ``tb_top_load`` read the ready percentage from its
+configuration table in every clock, and ``tb_top`` converted the sample
+number of a script line in every time step of the wait for it.
 
 No test was shortened or merged, so every test runs what sections 4 to 8
 and 10 give. The CPU time of each change, measured before and after it on
@@ -602,7 +626,20 @@ Receive marks      ``scheduler_full`` tests                    194.2     28.7
 Unit builds -O0    Builds of 11 unit testbenches, CI           681       384
 Unit builds -O0    Tests of the same testbenches, CI           17.5      67.7
 Reversal table     ``tx_scheduler`` vectors                    46.0      29.0
+Marks bit writes   ``top/odd_odd``, side by side               106.0     80.9
+Marks and drain    ``top_load/throughput``, side by side       138.1     120.5
+Symbol model       ``top_load`` vectors, CI before             475.8     166.6
+Symbol model       ``top`` vectors, CI before                  242.7     135.1
+Symbol model       ``loops`` vectors, CI before                236.3     95.6
 =================  ==========================================  ========  ========
+
+The rows measured side by side ran the testbench of the commit before these
+changes and the new one at the same time on the same vectors, both built
+with coverage as CI builds them. ``top/odd_odd`` has no scripted wait and
+few channels to drain, so its row shows the marks alone. The rows of the
+vectors compare the last run of ``.ci/run`` from a clean clone before these
+changes, 21,434 s of CPU time in all, with a run of the new model on the
+same kind of loaded machine.
 
 The 11 testbenches are ``condition``, ``header``, ``output``, ``pfb``,
 ``ram``, ``regs``, ``scheduler``, ``scheduler_pool``, ``spectrum``,
