@@ -627,6 +627,7 @@ Unit builds -O0    Builds of 11 unit testbenches, CI           681       384
 Unit builds -O0    Tests of the same testbenches, CI           17.5      67.7
 Reversal table     ``tx_scheduler`` vectors                    46.0      29.0
 Marks bit writes   ``top/odd_odd``, side by side               106.0     80.9
+Marks bit writes   ``top/retune``, side by side                221.4     161.7
 Marks and drain    ``top_load/throughput``, side by side       138.1     120.5
 Symbol model       ``top_load`` vectors, CI before             475.8     166.6
 Symbol model       ``top`` vectors, CI before                  242.7     135.1
@@ -636,7 +637,8 @@ Symbol model       ``loops`` vectors, CI before                236.3     95.6
 The rows measured side by side ran the testbench of the commit before these
 changes and the new one at the same time on the same vectors, both built
 with coverage as CI builds them. ``top/odd_odd`` has no scripted wait and
-few channels to drain, so its row shows the marks alone. The rows of the
+few channels to drain, so its row shows the marks alone, and ``top/retune``
+adds the scripted waits. The rows of the
 vectors compare the last run of ``.ci/run`` from a clean clone before these
 changes, 21,434 s of CPU time in all, with a run of the new model on the
 same kind of loaded machine.
