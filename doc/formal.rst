@@ -50,7 +50,8 @@ The receive scheduler is also compared with the released scheduler, in which
 the commit control, the restart and blank marks and the events were its own
 logic, by ``make formal-scheduler-split``. It uses eqy at the formal size, with
 the other submodules and the RAM wrappers as black boxes in both designs.
-All 830 partitions were proved in 93 s of CPU time with one job.
+With the marks written bit by bit, all 831 partitions were proved in 86 s of
+CPU time with one job.
 
 2 Environment
 =============

@@ -591,8 +591,11 @@ datapath. The marks module, which the transmit scheduler shares, and the
 receive scheduler's checker therefore clear or set only the bit of the
 issued, restarted or stored channel, and work on whole vectors only at an
 activation or a restart of every channel. The marks module was proved equal
-to its earlier text by eqy at 8 and 256 channels, and the checker's
-next-state functions by a SAT proof of the two texts at 8 and 256 channels.
+to its earlier text by eqy at 8 and 256 channels, the receive scheduler with
+it to the released scheduler by ``make formal-scheduler-split``, and the
+checker's next-state functions by a SAT proof of the two texts at 8 and 256
+channels. ``top/reset_x`` passes from X and from three random states in the
+four-state simulator (``make test4-top``).
 
 The symbol model took the sine and cosine of the carrier and cross-product
 phases from the NumPy function of the conditioning model, on arrays of one
