@@ -29,20 +29,25 @@ The table gives the figures of the RTL before and after the changes of
 section 1.3, and after the per-plan slot counts of the scheduler (section
 1.5). The first two runs read the same text of every other unit.
 
-==================================  ============  ============  ============  ==================
-Figure                              Before        After         Slot counts   Make target
-==================================  ============  ============  ============  ==================
-Cells                               479,150       499,559       494,387       ``make synth-tx``
-Registers                           113,956       119,223       117,049       ``make synth-tx``
-Area (um\ :sup:`2`)                 1,507,351     1,510,282     865,253       ``make synth-tx``
-Worst slack, estimate (ps)          -636          -892.5        +1            ``make synth-tx``
-Worst slack, bare netlist (ps)      -1,145.3      -1,223.8      -257.5        ``make synth-tx``
-Total negative slack, bare (ps)     -280,981      -206,841      -11,024       ``make synth-tx``
-Endpoints below 0 ps, bare          1,811         2,379         85            ``make synth-tx``
-==================================  ============  ============  ============  ==================
+==================================  ============  ============  ============  ============  ==================
+Figure                              Before        After         Slot counts   Present       Make target
+==================================  ============  ============  ============  ============  ==================
+Cells                               479,150       499,559       494,387       511,127       ``make synth-tx``
+Registers                           113,956       119,223       117,049       117,415       ``make synth-tx``
+Area (um\ :sup:`2`)                 1,507,351     1,510,282     865,253       866,629       ``make synth-tx``
+Worst slack, estimate (ps)          -636          -892.5        +1            +20           ``make synth-tx``
+Worst slack, bare netlist (ps)      -1,145.3      -1,223.8      -257.5        -257.7        ``make synth-tx``
+Total negative slack, bare (ps)     -280,981      -206,841      -11,024       -4,993        ``make synth-tx``
+Endpoints below 0 ps, bare          1,811         2,379         85            not counted   ``make synth-tx``
+==================================  ============  ============  ============  ============  ==================
 
-The first two runs miss the clock by the estimate on the same path of the
-scheduler, from the issue unit's ``slot_head`` to ``old_valid``, which no
+The last column is the present RTL, after the bank's and the transforms'
+pipelining (section 1.3) and the scheduler's registered done report. It
+meets the clock by the estimate with 20 ps to spare, on a profile product of
+the placement unit, and the bare netlist misses it by 257.7 ps on a slope
+product of the shaper's sine and cosine, with the bank's lane accumulation at
+-193.4 ps and the 1,024-point transform at -69.6 ps. The first two runs miss
+the clock by the estimate on the same path of the scheduler, from the issue unit's ``slot_head`` to ``old_valid``, which no
 change of section 1.3 touches. The third run meets the clock by the
 estimate, with 1 ps to spare on the write-back of stage 9 of the 1,024-point
 transform into its FIFO. The last run that met the clock (477,594 cells, +48.4 ps
@@ -226,24 +231,26 @@ negative slack over both corners, the router DRC violations and the
 equivalence of the routed netlist with the RTL. ``make equiv-UNIT`` reruns
 the equivalence alone.
 
-================  ======  ======  ========  =======  ========  =======  ========  =======  ======  ===  ===============
-Unit              Cells   Macros  Area um2  Density  Setup WC  Hold WC  Setup BC  Hold BC  TNS     DRC  Equivalence
-================  ======  ======  ========  =======  ========  =======  ========  =======  ======  ===  ===============
-``tx_regs``       18,323  0       2,366     0.51     +328.9    +70.3    +732.3    +29.6    0       0    proved
-``tx_input``      19,983  8       10,420    0.48     +632.8    +71.2    +781.8    +20.3    0       0    proved
-``tx_place``      51,644  36      18,492    0.49     +412.2    +69.8    +667.5    +22.1    0       0    proved
-``tx_scheduler``  85,336  9       39,987    0.48     +296.3    +33.6    +979.1    +22.3    0       0    proved
-``tx_subband``    59,732  48      165,735   0.46     +24.8     +70.8    +837.3    +20.2    0       0    proved
-================  ======  ======  ========  =======  ========  =======  ========  =======  ======  ===  ===============
+================  =======  ======  ========  =======  ========  =======  ========  =======  ======  ===  ===========  ==========================
+Unit              Cells    Macros  Area um2  Density  Setup WC  Hold WC  Setup BC  Hold BC  TNS     DRC  Equivalence  Make target
+================  =======  ======  ========  =======  ========  =======  ========  =======  ======  ===  ===========  ==========================
+``tx_regs``       18,323   0       2,366     0.51     +328.9    +70.3    +732.3    +29.6    0       0    proved       ``make pnr-tx_regs``
+``tx_input``      20,551   8       10,502    0.48     +550.8    +72.5    +734.9    +22.7    0       0    proved       ``make pnr-tx_input``
+``tx_place``      51,644   36      18,492    0.49     +412.2    +69.8    +667.5    +22.1    0       0    proved       ``make pnr-tx_place``
+``tx_scheduler``  85,336   9       39,987    0.48     +296.3    +33.6    +979.1    +22.3    0       0    proved       ``make pnr-tx_scheduler``
+``tx_subband``    26,106   24      83,246    0.46     +61.1     +70.4    +855.4    +23.1    0       0    proved       ``make pnr-tx_subband``
+``tx_modulator``  90,280   3       12,527    0.54     +558.0    +54.6    +1,098.7  +23.4    0       0    proved       ``make pnr-tx_modulator``
+``tx_fft128``     59,149   2       8,437     0.50     +761.5    +83.4    +1,172.7  +25.6    0       0    proved       ``make pnr-tx_fft128``
+``tx_pfb``        115,338  78      41,638    0.48     +98.8     +57.0    +566.3    +14.4    0       0    proved       ``make pnr-tx_pfb``
+``tx_fft1024``    90,560   8       14,698    0.49     +516.6    +75.3    +1,110.3  +23.3    0       0    proved       ``make pnr-tx_fft1024``
+================  =======  ======  ========  =======  ========  =======  ========  =======  ======  ===  ===========  ==========================
 
 Slacks are in picoseconds. Every unit in the table reached GDS with every net
-routed, no antenna violation and no global route overflow. The register file,
-the symbol input, the placement unit and the overlap-add buffer pass every
-sign-off check. The scheduler passes them too, at its third attempt
-(section 2.3). The least setup slack of the overlap-add buffer lies on the
-port path from ``timeline_running`` to ``u_subband.ready``. Its row was
-measured with the earlier 22-bit sub-band samples (384 macros at full size),
-before the words were narrowed to 19 bits, so it is to be measured again.
+routed, no antenna violation and no global route overflow, and passes every
+sign-off check. The scheduler passed at its third attempt (section 2.3), and
+every other unit at its first, none of them needing a change of its RTL for
+layout. The symbol input's row was measured after its window state gained
+the late bits and its late queue.
 
 The least setup slacks at WC lie on port paths in the overlap-add buffer
 (``timeline_running`` to ``ready``), the modulator (``fetch_valid`` to the

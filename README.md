@@ -107,14 +107,14 @@ of 32 sub-bands and 256 channels. The table gives the least setup slack at
 WC and hold slack at BC of each unit, in picoseconds, with the make target
 that measured it. Every unit has every net routed and no router DRC or
 antenna violation, and the equivalence checker proves every routed netlist
-equal to its RTL. All but the scheduler pass every sign-off check. The other
+equal to its RTL. Every unit passes every sign-off check. The other
 figures are in the transmitter synthesis and layout section.
 
 | Unit           | Setup WC | Hold BC | Make target              |
 |----------------|----------|---------|--------------------------|
 | `tx_regs`      | +328.9   | +29.6   | `make pnr-tx_regs`       |
-| `tx_input`     | +632.8   | +20.3   | `make pnr-tx_input`      |
-| `tx_scheduler` | -61.1    | +17.3   | `make pnr-tx_scheduler`  |
+| `tx_input`     | +550.8   | +22.7   | `make pnr-tx_input`      |
+| `tx_scheduler` | +296.3   | +22.3   | `make pnr-tx_scheduler`  |
 | `tx_place`     | +412.2   | +22.1   | `make pnr-tx_place`      |
 | `tx_subband`   | +61.1    | +23.1   | `make pnr-tx_subband`    |
 | `tx_modulator` | +558.0   | +23.4   | `make pnr-tx_modulator`  |
@@ -302,18 +302,26 @@ make target that measured it.
 | Loopback into the receiver, all five modulations | every symbol returned after lock | 10 channels lock within 96 to 225 records and hold both flags from then on, 0 symbol errors over 260 to 606 symbols each after lock, every record equal to the models' | `make test` (`tx_loopback/loopback_all`, reduced builds) |
 | Accuracy of the model's chosen widths, -50 to -6 dBFS | 55 dB | 66.5 dB worst | `make model-tx-study` |
 | Sub-band buffer in macros of 2,048 x 39 bits | 85% of their bits used | 192 macros, 97% used (384 at 56% with 22-bit samples) | `make model-tx-study` |
-| Full-size synthesis at 384 MHz, slow corner | no negative slack | SYNTH_ROW | `make synth-tx` |
+| Full-size synthesis at 384 MHz, slow corner | no negative slack | 511,127 cells, 866,629 um2, +20 ps estimated (a profile product of the placement unit), -257.7 ps on the bare netlist (a slope product of the shaper's sine and cosine) | `make synth-tx` |
 
 The transmitter's own known issues are listed below, each with its best
 figure and the make target that measured it, or the reason it has none.
 
-- SYNTH_ISSUE
+- At full size the estimate meets the clock with 20 ps to spare, and the
+  bare netlist misses it by up to 257.7 ps (TNS -4,993 ps) on the slope
+  products of the shaper's sine and cosine, the bank's lane accumulation
+  (-193.4 ps) and a twiddle product of the 1,024-point transform (-69.6 ps)
+  (`make synth-tx`). The scheduler's worst endpoint is at +183.1 ps since its
+  counts of queued slots became registers. Synthesized alone, the modulator
+  (+218.3 ps), the bank (+55.0 ps), the 128-point transform (+139.5 ps) and
+  the 1,024-point transform (+21.0 ps) meet the clock on the bare netlist
+  (`make synth-tx_modulator`, `make synth-tx_pfb`, `make synth-tx_fft128`,
+  `make synth-tx_fft1024`).
 - Of the nine transmitter units of `make pnr`, every one passes every
   sign-off check, with the routed netlist proved equal to the RTL (figures
   in the layout table above). The scheduler passed at its third attempt,
   after its in-flight counts took the done report from a register
   (`make pnr-tx_scheduler`, Transmitter Synthesis and Layout, section 2.3).
-  PNR_INPUT
 - The transmit scheduler's job, order, frame and commit-boundary assertions
   and the symbol input's queued-block and marked-record assertions are
   checked along one scripted trace each, to 372 and 72 clocks (`make
