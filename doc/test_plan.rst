@@ -589,6 +589,12 @@ of those at -O1, the estimate is 8,734 s (146 minutes) on 2 cores and
 each testbench). Neither meets its target, and the rest of the CPU time lies in
 the tests, the vectors and the proofs.
 
+The run of ``.ci/run`` from a clean clone with an empty HOME after the
+changes of sections 9.5 to 9.7, on an idle 8-core machine, took 1,928 s of
+wall time and 13,626 s of CPU time and counted 849 checks passed and none
+failed. Replayed, it takes 1,840 s on 8 cores and 6,820 s (114 minutes) on
+2, so both targets are still missed, the 2-core one by 24 minutes.
+
 9.5 Build Options
 -----------------
 
@@ -737,7 +743,7 @@ without coverage and 219 s with it in ``make ci``. In an earlier run of
 ``make ci``, at commit 4477fde, the 16 ``tx_scheduler`` tests of the time
 took 1,640 s and the build of ``top_load`` with coverage 818 s.
 
-9.6 Transmitter Tests and Vectors
+9.7 Transmitter Tests and Vectors
 ---------------------------------
 
 The transmitter's tests and vector writers were cut as follows, every check

@@ -231,11 +231,12 @@ not fail CI.
   check can never reject a plan of 256 channels.
 - Only `reset_x` and `registers` run on the synthesized netlist. The other
   top-level tests run millions of clocks (`make gate`).
-- `make ci` is not yet within 30 minutes on 8 cores or 90 minutes on 2.
-  Replayed from the last run's timing with the present build options and
-  the proof of mutant M51 at its earlier 150 s, it is estimated at 37
-  minutes on 8 cores and 146 on 2 (`python3 dv/timing.py --estimate`), and
-  on 2 cores only less CPU time can shorten it (test plan, section 9.4).
+- `make ci` took 32 minutes on 8 cores against its 30, and it is not within
+  90 minutes on 2 cores. It takes 13,626 s of CPU time, so a 2-core run is estimated at 6,820 s (114 minutes) (`python3 dv/timing.py
+  --estimate 2` on the last run of `make ci`), and the CPU time must fall to
+  about 10,800 s to meet the target. The largest remaining pieces are the
+  top-level tests with coverage, the proofs and the top-level builds (test
+  plan, section 9.4).
 
 ## Transmitter
 
@@ -426,24 +427,15 @@ count follows `nproc`, and the limits of tests and proofs are on CPU time.
 of the test plan gives the schedule, the limits and the CPU time of each
 piece.
 
-The CI aims at 30 minutes on 8 cores and 90 minutes on 2. Neither is met
-yet. The last run of `.ci/run` from a clean clone with an empty HOME, on an
-8-core machine that also ran a layout and a few proofs and tests beside it,
-took 4,302 s (72 minutes) and 21,434 s of CPU time, of which the top-level
-tests with their builds and vectors took 11,315 s and the mutants 3,568 s.
-That sum bounds any schedule from below at about 45 minutes on 8 cores and
-179 minutes on 2. No run held to 2 cores has been made. Its critical path
-ended with the equivalence proof of mutant M51, which took 1,736 s of CPU
-time against about 150 s before the formal build's transmit time base and
-the scheduler's in-flight count changed. The run counted 802 checks passed
-and 31 failed. The commits after it fix 26 of the failures (23 four-state runs of
-`tx_scheduler`, whose 62 scheduler tests now pass in both simulators, the two
-transmit scheduler proofs, which now pass, and mutant M32, which follows its
-renamed line and is killed). Of the other five, mutant M39 is now killed by
-the new scheduler test `empty_block`, mutant M38 by a new assertion in
-`tx_place/reset_mid_job`, and the three cover points are listed below. The
-M51 proof now compares the slot queue of the job issue alone, whose per-plan
-counts of queued slots are registers, and takes 42 s of CPU time (`make
-mutants`, Mutants, section Equivalent mutants).
+The CI aims at 30 minutes on 8 cores and 90 minutes on 2, and misses both.
+The last run of `.ci/run` from a clean clone with an empty HOME, on an
+8-core machine with nothing else running, took 1,928 s (32 minutes) and
+13,626 s of CPU time, and counted 849 checks passed and 0 failed, with 11
+known issues marked known and coverage at 99.2% of lines and 99.1% of
+branches. Replayed on 2 cores (`python3 dv/timing.py --estimate 2`), the
+same pieces take 6,820 s (114 minutes), because there the CPU time alone
+sets the length. No run held to 2 cores has been measured. The run before
+these changes took 21,434 s of CPU time, and the test plan (sections 9.4 to
+9.7) gives the pieces that were cut and by how much.
 The team's tool commands live in `tools/`, whose
 README gives the versions and the step each tool runs.
