@@ -328,8 +328,14 @@ so.
        ended in the last lead slots gave a moved channel two jobs in one
        frame on two frequencies, and one moved the other way none.
      - High
-     - The plan boundary sits on the issue timeline, and restart-pending bits
-       are set at that point.
+     - The plan boundary sits on the issue timeline, at the first issue slot 0
+       after the build ends, and the restart marks of the channels that the
+       commit restarts are set there. Each issue slot is queued with the plan
+       active at its start, so every job of an issue frame reads that
+       frame's plan, also when a backlog delays it past the next boundary.
+       The old plan buffer is released when no queued slot, walk or channel
+       job in flight uses it, which the job issue reads from registered
+       counts of queued slots and of jobs in flight for each plan buffer.
      - Scheduler test ``move_t2`` (moves both ways, with the commit ending in
        and just before the last lead slots) and the checker's
        ``a_activation_boundary``. The scripted trace of ``make formal``
@@ -361,7 +367,11 @@ so.
        aliased old records into the new window.
      - Medium
      - 128-bit records with a 16-bit sequence and the channel's restart
-       generation, both checked against the window.
+       generation, both checked against the window. A job takes the window
+       when it starts, and a block written after that and before the job's
+       end is sent as absent by the job. When the job's end moves the window
+       past the block, the block is dropped for the window and counted, and
+       otherwise the next job fetches it.
      - ``dv/tx_input`` ``misbehave`` (old generations, blocks past the
        window, duplicates, disabled channels), ``meet`` and ``late_record``,
        and the top-level ``reset_mid`` test, whose first record after reset
