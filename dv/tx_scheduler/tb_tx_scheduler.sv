@@ -2,10 +2,10 @@
 // tb_tx_scheduler.sv : transmit scheduler testbench with bank and sink stubs
 // =============================================================================
 
-module tb_tx_scheduler
+module tb_tx_scheduler;
+
   import gdc_pkg::*;
   import gdc_tx_pkg::*;
-;
 
   localparam int CHAN_INDEX_W   = CHANNEL_W + 2;
   localparam int STATUS_INDEX_W = CHANNEL_W + 1;
@@ -122,6 +122,11 @@ module tb_tx_scheduler
   int      retries_seen;
   int      jobs_seen;
   int      inverse_seen;
+
+  // Job activity before a rise of running
+  localparam int DRAIN_CLOCKS = 8192;
+  bit      running_seen;
+  longint  last_activity;
 
   // Channel state seen by the stubs
   longint  last_done_clock  [CHANNELS];
@@ -636,10 +641,6 @@ module tb_tx_scheduler
 
   // A run starts when the scheduler grants the rise, and only once the stubs
   // have seen nothing of the run before for the drain time
-  localparam int DRAIN_CLOCKS = 8192;
-  bit     running_seen;
-  longint last_activity;
-
   always @(posedge clk) begin
     running_seen <= rst_n && running;
     if (rst_n && running && !running_seen) begin
