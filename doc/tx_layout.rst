@@ -349,7 +349,20 @@ consumer underflows. The testbench asserts in every clock after reset that
 ``pslverr`` and ``irq`` are known, so a pass also shows that the transmitter
 leaves reset from X with every control output known.
 
-The reduced transmitter synthesizes to 364,123 cells (87,648 registers),
-with the scheduler of the third layout attempt of section 2.3.
-``registers`` passes on this netlist after 85,153 clocks with no error, so
-every control output was known in every clock after reset (``make gate``).
+The last run was made on the RTL with the symbol input's late queue, the
+pipelined transforms and bank lanes, and the scheduler of the third layout
+attempt of section 2.3. The table gives its figures.
+
+===============================  ==========================  ===============
+Figure                           Value                       Make target
+===============================  ==========================  ===============
+Cells of the reduced netlist     365,074                     ``make gate``
+Registers                        87,895                      ``make gate``
+Synthesis CPU time, 2 threads    130 s                       ``make gate``
+``registers`` on the netlist     Passes after 85,153 clocks  ``make gate``
+===============================  ==========================  ===============
+
+The test ends with no error, so every control output was known in every
+clock after reset. Only the transmitter half of the target (``make
+gate-tx``) was run again. The receiver's run is the one given in Synthesis
+and Layout, section 6.
