@@ -261,17 +261,18 @@ Case   Check                                                    Where
 
 Forty-five one-line faults are planted on purpose in copies of the RTL and
 listed with their tests in the mutant table of the testbench folder. Thirty
-were drawn across the receive units and fifteen across the transmit units,
-in each draw about half in control logic. They are deliberate test bugs and
-never enter the product. A row names its line, and a line that has moved is
-found by its text in the same file. A row whose text is gone fails as line
-gone. M04, M15, M36 and M37 left the table when their lines moved into
-shared modules, and M52, M53, M54 and M55 were drawn in their units in their
-place. For the receive rows the table gives the outcome of ``make mutants``
-run from a clean build folder after the two-state tests of the six units
-that carry mutants (fft, output, pfb, regs, scheduler and symbol). M02, M54
-and M55 were run again with ``run.py --only`` after the scheduler's tests had
-passed on the product with the shared modules.
+were drawn across the receive units and fifteen across the transmit units, in
+each draw about half in control logic. They are deliberate test bugs and never
+enter the product. A row names no line number but its file, the text of the
+line that it changes and which copy of that text, counted from the top of the
+file, so the row still finds its line after the RTL around it is edited. A row
+whose copy is gone fails as line gone. M04, M15, M36 and M37 left the table
+when their lines moved into shared modules, and M52, M53, M54 and M55 were
+drawn in their units in their place. For the receive rows the table gives the
+outcome of ``make mutants`` run from a clean build folder after the two-state
+tests of the six units that carry mutants (fft, output, pfb, regs, scheduler
+and symbol). M02, M54 and M55 were run again with ``run.py --only`` after the
+scheduler's tests had passed on the product with the shared modules.
 
 =====================================  =======================================
 Outcome                                Mutants

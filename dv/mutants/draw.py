@@ -137,15 +137,17 @@ def main():
                                 check=True)
         return result.stdout.split()
 
+    # A drawn line is taken when a row names the same copy of its text, or
+    # when a removed row was drawn at it
     table = pathlib.Path(args.table)
     rows = table.read_text().splitlines()[1:] if table.exists() else []
-    taken = {tuple(row.split("\t")[1:3]) for row in rows}
+    taken = {(fields[1], fields[6], fields[2]) for fields in (row.split("\t") for row in rows)}
     removed_list = ROOT / "dv" / "mutants" / "removed.txt"
     removed = []
     if removed_list.exists():
         removed = [line.split()[:3] for line in removed_list.read_text().splitlines()
                    if line.strip() and not line.startswith("#")]
-    taken |= {(file, number) for _, file, number in removed}
+    removed_lines = {(file, number) for _, file, number in removed}
     next_id = max([int(row.split("\t")[0][1:]) for row in rows] +
                   [int(ident[1:]) for ident, _, _ in removed], default=0) + 1
     drawn = [(entry, "control") for entry in draw(control, args.count // 2)]
@@ -158,11 +160,15 @@ def main():
     lines = rows[:]
     for entry, kind in drawn:
         file, number, unit = entry.split(":")
-        if (file, number) in taken or (limit is not None and limit[kind] == 0):
+        text = (source_root / file).read_text().splitlines()
+        original = text[int(number) - 1]
+        copy = str(sum(line.strip() == original.strip() for line in text[:int(number)]))
+        if (file, original.strip(), copy) in taken or (file, number) in removed_lines:
+            continue
+        if limit is not None and limit[kind] == 0:
             continue
         if limit is not None:
             limit[kind] -= 1
-        original = (source_root / file).read_text().splitlines()[int(number) - 1]
         mutated = pick(original)
         test_list = ROOT / "dv" / unit / "tests.txt"
         names = [line.split()[0] for line in test_list.read_text().splitlines()
@@ -170,14 +176,14 @@ def main():
         test_name = chosen.pop(f"M{next_id:02d}", names[0] if names else "none")
         if names and test_name not in names:
             parser.error(f"M{next_id:02d}: {test_name} is not in dv/{unit}/tests.txt")
-        lines.append("\t".join([f"M{next_id:02d}", file, number, kind, unit, test_name,
+        lines.append("\t".join([f"M{next_id:02d}", file, copy, kind, unit, test_name,
                                 original.strip(), mutated.strip()]))
         next_id += 1
 
     if chosen:
         parser.error(f"tests given for rows not drawn: {', '.join(sorted(chosen))}")
 
-    header = "id\tfile\tline\tkind\tunit\ttest\told\tnew"
+    header = "id\tfile\tcopy\tkind\tunit\ttest\told\tnew"
     table.write_text(header + "\n" + "\n".join(lines) + "\n")
     print(f"{len(lines)} mutants in {table.relative_to(ROOT)}")
 

@@ -29,22 +29,16 @@ def passing_tests(results):
     return passed
 
 
-def locate(lines, number, old):
-    """Index of the row's line, or None when its text is gone from the file."""
-    index = number - 1
-    if 0 <= index < len(lines) and lines[index].strip() == old:
-        return index
-
-    # A moved line is found by its text. Where the text occurs more than once,
-    # as a reset copy may, the copy nearest the recorded line is taken.
+def locate(lines, copy, old):
+    """Index of the row's copy of its text, or None when that copy is gone."""
     matches = [found for found, line in enumerate(lines) if line.strip() == old]
-    if not matches:
+    if len(matches) < copy:
         return None
-    return min(matches, key=lambda found: (abs(found - index), found))
+    return matches[copy - 1]
 
 
 def run_mutant(row, args):
-    ident, file, number, _, unit, test, old, new = row
+    ident, file, copy, _, unit, test, old, new = row
     work = BUILD_ROOT / "mutants" / ident
     shutil.rmtree(work, ignore_errors=True)
     for folder in ("rtl", "dv", "include"):
@@ -55,12 +49,12 @@ def run_mutant(row, args):
     if not target.exists():
         return ident, "gone", f"line gone, {file} no longer exists"
     lines = target.read_text().splitlines(keepends=True)
-    index = locate(lines, int(number), old)
+    index = locate(lines, int(copy), old)
     if index is None:
-        return ident, "gone", f"line gone, the text of line {number} is no longer in {file}"
+        return ident, "gone", f"line gone, copy {copy} of the row's text is no longer in {file}"
     lines[index] = lines[index].replace(old, new, 1)
     target.write_text("".join(lines))
-    where = f"line {index + 1}" if index + 1 == int(number) else f"line {index + 1}, drawn at {number}"
+    where = f"line {index + 1}"
 
     seed = "1"
     for line in (ROOT / "dv" / unit / "tests.txt").read_text().splitlines():
