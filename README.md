@@ -76,7 +76,7 @@ target that measured it.
 | 8PSK lock, 16 dB, 200 ppm, 300 Hz        | 300 symbols              | 292 symbols worst                                    | `make test` (`loops/lock_8psk_16`), `make model-loops` |
 | 8PSK lock, 10 dB, 200 ppm, 300 Hz        | 300 symbols              | not met, none of the 12 cases locks within 300 symbols; 7 of 12 lock within 5,000 (symbols 2,073 to 3,296) | `make test` (`loops/lock_8psk_10`, `loops/lock_8psk_10_long`), `make model-loops` |
 | QPSK BER at 1e-3                         | within 0.5 dB of theory  | 0.26 dB                                              | `make test` (`loops/ber_curve`), `make model-loops` |
-| Line and branch coverage of the RTL      | 90%                      | 99.0% of lines and 98.9% of branches overall with the transmitter, every cover point hit, one file below 90% of its branches alone | `make coverage` |
+| Line and branch coverage of the RTL      | 90%                      | 99.2% of lines and 99.1% of branches overall with the transmitter in the last CI run, `gdc_carrier.sv` alone below 90% of its branches (81.0%), every cover point hit except `c_two_waiting` (see the transmitter's known issues) | `make coverage` |
 | Full-size synthesis at 384 MHz, slow corner | no negative slack     | 475,363 cells, 807,579 um2, +0.02 ps estimated, -291.8 ps on the bare netlist (Gardner term of the timing loop) | `make synth` |
 
 BPSK locks within 174 symbols at 10 dB in all 12 cases. pi/4-QPSK and DQPSK,
@@ -135,7 +135,8 @@ unknown state. Every control output is known after reset, and the register
 test passes (87,819 clocks, about 5 minutes). It does the same for the
 reduced transmitter with its `registers` test, which checks in every clock
 after reset that every control output is known, and passes (85,153 clocks,
-on the scheduler with its registered slot counts and done report).
+on a netlist of 365,074 cells with the symbol input's late queue and the
+pipelined transforms).
 
 `make formal` proves without a depth limit that records are neither lost nor
 duplicated from the symbol engine's record port to the output stream, and
@@ -150,9 +151,10 @@ over every record trace of a short job script (Transmitter Design, section
 7). `make formal-deep` runs three deeper
 bounded runs. `make mutants` runs 45 planted faults, 30 in the receiver (21
 killed by their tests, 8 proved equivalent, 1 waived) and 15 in the
-transmitter (11 killed, 3 proved equivalent, 1 surviving, see the
-transmitter's known issues). These are deliberate test bugs, each applied to
-a copy of the RTL.
+transmitter (12 killed, 3 proved equivalent). The kill of M44 rests on how the
+simulator writes past a packed field, so that mutant is also proved
+equivalent. These are deliberate test bugs, each applied to a copy of the
+RTL.
 
 ## Known Issues
 
@@ -221,7 +223,7 @@ not fail CI.
 - Branch coverage of the carrier loop is 81.0% (34 of 42 arms), because its
   saturation arms are reached by no test, and the three package files get no
   coverage points (`make coverage`). The whole design, with the transmitter,
-  is at 99.0% of lines and 98.9% of branches.
+  was at 99.2% of lines and 99.1% of branches in the last CI run.
 - At full size the bare netlist misses the clock by up to 291.8 ps, on the
   Gardner term of the timing loop, and in six other instances on datapath
   operands with large fan-out, while the estimate of the layout meets it with
