@@ -25,7 +25,8 @@ FORMAL_RUNS ?= record_fifo:prove \
                tx_scheduler:scenario \
                tx_input:scenario \
                tx_input:records \
-               tx_place:prove
+               tx_place:prove \
+               tx_subband:prove
 
 # Deeper bounded runs, too slow for every merge and kept out of make formal
 FORMAL_DEEP_RUNS    ?= scheduler:admitted_deep \
@@ -35,8 +36,7 @@ FORMAL_DEEP_TIMEOUT ?= 3600
 
 # Unbounded proofs whose induction does not close yet, each a target of its
 # own that fails until its invariants are written
-FORMAL_OPEN_RUNS    ?= tx_subband:prove \
-                       tx_pfb:prove
+FORMAL_OPEN_RUNS    ?= tx_pfb:prove
 
 FORMAL_TARGETS      := $(foreach run,$(FORMAL_RUNS),formal-$(subst :,-,$(run)))
 FORMAL_DEEP_TARGETS := $(foreach run,$(FORMAL_DEEP_RUNS),formal-$(subst :,-,$(run)))

@@ -22,6 +22,7 @@ module gdc_formal_tx_subband
   localparam int SLOT_SHIFT = $clog2(TX_SLOT_PFB_FRAMES);
   localparam int LEAD_PFB   = TX_LEAD * TX_SLOT_PFB_FRAMES;
   localparam int LATE_PFB   = 64 * TX_FRAME_PFB_FRAMES;
+  localparam int STAGES     = RAM_READ_LATENCY + 2;
 
   function automatic logic [TX_PFB_FRAME_W-1:0] block_start(logic [SUBBAND_W-1:0] subband);
     logic [SUBBAND_W-1:0] reversed;
@@ -29,6 +30,11 @@ module gdc_formal_tx_subband
       reversed[bit_index] = subband[SUBBAND_W-1-bit_index];
     end
     return TX_PFB_FRAME_W'(reversed) << SLOT_SHIFT;
+  endfunction
+
+  function automatic logic [POSITION_W-1:0] deadline_of(logic [SUBBAND_W-1:0] subband,
+                                                        logic [FRAME_NUMBER_W-1:0] frame);
+    return {frame, block_start(subband)};
   endfunction
 
   // ===========================================================================
@@ -163,17 +169,21 @@ module gdc_formal_tx_subband
   logic                      lower_now;
   tx_block_tag_t             block_tag;
 
-  // Per sub-band, blocks come in frame order and not before their issue
-  // slot has started, LEAD slots ahead of their first read. Before the first
-  // tick the bank stands at PFB frame -1. A block starts at most 64 frames
-  // after its issue slot, so that positions compare within their wrap.
+  // Blocks of a sub-band come in frame order and none before its issue
+  // slot, LEAD slots ahead of its first read (Transmit Scheduler and Context
+  // Manager, sections 5.1, 6.1 and 6.5). Before the first tick the bank
+  // stands at PFB frame -1.
   logic [SUBBANDS-1:0]       seen;
   logic [FRAME_NUMBER_W-1:0] last_frame [SUBBANDS];
   logic [POSITION_W-1:0]     issue_position;
   logic [POSITION_W-1:0]     bank_position;
+  logic [POSITION_W-1:0]     block_issue;
+  logic [POSITION_W-1:0]     block_lag;
 
-  assign issue_position = {frame_choice, block_start(subband_choice)} - POSITION_W'(LEAD_PFB);
+  assign issue_position = deadline_of(subband_choice, frame_choice) - POSITION_W'(LEAD_PFB);
   assign bank_position  = ticked_now ? position_now : '1;
+  assign block_issue    = deadline_of(block_subband, block_frame) - POSITION_W'(LEAD_PFB);
+  assign block_lag      = bank_position - block_issue;
   assign block_allowed  = (!seen[subband_choice]
                            || ($signed(frame_choice - last_frame[subband_choice]) > 0))
                        && (ticked_now ? (($signed(bank_position - issue_position) >= 0)
@@ -183,6 +193,17 @@ module gdc_formal_tx_subband
 
   assign block_start_now = !block_active && start_choice && block_allowed;
   assign lower_now       = block_start_now || (block_active && !block_upper && pair_choice);
+
+  // Every sample of a block comes within 64 frames of its issue slot, so
+  // that positions compare within their wrap. An admitted plan completes a
+  // block within its deadline, and a late inverse job drains from the
+  // transform within 8,192 clocks (Transmit Scheduler and Context Manager,
+  // sections 6.1 and 6.6), both far inside this bound.
+  always_comb begin
+    if (block_active) begin
+      assume ($signed(block_lag) < $signed(POSITION_W'(LATE_PFB)));
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!reset_n) begin
@@ -221,15 +242,18 @@ module gdc_formal_tx_subband
     end
   end
 
-  // RUN rises only after the drain, with no block on its way in
-  logic block_inside;
+  // RUN rises only after the drain, with no block on its way in and the
+  // bank's last PFB frame taken (Transmit Scheduler and Context Manager,
+  // section 6.6)
+  logic work_inside;
 
   always_comb begin
-    block_inside = block_active || block_start_now || u_subband.in_valid || u_subband.done_valid;
+    work_inside = block_active || block_start_now || u_subband.in_valid || u_subband.done_valid
+                || stream_open;
     for (int stage = 1; stage <= RAM_READ_LATENCY; stage++) begin
-      block_inside = block_inside || u_subband.add_valid[stage];
+      work_inside = work_inside || u_subband.add_valid[stage];
     end
-    if (block_inside) begin
+    if (work_inside) begin
       assume (!restart);
     end
   end
@@ -255,6 +279,42 @@ module gdc_formal_tx_subband
   assign block_link.last  = block_upper && (block_pair == '1);
   assign block_link.tag   = block_tag;
 
+  // Current and previous block, and the clocks since the current one began
+  logic                      block_known;
+  logic [2:0]                block_clocks;
+  logic                      prior_known;
+  logic [SUBBAND_W-1:0]      prior_subband;
+  logic [FRAME_NUMBER_W-1:0] prior_frame;
+  logic                      prior_empty;
+
+  always_ff @(posedge clk) begin
+    if (!reset_n) begin
+      block_known  <= 1'b0;
+      prior_known  <= 1'b0;
+      block_clocks <= '1;
+    end else begin
+      if (block_start_now) begin
+        block_known  <= 1'b1;
+        prior_known  <= block_known;
+        block_clocks <= 3'd1;
+      end else if (block_clocks != '1) begin
+        block_clocks <= block_clocks + 1'b1;
+      end
+      if (restart) begin
+        block_known <= 1'b0;
+        prior_known <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (block_start_now) begin
+      prior_subband <= block_subband;
+      prior_frame   <= block_frame;
+      prior_empty   <= block_empty;
+    end
+  end
+
   // ===========================================================================
   // Half-block reference
   // ===========================================================================
@@ -263,6 +323,8 @@ module gdc_formal_tx_subband
   // its first read, and until the next block for that half begins
   logic [SUBBANDS-1:0][1:0]                     written;
   logic [SUBBANDS-1:0][1:0][FRAME_NUMBER_W-1:0] written_block;
+  logic [SUBBANDS-1:0][1:0]                     held;
+  logic [SUBBANDS-1:0]                          tail_kept;
   logic                                         begin_now;
   logic [SUBBAND_W-1:0]                         begin_subband;
   logic                                         begin_half;
@@ -279,7 +341,7 @@ module gdc_formal_tx_subband
   assign end_now       = u_subband.block_end;
   assign end_subband   = u_subband.done_subband;
   assign end_frame     = u_subband.done_frame;
-  assign end_deadline  = {end_frame, block_start(end_subband)};
+  assign end_deadline  = deadline_of(end_subband, end_frame);
   assign end_in_time   = !ticked_now || ($signed(end_deadline - position_now) > 0);
   assign last_taken    = u_subband.pick_take
                       && (u_subband.pick_index == HALF_W'(TX_FRAME_PFB_FRAMES - 1));
@@ -306,6 +368,20 @@ module gdc_formal_tx_subband
       if (end_now && end_in_time) begin
         written[end_subband][end_frame[0]]       <= 1'b1;
         written_block[end_subband][end_frame[0]] <= end_frame;
+      end
+    end
+  end
+
+  // Halves that have held a block since the rise of RUN, and the tail that
+  // the next block of each sub-band adds
+  always_ff @(posedge clk) begin
+    if (!reset_n || restart) begin
+      held      <= '0;
+      tail_kept <= '0;
+    end else if (end_now) begin
+      tail_kept[end_subband] <= end_in_time && !u_subband.done_empty;
+      if (end_in_time) begin
+        held[end_subband][end_frame[0]] <= 1'b1;
       end
     end
   end
@@ -371,20 +447,24 @@ module gdc_formal_tx_subband
     tag_previous   <= block_link.tag;
   end
 
-  logic [POSITION_W-1:0] block_issue;
-
-  assign block_issue = {block_frame, block_start(block_subband)} - POSITION_W'(LEAD_PFB);
-
   // Next branch that the walk will pick and next branch to leave the FIFO
   logic [BRANCH_W:0] walk_next;
   logic [BRANCH_W:0] pop_next;
+  logic [3:0]        reads_flying;
 
   assign walk_next = u_subband.walk_active ? (BRANCH_W + 1)'(u_subband.walk_branch) : (BRANCH_W + 1)'(TX_BANK_BRANCHES);
   assign pop_next  = walk_next - (BRANCH_W + 1)'(u_subband.pick_valid) - (BRANCH_W + 1)'(u_subband.credit);
 
+  always_comb begin
+    reads_flying = '0;
+    for (int stage = 1; stage <= RAM_READ_LATENCY; stage++) begin
+      reads_flying = reads_flying + 4'(u_subband.read_valid[stage]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (reset_n && started) begin
-      // Input register and block in progress
+      // Stub and input register
       a_inv_input_valid : assert (u_subband.in_valid == valid_previous);
       if (u_subband.in_valid) begin
         a_inv_input : assert ((u_subband.in_index == index_previous)
@@ -392,6 +472,28 @@ module gdc_formal_tx_subband
                               && (u_subband.in_last == last_previous)
                               && (u_subband.in_tag == tag_previous));
       end
+      a_inv_pair : assert ((!block_upper || block_active) && (block_active || (block_pair == '0))
+                           && (block_clocks != '0));
+      if (block_clocks != '1) begin
+        a_inv_young : assert (block_active && block_known
+                              && ((32'(block_pair) * 2 + 32'(block_upper)) <= 32'(block_clocks))
+                              && ((block_clocks != 3'd1) || valid_previous));
+      end
+      if (block_known && prior_known && (prior_subband == block_subband)) begin
+        a_inv_prior_order : assert ($signed(block_frame - prior_frame) > 0);
+      end
+      if (valid_previous) begin
+        a_inv_sent : assert ((index_previous == {!block_upper, block_pair - HALF_W'(!block_upper)})
+                             && (tag_previous.subband == block_subband)
+                             && (tag_previous.frame == block_frame)
+                             && (tag_previous.empty == block_empty)
+                             && (first_previous == (block_clocks == 3'd1))
+                             && (!first_previous || (index_previous == '0))
+                             && (last_previous == (index_previous == '1))
+                             && block_known);
+      end
+      a_inv_active : assert (block_active == ((active_previous && !(valid_previous && last_previous))
+                                              || (valid_previous && first_previous)));
       a_inv_taking : assert (u_subband.taking == active_previous);
       if (u_subband.taking) begin
         a_inv_job_tag : assert ((u_subband.job_tag.subband == block_subband)
@@ -399,21 +501,32 @@ module gdc_formal_tx_subband
                                 && (u_subband.job_tag.empty == block_empty));
       end
       if (block_active) begin
+        a_inv_block_known : assert (block_known);
+      end
+      if (block_known) begin
         a_inv_block_seen : assert (seen[block_subband] && (last_frame[block_subband] == block_frame));
       end
       if (block_active) begin
-        a_inv_block_issue : assert (($signed(bank_position - block_issue) >= 0)
-                                    && ($signed(bank_position - block_issue)
-                                        < $signed(POSITION_W'(LATE_PFB + TX_FRAME_PFB_FRAMES))));
+        a_inv_block_issue : assert (($signed(block_lag) >= 0)
+                                    && ($signed(block_lag) < $signed(POSITION_W'(LATE_PFB))));
       end
       if (block_active && !begin_now) begin
         a_inv_block_half : assert (!written[block_subband][block_frame[0]]);
+      end
+      if (!ticked_now && block_known) begin
+        a_inv_block_first : assert (block_frame == '0);
+      end
+      if (!ticked_now && prior_known) begin
+        a_inv_prior_first : assert (prior_frame == '0);
       end
 
       // Bank position and walk
       a_inv_started : assert (u_subband.started == ticked);
       if (timeline.tick) begin
-        a_inv_next_tick : assert (next_position == {timeline.frame, timeline.pfb_frame} + 1'b1);
+        a_inv_next_tick : assert (run_seen && (next_position == {timeline.frame, timeline.pfb_frame} + 1'b1)
+                                  && ({timeline.frame, timeline.pfb_frame} == (ticked ? position + 1'b1 : '0))
+                                  && !u_subband.walk_active && !u_subband.pick_valid
+                                  && (u_subband.credit == '0) && !sample_link.valid);
       end else begin
         a_inv_next : assert (next_position == (ticked ? position + 1'b1 : '0));
       end
@@ -421,18 +534,62 @@ module gdc_formal_tx_subband
         a_inv_position : assert ((u_subband.position == position)
                                  && ({u_subband.walk_frame, u_subband.walk_pfb} == position));
       end
+      if (!ticked_now) begin
+        a_inv_idle : assert (!stream_open);
+      end
       a_inv_stream : assert (stream_open == (timeline.tick || u_subband.walk_active || u_subband.pick_valid
                                              || (u_subband.credit != '0) || sample_link.valid));
-      a_inv_credit : assert ((u_subband.credit <= 4'd8) && (u_subband.fifo_count <= u_subband.credit)
+
+      // FIFO to the bank
+      a_inv_credit : assert ((u_subband.credit <= 4'd8)
+                             && (32'(u_subband.credit) == 32'(u_subband.fifo_count) + 32'(reads_flying))
                              && (u_subband.fifo_write == u_subband.fifo_read + 3'(u_subband.fifo_count)));
+      a_inv_order : assert (32'(u_subband.credit) + 32'(u_subband.pick_valid) <= 32'(walk_next));
       if (u_subband.pick_valid) begin
-        a_inv_pick : assert (u_subband.pick_branch == BRANCH_W'(walk_next - 1'b1));
+        a_inv_pick : assert ((u_subband.pick_branch == BRANCH_W'(walk_next - 1'b1))
+                             && (u_subband.pick_subband == SUBBAND_W'(u_subband.pick_branch))
+                             && (u_subband.pick_half == u_subband.pick_block[0])
+                             && (!u_subband.pick_use || (32'(u_subband.pick_branch) < SUBBANDS))
+                             && (u_subband.pick_block
+                                 == u_subband.walk_frame
+                                    - FRAME_NUMBER_W'(u_subband.walk_pfb < block_start(u_subband.pick_subband)))
+                             && (u_subband.pick_index
+                                 == HALF_W'(TX_PFB_FRAME_W'(u_subband.walk_pfb
+                                                            - block_start(u_subband.pick_subband)))));
+      end
+      if (u_subband.pick_valid && u_subband.pick_use) begin
+        a_inv_pick_use : assert (written[u_subband.pick_subband][u_subband.pick_half]
+                                 && (written_block[u_subband.pick_subband][u_subband.pick_half]
+                                     == u_subband.pick_block));
       end
       if (sample_link.valid) begin
-        a_inv_sample : assert ((sample_link.index == BRANCH_W'(pop_next - 1'b1))
+        a_inv_sample : assert ((pop_next != '0) && (sample_link.index == BRANCH_W'(pop_next - 1'b1))
                                && (sample_link.last == (sample_link.index == '1)));
       end
       a_inv_run : assert (run_seen == u_subband.run_previous);
+
+      // Tail-valid bits
+      a_inv_tail : assert (u_subband.tail_valid == tail_kept);
+    end
+  end
+
+  // Read pipeline in walk order
+  for (genvar stage = 1; stage <= RAM_READ_LATENCY; stage++) begin : g_read
+    logic [3:0] later;
+
+    always_comb begin
+      later = '0;
+      for (int next = 1; next < stage; next++) begin
+        later = later + 4'(u_subband.read_valid[next]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (reset_n && started && u_subband.read_valid[stage]) begin
+        a_inv_read_branch : assert (u_subband.read_branch[stage]
+                                    == BRANCH_W'(walk_next - (BRANCH_W + 1)'(u_subband.pick_valid)
+                                                 - (BRANCH_W + 1)'(later) - 1'b1));
+      end
     end
   end
 
@@ -449,6 +606,96 @@ module gdc_formal_tx_subband
     end
   end
 
+  // Samples on their way to the completed half: the input register, the
+  // overlap-add stages and the completed write
+  logic                      stage_valid   [STAGES];
+  logic                      stage_first   [STAGES];
+  logic [TX_BIN_W-1:0]       stage_index   [STAGES];
+  logic [SUBBAND_W-1:0]      stage_subband [STAGES];
+  logic [FRAME_NUMBER_W-1:0] stage_frame   [STAGES];
+  logic                      stage_empty   [STAGES];
+
+  always_comb begin
+    stage_valid[0]   = u_subband.in_valid;
+    stage_first[0]   = u_subband.in_first;
+    stage_index[0]   = u_subband.in_index;
+    stage_subband[0] = u_subband.in_tag.subband;
+    stage_frame[0]   = u_subband.in_tag.frame;
+    stage_empty[0]   = u_subband.in_tag.empty;
+    for (int stage = 1; stage <= RAM_READ_LATENCY; stage++) begin
+      stage_valid[stage]   = u_subband.add_valid[stage];
+      stage_first[stage]   = 1'b0;
+      stage_index[stage]   = {1'b0, u_subband.add_index[stage]};
+      stage_subband[stage] = u_subband.add_subband[stage];
+      stage_frame[stage]   = u_subband.add_frame[stage];
+      stage_empty[stage]   = u_subband.add_empty[stage];
+    end
+    stage_valid[STAGES-1]   = u_subband.done_valid;
+    stage_first[STAGES-1]   = 1'b0;
+    stage_index[STAGES-1]   = {1'b0, u_subband.done_index};
+    stage_subband[STAGES-1] = u_subband.done_subband;
+    stage_frame[STAGES-1]   = u_subband.done_frame;
+    stage_empty[STAGES-1]   = u_subband.done_empty;
+  end
+
+  // A sample in stage k left the stub k + 1 clocks ago, so it belongs to the
+  // current block once that block is as old, and to the previous one before.
+  // Its lag may have grown by one PFB frame a clock since it left.
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
+    logic [POSITION_W-1:0] lag;
+    logic                  in_time;
+    logic                  current;
+
+    assign lag     = bank_position - (deadline_of(stage_subband[stage], stage_frame[stage])
+                                      - POSITION_W'(LEAD_PFB));
+    assign in_time = !ticked_now
+                  || ($signed(deadline_of(stage_subband[stage], stage_frame[stage]) - position_now) > 0);
+    assign current = (32'(block_clocks) >= stage + 1);
+
+    always_ff @(posedge clk) begin
+      if (reset_n && started && stage_valid[stage]) begin
+        if (current) begin
+          a_inv_stage_block : assert (block_known
+                                      && (stage_subband[stage] == block_subband)
+                                      && (stage_frame[stage] == block_frame)
+                                      && (stage_empty[stage] == block_empty));
+        end else begin
+          a_inv_stage_prior : assert (prior_known
+                                      && (stage_subband[stage] == prior_subband)
+                                      && (stage_frame[stage] == prior_frame)
+                                      && (stage_empty[stage] == prior_empty));
+        end
+        if ((stage > 0) && current && block_active) begin
+          a_inv_stage_index : assert (stage_index[stage][HALF_W-1:0] < block_pair);
+        end
+        a_inv_stage_lag : assert (($signed(lag) >= 0)
+                                  && ($signed(lag) < $signed(POSITION_W'(LATE_PFB + stage + 1))));
+        a_inv_stage_frame : assert (seen[stage_subband[stage]]
+                                    && ((last_frame[stage_subband[stage]] == stage_frame[stage])
+                                        || (($signed(last_frame[stage_subband[stage]] - stage_frame[stage]) > 0)
+                                            && !in_time)));
+        if (!stage_first[stage]) begin
+          a_inv_stage_half : assert (!written[stage_subband[stage]][stage_frame[stage][0]]);
+        end
+      end
+    end
+  end
+
+  // Samples of one block stand in index order along the pipeline, the
+  // upper sample of a pair one stage behind its lower one
+  for (genvar newer = 0; newer < STAGES; newer++) begin : g_newer
+    for (genvar older = newer + 1; older < STAGES; older++) begin : g_older
+      always_ff @(posedge clk) begin
+        if (reset_n && started && stage_valid[newer] && stage_valid[older]
+            && ((32'(block_clocks) >= newer + 1) == (32'(block_clocks) >= older + 1))) begin
+          a_inv_stage_order : assert ((stage_index[newer][HALF_W-1:0] > stage_index[older][HALF_W-1:0])
+                                      || (stage_index[newer][HALF_W]
+                                          && (stage_index[newer][HALF_W-1:0] == stage_index[older][HALF_W-1:0])));
+        end
+      end
+    end
+  end
+
   for (genvar subband = 0; subband < SUBBANDS; subband++) begin : g_subband
     for (genvar half = 0; half < 2; half++) begin : g_half
       always_ff @(posedge clk) begin
@@ -457,6 +704,7 @@ module gdc_formal_tx_subband
                                 == (written[subband][half] && !expired(SUBBAND_W'(subband), 1'(half))));
           if (written[subband][half]) begin
             a_inv_written : assert ((written_block[subband][half][0] == 1'(half))
+                                    && held[subband][half]
                                     && (u_subband.ready_pair[subband][half] == written_block[subband][half][1])
                                     && seen[subband]
                                     && ((last_frame[subband] - written_block[subband][half]) <= FRAME_NUMBER_W'(1))
@@ -464,7 +712,7 @@ module gdc_formal_tx_subband
                                                  block_start(SUBBAND_W'(subband))}
                                                 - (ticked ? position : '1)) >= 0)
                                     && ($signed(bank_position
-                                                - ({written_block[subband][half], block_start(SUBBAND_W'(subband))}
+                                                - (deadline_of(SUBBAND_W'(subband), written_block[subband][half])
                                                    - POSITION_W'(LEAD_PFB))) >= 0));
           end
         end
@@ -510,26 +758,42 @@ module gdc_formal_tx_subband
 
   logic reused;
   logic read_taken;
+  logic read_wrapped;
   logic late;
+  logic tail_added;
+  logic flushed;
+  logic dropped;
+  logic cleared;
 
-  assign reused     = begin_now && written[begin_subband][begin_half]
-                   && (u_subband.in_tag.frame == written_block[begin_subband][begin_half] + 2'd2);
-  assign read_taken = u_subband.read_issue && last_taken;
-
-  assign late       = end_now && !end_in_time;
+  assign reused       = begin_now && held[begin_subband][begin_half]
+                     && (u_subband.in_tag.frame == written_block[begin_subband][begin_half] + 2'd2);
+  assign read_taken   = u_subband.read_issue && last_taken;
+  assign read_wrapped = u_subband.read_issue && (u_subband.pick_block != u_subband.walk_frame);
+  assign late         = end_now && !end_in_time;
+  assign tail_added   = end_now && end_in_time && !u_subband.done_empty && tail_kept[end_subband];
+  assign flushed      = end_now && end_in_time && u_subband.done_empty && tail_kept[end_subband];
+  assign dropped      = late && tail_kept[end_subband];
+  assign cleared      = restart && (written != '0);
 
   always_ff @(posedge clk) begin
     if (reset_n && started) begin
       c_half_reused : cover (reused);
       c_half_read_through : cover (read_taken);
+      c_half_read_wrapped : cover (read_wrapped);
       c_half_late : cover (late);
+      c_half_tail_added : cover (tail_added);
+      c_half_flushed : cover (flushed);
+      c_half_dropped : cover (dropped);
+      c_half_restart : cover (cleared);
     end
   end
 
-  logic [2:0] hits;
-  logic [2:0] covered;
+  localparam int COVERS = 8;
 
-  assign hits = {reused, read_taken, late};
+  logic [COVERS-1:0] hits;
+  logic [COVERS-1:0] covered;
+
+  assign hits = {cleared, dropped, flushed, tail_added, late, read_wrapped, read_taken, reused};
 
   always_ff @(posedge clk) begin
     if (!reset_n) begin
@@ -552,38 +816,58 @@ module gdc_formal_tx_subband
   // Script
   // ===========================================================================
 
-  // Sub-band 0 frame 0 and sub-band 2 frame 0 come before the first tick,
-  // sub-band 1 frame 0 late with the bank running during it, then sub-band 0
-  // frames 1 and 2, the last into the half of frame 0 once it has been read.
-  // The bank stands still during the other blocks, so they come in time.
+  // Sub-band 0 frame 0 and sub-band 2 frame 0 come before the first tick.
+  // Sub-band 0 frame 1 starts at its issue slot and adds the kept tail.
+  // Sub-band 2 frame 1 follows it and ends late, dropping its tail. An empty
+  // sub-band 0 frame 2 then flushes the tail into the half of frame 0, and
+  // RUN falls and rises once it has ended.
   logic [2:0] blocks_sent;
+  logic       run_dropped;
 
   always_ff @(posedge clk) begin
     if (!reset_n) begin
       blocks_sent <= '0;
-    end else if (block_start_now) begin
-      blocks_sent <= blocks_sent + 1'b1;
+      run_dropped <= 1'b0;
+    end else begin
+      if (block_start_now) begin
+        blocks_sent <= blocks_sent + 1'b1;
+      end
+      if (!run) begin
+        run_dropped <= 1'b1;
+      end
     end
   end
 
-  assign run          = 1'b1;
-  assign tick_choice  = (blocks_sent >= 3'd2) && (!block_active || (blocks_sent == 3'd3));
-  assign pair_choice  = 1'b1;
-  assign empty_choice = 1'b0;
+  logic drained;
 
   always_comb begin
-    start_choice   = 1'b1;
+    drained = !block_active && !u_subband.in_valid && !u_subband.done_valid && !stream_open;
+    for (int stage = 1; stage <= RAM_READ_LATENCY; stage++) begin
+      drained = drained && !u_subband.add_valid[stage];
+    end
+  end
+
+  assign run          = !((blocks_sent == 3'd5) && drained && !run_dropped);
+  assign tick_choice  = (blocks_sent >= 3'd2) && !((blocks_sent == 3'd2) && block_active);
+  assign pair_choice  = 1'b1;
+
+  always_comb begin
+    start_choice   = run_seen;
     subband_choice = '0;
     frame_choice   = '0;
+    empty_choice   = 1'b0;
     case (blocks_sent)
       3'd0: ;
       3'd1: subband_choice = SUBBAND_W'(2);
-      3'd2: begin
-        subband_choice = SUBBAND_W'(1);
-        start_choice   = ticked_now && (position_now >= POSITION_W'(1));
+      3'd2: frame_choice = FRAME_NUMBER_W'(1);
+      3'd3: begin
+        subband_choice = SUBBAND_W'(2);
+        frame_choice   = FRAME_NUMBER_W'(1);
       end
-      3'd3: frame_choice = FRAME_NUMBER_W'(1);
-      3'd4: frame_choice = FRAME_NUMBER_W'(2);
+      3'd4: begin
+        frame_choice = FRAME_NUMBER_W'(2);
+        empty_choice = 1'b1;
+      end
       default: start_choice = 1'b0;
     endcase
   end

@@ -5,20 +5,24 @@
 [tasks]
 prove
 prove_cover
+pdr
 
 [options]
 prove: mode prove
-prove: depth 16
+prove: depth 2
 prove_cover: mode bmc
-prove_cover: depth 6000
+prove_cover: depth 6290
 prove_cover: expect fail
+prove_cover: vcd_sim on
+pdr: mode prove
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 prove_cover: abc bmc3
+pdr: abc pdr
 
 [script]
-prove: read_slang -D GDC_FORMAL --top gdc_formal_tx_subband gdc_pkg.sv gdc_tx_pkg.sv gdc_stream_if.sv gdc_event_if.sv gdc_tx_timeline_if.sv gdc_ram_sp.sv gdc_tx_subband.sv gdc_formal_tx_subband.sv
+~prove_cover: read_slang -D GDC_FORMAL --top gdc_formal_tx_subband gdc_pkg.sv gdc_tx_pkg.sv gdc_stream_if.sv gdc_event_if.sv gdc_tx_timeline_if.sv gdc_ram_sp.sv gdc_tx_subband.sv gdc_formal_tx_subband.sv
 prove_cover: read_slang -D GDC_FORMAL -D GDC_FORMAL_SCENARIO -D GDC_FORMAL_REACH --top gdc_formal_tx_subband gdc_pkg.sv gdc_tx_pkg.sv gdc_stream_if.sv gdc_event_if.sv gdc_tx_timeline_if.sv gdc_ram_sp.sv gdc_tx_subband.sv gdc_formal_tx_subband.sv
 prep -top gdc_formal_tx_subband
 memory_map
