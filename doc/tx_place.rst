@@ -333,6 +333,8 @@ Property                              Meaning
 ``a_pair_follows``                    Sample ``j + 512`` follows sample ``j``
 ``a_read_after_write``                No completed half-block is read before its inverse job has
                                       written it, and the half read holds the block the bank expects
+``a_write_after_read``                No block begins in a half before the bank has read the last
+                                      sample of the block written there
 ``a_in_time_before_tick``            A block that ends before the first tick after reset or after
                                       ``run`` rises is in time
 ``a_stream_done_before_tick``         A tick never finds the previous stream unfinished

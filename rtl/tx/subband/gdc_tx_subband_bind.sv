@@ -21,6 +21,7 @@ bind gdc_tx_subband gdc_tx_subband_checker u_checker (
   .read_issue    (read_issue),
   .read_subband  (read_subband),
   .read_half     (read_half),
+  .read_index    (read_index),
   .read_block    (pick_block),
   .done_valid    (done_valid),
   .tick          (tick),

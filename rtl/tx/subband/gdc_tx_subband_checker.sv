@@ -27,6 +27,7 @@ module gdc_tx_subband_checker
   input logic                      read_issue,
   input logic [SUBBAND_W-1:0]      read_subband,
   input logic                      read_half,
+  input logic [$clog2(TX_SUB_HALF)-1:0] read_index,
   input logic [FRAME_NUMBER_W-1:0] read_block,
   input logic                      done_valid,
 
@@ -41,6 +42,7 @@ module gdc_tx_subband_checker
   input logic                      out_last
 );
 
+  localparam int TX_SUB_HALF_W     = $clog2(TX_SUB_HALF);
   localparam int STREAM_CLOCKS_MAX = 600;
 
   default clocking cb @(posedge clk);
@@ -90,6 +92,27 @@ module gdc_tx_subband_checker
                 && (written_block[read_subband][read_half] == read_block));
 
   a_read_port_free : assert property (read_issue |-> !done_valid);
+
+  // The next block for a half begins only once the walk has read the last
+  // sample of the block that it holds
+  logic [SUBBANDS-1:0][1:0] read_through;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      read_through <= '0;
+    end else begin
+      if (block_end && in_time) begin
+        read_through[end_subband][end_frame[0]] <= 1'b0;
+      end
+      if (read_issue && (read_index == TX_SUB_HALF_W'(TX_FRAME_PFB_FRAMES - 1))
+          && (written_block[read_subband][read_half] == read_block)) begin
+        read_through[read_subband][read_half] <= 1'b1;
+      end
+    end
+  end
+
+  a_write_after_read : assert property (
+    block_begin && written[begin_subband][begin_half] |-> read_through[begin_subband][begin_half]);
 
   // ===========================================================================
   // In-time check
