@@ -316,13 +316,18 @@ so.
      - Top-level tests ``jitter`` and ``mixed`` of ``dv/tx_top``, bit-exact
        with a jittered and a nominal consumer. The sub-band checker asserts
        that no completed half-block is read before its inverse job has
-       written it (``a_read_after_write``), and ``dv/tx_place`` ``late_block``
-       drops late blocks with their events. The full-load top-level test is
-       in ``dv/tx_top_load``. The pool run of ``make formal``
-       (tx_place-prove) proves without a depth limit that no spectrum is
-       added to or freed before its inverse job has read it. The half-block
-       proof (``make formal-tx_subband-prove``) does not close its induction
-       yet and stays outside ``make formal``.
+       written it (``a_read_after_write``) and that no block begins in a
+       half before the bank has read the last sample of the block there
+       (``a_write_after_read``), and ``dv/tx_place`` ``late_block`` drops
+       late blocks with their events. The full-load top-level test is in
+       ``dv/tx_top_load``. The pool run of ``make formal`` (tx_place-prove)
+       proves without a depth limit that no spectrum is added to or freed
+       before its inverse job has read it. The half-block run of ``make
+       formal`` (tx_subband-prove) proves without a depth limit, against the
+       bank's read position, that no completed half-block is read before it
+       is written and none is written while it is still being read, under
+       the scheduler's issue order and lead (Transmitter Design, section
+       7.2).
    * - T2
      - With the plan boundary at the bank's frame boundary, a commit that
        ended in the last lead slots gave a moved channel two jobs in one

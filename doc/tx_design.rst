@@ -473,10 +473,17 @@ with an empty inverse job.
 In the half-block set the bank stub ticks only once the previous PFB frame's
 256 samples have left the unit, and enters and leaves its running state a
 clock after RUN, as the bank's run control does. A block is 1,024 samples in
-pairs j and j + 512 on consecutive clocks, with any gap between pairs. Per
-sub-band the blocks come in frame order, each not before its issue slot has
-started (``TX_LEAD`` slots ahead of its first read) and at most 64 frames
-after it, and RUN rises only when no block is on its way in. In the history
+pairs j and j + 512 on consecutive clocks, with any gap between pairs and
+with the empty flag free. The harness assumes three rules, each of which the
+scheduler keeps. Per sub-band the blocks come in frame order and none before
+its issue slot has started, ``TX_LEAD`` slots ahead of its first read
+(Transmit Scheduler and Context Manager, sections 5.1, 6.1 and 6.5). Every
+sample of a block comes within 64 frames of its issue slot, which holds for
+an admitted plan by its deadline and for a late block by the 8,192 clocks in
+which an inverse job drains from the transform (sections 6.1 and 6.6). RUN
+rises only when no block is on its way in and the bank has taken its last
+PFB frame (section 6.6). The 64-frame bound keeps every position that the
+unit compares within half the wrap of its 11-bit position. In the history
 set the transform stand-in gives one output transform in natural order for
 each input transform, at any time after its last input point and with any
 gaps, in input order, with up to four waiting.
@@ -531,9 +538,9 @@ has read it                          ``a_pool_read_owned``,               ``a_po
                                      ``a_pool_reader_alone``,
                                      ``a_inv_*``, ``a_pool_claim_free``
                                      (tx_scheduler)
-No completed half-block is read      ``a_half_read_after_write``,         ``a_read_after_write``
-before it is written or written      ``a_half_read_whole``,               (``gdc_tx_subband_checker``)
-while it is still being read         ``a_half_write_after_read``,
+No completed half-block is read      ``a_half_read_after_write``,         ``a_read_after_write``,
+before it is written or written      ``a_half_read_whole``,               ``a_write_after_read``
+while it is still being read         ``a_half_write_after_read``,         (``gdc_tx_subband_checker``)
                                      ``a_half_in_time``, ``a_inv_*``
 The bank's history reads only        ``a_history_valid_whole``,           ``a_frame_written``,
 valid frames                         ``a_history_valid_age``,             ``a_write_clear_of_reads``
@@ -580,12 +587,42 @@ start, so the checker's ``a_pool_write_owned`` stands in for
 The half-block harness keeps, for each half, the block written in time and
 lets it go one PFB frame after the walk has begun the next block, so that no
 kept frame number falls behind the wrap. It expects the walk to read a half
-exactly when it holds the block of the walk's frame. The history harness
-numbers the transforms and the MAC passes from the rise of RUN and expects
-tap t of pass k to read transform k - t, and a tap older than the rise to
-read as zero. Both sets have invariants on the input register, the bank
-position, the walk and the FIFO order, and on the ready flags and slot
-states, but not yet enough for their induction to close (section 7.6).
+exactly when it holds the block of the walk's frame, and it keeps the tail
+that the next block of each sub-band adds. Its ``a_inv_*`` assertions tie
+the unit to the stub and to this reference in five groups:
+
+* The input register and the block in progress follow the samples sent, and
+  a block that began less than seven clocks ago has sent at most one sample
+  a clock.
+* Every sample in the input register, the three overlap-add stages and the
+  completed write belongs to the current block or to the one before it, and
+  the samples of one block stand in index order. The bank has reached each
+  sample's issue slot and has passed it by less than 64 frames plus one PFB
+  frame for every clock since the sample was sent. A sample whose block is
+  no longer its sub-band's last is late, and the half it goes to holds no
+  written block.
+* The ready flags equal the written halves that the walk has not let go.
+  A written half holds a block of its own parity, at most one frame behind
+  its sub-band's last block, issued and not yet passed by the bank.
+* The tail-valid bits equal the kept tails, which a block that ends in time
+  and is not empty sets, and which a late block, an empty block (a flush)
+  and a restart clear.
+* The walk, the pick register, the read pipeline and the FIFO hold
+  consecutive branches of the current PFB frame, none of them is busy when
+  the bank ticks, and a pending read names a written half of the walk's
+  block.
+
+With them the half-block properties are proved by k-induction at depth 2,
+in which every invariant holds one step before the step checked. Without the
+lag bound on the samples on their way in, a block that the induction starts
+in the pipeline can end in time against a wrapped position, and the step
+fails on ``a_inv_written``.
+
+The history harness numbers the transforms and the MAC passes from the rise
+of RUN and expects tap t of pass k to read transform k - t, and a tap older
+than the rise to read as zero. It has invariants on the input register, the
+bank position, the walk and the FIFO order, and on the slot states, but not
+yet enough for its induction to close (section 7.6).
 
 7.4 Runs and Results
 --------------------
@@ -611,20 +648,27 @@ Target                            Engine    Depth  Result                       
                                   yices            ``a_inv_*`` proved unbounded,   32 s
                                                    covers met by clock 1,301 of
                                                    1,320
+``formal-tx_subband-prove``       smtbmc    2      Half-block properties and       40 s and
+                                  bitwuzla         ``a_inv_*`` proved unbounded,   18 s
+                                                   covers met by clock 6,276 of
+                                                   6,290
 ================================  ========  =====  ==============================  ========
 
-The eight processes take about 280 s of CPU time together, against the
-transmitter's share of about 400 s in the CI's budget. Two further targets
-run the same way outside ``make formal``, because their induction does not
-close yet. Each fails, and each is listed with the transmitter's known
-issues.
+The ten processes take about 340 s of CPU time together, against the
+transmitter's share of about 400 s in the CI's budget. The half-block proof
+took 91 s of elapsed time on the loaded machine. Its set has a third task,
+``pdr``, which runs abc pdr on the same harness outside ``make formal``. It
+proved 36 of the 97 assertions and had no result on the others when its
+time-out of 1,500 s of elapsed time stopped it, so the target uses
+k-induction.
+
+One further target runs the same way outside ``make formal``, because its
+induction does not close yet. It fails, and it is listed with the
+transmitter's known issues.
 
 ============================  ========  =====  =====================================
 Target                        Engine    Depth  Result
 ============================  ========  =====  =====================================
-``formal-tx_subband-prove``   smtbmc    16     No failure from reset to clock 16,
-                              yices            induction step fails on
-                                               ``a_inv_written``
 ``formal-tx_pfb-prove``       smtbmc    16     No failure from reset to clock 16,
                               yices            induction step fails on
                                                ``a_history_valid_age``
@@ -664,6 +708,19 @@ Cover                        Run                 Clock  Event
 ``c_pool_reused``            tx_place            1,298  A job claims a spectrum that has been read and
                                                         released
 ``c_pool_empty_taken``       tx_place            1,301  The unit takes an empty inverse job
+``c_half_read_through``      tx_subband          3,902  The walk reads the last sample of a written
+                                                        block
+``c_half_tail_added``        tx_subband          4,135  A block that adds a kept tail ends in time
+``c_half_read_wrapped``      tx_subband          4,168  The walk reads a block in the frame after its
+                                                        first read
+``c_half_late``              tx_subband          5,159  A block ends late and is dropped
+``c_half_dropped``           tx_subband          5,159  The late block clears a kept tail
+``c_half_reused``            tx_subband          5,221  A block begins in a half whose block has been
+                                                        read
+``c_half_flushed``           tx_subband          6,247  An empty block ends in time and sends the kept
+                                                        tail alone
+``c_half_restart``           tx_subband          6,276  RUN rises again while halves hold written
+                                                        blocks
 ===========================  ==================  =====  ================================================
 
 The first commit of the scheduler script is applied at clock 126 with RUN at
@@ -671,14 +728,24 @@ The first commit of the scheduler script is applied at clock 126 with RUN at
 issue frame 2. The cover task of the history set, which ``make
 formal-tx_pfb-prove`` runs after its proof, meets a read of an older valid
 transform and a tap that reads as zero by clock 1,291 of 2,000, in 140 s of
-CPU time. The cover task of the half-block set meets not every one of its
-covers within 6,000 clocks.
+CPU time.
+
+The half-block script sends sub-band 0 frame 0 and sub-band 2 frame 0
+before the first tick. Sub-band 0 frame 1 starts at its issue slot and ends
+in time. Sub-band 2 frame 1 follows it and ends late. An empty sub-band 0
+frame 2 starts at its issue slot, in the half of frame 0, and ends in time,
+and RUN then falls for one clock once the bank has taken its PFB frame. The
+bank's PFB frames take 264 clocks, so the script needs 16 of them, and the
+cover task is the longest of the transmitter's runs. The wrap of the 11-bit
+bank position comes only after 2,048 PFB frames and is reached by the
+unbounded proof alone.
 
 7.6 Limits
 ----------
 
-That no channel has two jobs in flight, and the pool properties, are proved
-unbounded over every trace of their sets' environments. The scheduler's
+That no channel has two jobs in flight, the pool properties and the
+half-block properties are proved unbounded over every trace of their sets'
+environments. The scheduler's
 order, frame, boundary and restart properties are checked along the
 scripted trace only, and the input's properties along its scripted trace and
 over every record trace of its job script to 36 clocks. These runs reach
@@ -698,9 +765,18 @@ done report carries the drops counted since the restart.
 The pool proof covers the placement unit under the scheduler's pool rule.
 That the scheduler gives a block only a spectrum that no earlier block still
 holds (``a_pool_claim_free``) is checked along the scheduler's scripted trace
-only. The half-block and history properties are checked by the concurrent assertions in simulation, and by
-their harnesses only to clock 16, which is no block. The half-block
-induction still needs invariants that bound how far a block in progress may
-lag the bank position, and the history induction needs invariants that tie
-the pass and transform counts to the base, read and write slots and to the
-slot states.
+only. The half-block proof holds under the three rules of its environment
+(section 7.2), of which the scheduler's side is not proved. The history
+properties are checked by the concurrent assertions in simulation, and by
+their harness only to clock 16, which is no pass. The history induction
+needs invariants that tie the pass and transform counts to the base, read
+and write slots and to the slot states.
+
+The half-block harness lets a block of a sub-band follow the previous one in
+the next clock, as the inverse transform can (FFT Engine, section 4). A
+block that begins within four clocks of the end of a late block of its
+sub-band reads the tail-valid bit before the late block clears it, so it
+adds the dropped block's tail, against the dropped-block rule of the
+datapath arithmetic, section 9. No property of the set covers this hazard,
+because the tail's content is outside the half-block properties, and it is
+listed with the known issues.

@@ -144,7 +144,9 @@ checked by bounded runs whose cover tasks must reach a job, a restart, a
 retry and a plan switch within their depth (see the known issues). For the
 transmitter it proves the same for the in-flight marks of its scheduler,
 proves without a depth limit that no spectrum of the pool is added to or
-freed before its inverse job has read it, and checks its job issue, plan
+freed before its inverse job has read it and that no completed half-block
+of the sub-band buffer is read before it is written or written while it is
+still being read, and checks its job issue, plan
 boundary and symbol input along scripted traces, and the symbol input also
 over every record trace of a short job script (Transmitter Design, section
 7). `make formal-deep` runs three deeper
@@ -335,10 +337,18 @@ figure and the make target that measured it, or the reason it has none.
   (sby task `free` with its depth raised, outside `make formal`). The
   spectrum pool is proved unbounded under the scheduler's pool rule (`make
   formal-tx_place-prove`), a rule that the scheduler's harness checks along
-  its scripted trace only. The proofs of the sub-band buffer's half-blocks and
-  the bank's history do not close their induction (`make
-  formal-tx_subband-prove`, `make formal-tx_pfb-prove`, outside `make
-  formal`), so those two are checked by the bound assertions in simulation.
+  its scripted trace only. The sub-band buffer's half-blocks are proved
+  unbounded (`make formal`, target `formal-tx_subband-prove`) under the
+  scheduler's issue order and lead, a bound of 64 frames on a late block and
+  the drain before a rise of RUN. The proof of the bank's history does not
+  close its induction (`make formal-tx_pfb-prove`, outside `make formal`),
+  so it is checked by the bound assertions in simulation.
+- A block that begins within four clocks of the end of a late block of its
+  sub-band reads the tail-valid bit before the late block clears it, so it
+  adds the dropped block's tail where the datapath arithmetic (section 9)
+  leaves the tail invalid. This needs two blocks of one sub-band back to back
+  from the inverse transform, which passes back-to-back transforms with no
+  gap (FFT Engine, section 4), and no test or property checks it.
 - The shared scheduler event module's cover `c_two_waiting`, a commit
   result waiting in the same clock as an overrun event, can occur only in the
   receiver, whose scheduler posts the overrun, and no test places the two in
