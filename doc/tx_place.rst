@@ -335,7 +335,7 @@ Property                              Meaning
                                       written it, and the half read holds the block the bank expects
 ``a_write_after_read``                No block begins in a half before the bank has read the last
                                       sample of the block written there
-``a_in_time_before_tick``            A block that ends before the first tick after reset or after
+``a_in_time_before_tick``             A block that ends before the first tick after reset or after
                                       ``run`` rises is in time
 ``a_stream_done_before_tick``         A tick never finds the previous stream unfinished
 ``a_stream_within_bound``             Branch 255 leaves within 600 clocks of the tick
