@@ -34,9 +34,10 @@ FORMAL_DEEP_RUNS    ?= scheduler:admitted_deep \
                        scheduler:progress
 FORMAL_DEEP_TIMEOUT ?= 3600
 
-# Unbounded proofs whose induction does not close yet, each a target of its
-# own that fails until its invariants are written
-FORMAL_OPEN_RUNS    ?= tx_pfb:prove
+# Runs that fail until their invariants are written or the fault that they
+# show is fixed, each a target of its own
+FORMAL_OPEN_RUNS    ?= tx_pfb:prove \
+                       tx_subband:tail
 
 FORMAL_TARGETS      := $(foreach run,$(FORMAL_RUNS),formal-$(subst :,-,$(run)))
 FORMAL_DEEP_TARGETS := $(foreach run,$(FORMAL_DEEP_RUNS),formal-$(subst :,-,$(run)))

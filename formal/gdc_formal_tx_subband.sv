@@ -752,6 +752,17 @@ module gdc_formal_tx_subband
     end
   end
 
+`ifdef GDC_FORMAL_TAIL
+  // A block adds a kept tail only while the last block of its sub-band has
+  // ended in time and was not empty
+  always_ff @(posedge clk) begin
+    if (reset_n && started && u_subband.add_valid[RAM_READ_LATENCY]
+        && u_subband.add_tail_valid[RAM_READ_LATENCY]) begin
+      a_tail_kept : assert (tail_kept[u_subband.add_subband[RAM_READ_LATENCY]]);
+    end
+  end
+
+`endif
   // ===========================================================================
   // Covers
   // ===========================================================================
@@ -868,6 +879,40 @@ module gdc_formal_tx_subband
         frame_choice = FRAME_NUMBER_W'(2);
         empty_choice = 1'b1;
       end
+      default: start_choice = 1'b0;
+    endcase
+  end
+`elsif GDC_FORMAL_TAIL
+  // ===========================================================================
+  // Late block followed at once by the next block of its sub-band
+  // ===========================================================================
+
+  // Sub-band 0 frame 0 comes before the first tick and keeps a tail. Frame 1
+  // starts at PFB frame 9, after its deadline, and frame 2 follows its last
+  // sample in the next clock, before frame 1 has reached the completed write.
+  logic [2:0] blocks_sent;
+
+  always_ff @(posedge clk) begin
+    if (!reset_n) begin
+      blocks_sent <= '0;
+    end else if (block_start_now) begin
+      blocks_sent <= blocks_sent + 1'b1;
+    end
+  end
+
+  assign run            = 1'b1;
+  assign tick_choice    = tail_kept[0] || (blocks_sent >= 3'd2);
+  assign pair_choice    = 1'b1;
+  assign subband_choice = '0;
+  assign empty_choice   = 1'b0;
+
+  always_comb begin
+    start_choice = run_seen;
+    frame_choice = FRAME_NUMBER_W'(blocks_sent);
+    case (blocks_sent)
+      3'd0: ;
+      3'd1: start_choice = run_seen && ticked_now && (position_now >= POSITION_W'(9));
+      3'd2: ;
       default: start_choice = 1'b0;
     endcase
   end

@@ -6,6 +6,7 @@
 prove
 prove_cover
 pdr
+tail
 
 [options]
 prove: mode prove
@@ -15,14 +16,20 @@ prove_cover: depth 6290
 prove_cover: expect fail
 prove_cover: vcd_sim on
 pdr: mode prove
+tail: mode bmc
+tail: depth 4460
+tail: vcd_sim on
 
 [engines]
 prove: smtbmc bitwuzla
 prove_cover: abc bmc3
 pdr: abc pdr
+tail: abc bmc3
 
 [script]
-~prove_cover: read_slang -D GDC_FORMAL --top gdc_formal_tx_subband gdc_pkg.sv gdc_tx_pkg.sv gdc_stream_if.sv gdc_event_if.sv gdc_tx_timeline_if.sv gdc_ram_sp.sv gdc_tx_subband.sv gdc_formal_tx_subband.sv
+prove: read_slang -D GDC_FORMAL --top gdc_formal_tx_subband gdc_pkg.sv gdc_tx_pkg.sv gdc_stream_if.sv gdc_event_if.sv gdc_tx_timeline_if.sv gdc_ram_sp.sv gdc_tx_subband.sv gdc_formal_tx_subband.sv
+pdr: read_slang -D GDC_FORMAL --top gdc_formal_tx_subband gdc_pkg.sv gdc_tx_pkg.sv gdc_stream_if.sv gdc_event_if.sv gdc_tx_timeline_if.sv gdc_ram_sp.sv gdc_tx_subband.sv gdc_formal_tx_subband.sv
+tail: read_slang -D GDC_FORMAL -D GDC_FORMAL_TAIL --top gdc_formal_tx_subband gdc_pkg.sv gdc_tx_pkg.sv gdc_stream_if.sv gdc_event_if.sv gdc_tx_timeline_if.sv gdc_ram_sp.sv gdc_tx_subband.sv gdc_formal_tx_subband.sv
 prove_cover: read_slang -D GDC_FORMAL -D GDC_FORMAL_SCENARIO -D GDC_FORMAL_REACH --top gdc_formal_tx_subband gdc_pkg.sv gdc_tx_pkg.sv gdc_stream_if.sv gdc_event_if.sv gdc_tx_timeline_if.sv gdc_ram_sp.sv gdc_tx_subband.sv gdc_formal_tx_subband.sv
 prep -top gdc_formal_tx_subband
 memory_map
