@@ -656,15 +656,16 @@ Target                            Engine    Depth  Result                       
 
 The ten processes take about 340 s of CPU time together, against the
 transmitter's share of about 400 s in the CI's budget. The half-block proof
-took 91 s of elapsed time on the loaded machine. Its set has a third task,
+took 91 s of elapsed time on the loaded machine. Its set has a task
 ``pdr``, which runs abc pdr on the same harness outside ``make formal``. It
 proved 36 of the 97 assertions and had no result on the others when its
 time-out of 1,500 s of elapsed time stopped it, so the target uses
 k-induction.
 
-One further target runs the same way outside ``make formal``, because its
-induction does not close yet. It fails, and it is listed with the
-transmitter's known issues.
+Two further targets run the same way outside ``make formal``. The history
+proof fails because its induction does not close yet, and the tail run of
+the half-block set fails on a hazard of the RTL (section 7.6). Both are
+listed with the transmitter's known issues.
 
 ============================  ========  =====  =====================================
 Target                        Engine    Depth  Result
@@ -672,6 +673,8 @@ Target                        Engine    Depth  Result
 ``formal-tx_pfb-prove``       smtbmc    16     No failure from reset to clock 16,
                               yices            induction step fails on
                                                ``a_history_valid_age``
+``formal-tx_subband-tail``    abc bmc3  4,460  ``a_tail_kept`` fails at step 4,436
+                                               of the scripted trace
 ============================  ========  =====  =====================================
 
 7.5 Covers
@@ -777,6 +780,12 @@ the next clock, as the inverse transform can (FFT Engine, section 4). A
 block that begins within four clocks of the end of a late block of its
 sub-band reads the tail-valid bit before the late block clears it, so it
 adds the dropped block's tail, against the dropped-block rule of the
-datapath arithmetic, section 9. No property of the set covers this hazard,
-because the tail's content is outside the half-block properties, and it is
-listed with the known issues.
+datapath arithmetic, section 9. The ``tail`` task of the set asserts that a
+block adds a kept tail only while the last block of its sub-band ended in
+time and was not empty (``a_tail_kept``). Its script sends sub-band 0 frame
+0 before the first tick, frame 1 from PFB frame 9, after its deadline, and
+frame 2 in the clock after frame 1's last sample, and the assertion fails
+when frame 2's first sample adds the tail (``make formal-tx_subband-tail``).
+Along the cover script, where frame 1 of sub-band 0 adds its tail in time
+and the late block is not followed at once, the same assertion and every
+other assertion of the set hold for all 6,290 clocks.

@@ -348,7 +348,8 @@ figure and the make target that measured it, or the reason it has none.
   adds the dropped block's tail where the datapath arithmetic (section 9)
   leaves the tail invalid. This needs two blocks of one sub-band back to back
   from the inverse transform, which passes back-to-back transforms with no
-  gap (FFT Engine, section 4), and no test or property checks it.
+  gap (FFT Engine, section 4). The scripted run `make formal-tx_subband-tail`
+  (outside `make formal`) shows it and fails.
 - The shared scheduler event module's cover `c_two_waiting`, a commit
   result waiting in the same clock as an overrun event, can occur only in the
   receiver, whose scheduler posts the overrun, and no test places the two in
