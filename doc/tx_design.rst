@@ -474,16 +474,17 @@ In the half-block set the bank stub ticks only once the previous PFB frame's
 256 samples have left the unit, and enters and leaves its running state a
 clock after RUN, as the bank's run control does. A block is 1,024 samples in
 pairs j and j + 512 on consecutive clocks, with any gap between pairs and
-with the empty flag free. The harness assumes three rules, each of which the
-scheduler keeps. Per sub-band the blocks come in frame order and none before
-its issue slot has started, ``TX_LEAD`` slots ahead of its first read
-(Transmit Scheduler and Context Manager, sections 5.1, 6.1 and 6.5). Every
-sample of a block comes within 64 frames of its issue slot, which holds for
-an admitted plan by its deadline and for a late block by the 8,192 clocks in
-which an inverse job drains from the transform (sections 6.1 and 6.6). RUN
-rises only when no block is on its way in and the bank has taken its last
-PFB frame (section 6.6). The 64-frame bound keeps every position that the
-unit compares within half the wrap of its 11-bit position. In the history
+with the empty flag free. The harness assumes three rules. Per sub-band the
+blocks come in frame order and none before its issue slot has started,
+``TX_LEAD`` slots ahead of its first read (Transmit Scheduler and Context
+Manager, sections 5.1, 6.1 and 6.5). Every sample of a block comes within 64
+frames of its issue slot. An admitted plan keeps this by its deadline
+(section 6.1), and a late block keeps it when its inverse job starts within
+that bound, since the transform then ends it within the 8,192 clocks that
+the drain allows (section 6.6). RUN rises only when no block is on its way
+in and the bank has taken its last PFB frame (section 6.6). The 64-frame
+bound keeps every position that the unit compares within half the wrap of
+its 11-bit position. In the history
 set the transform stand-in gives one output transform in natural order for
 each input transform, at any time after its last input point and with any
 gaps, in input order, with up to four waiting.
