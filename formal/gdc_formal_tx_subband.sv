@@ -195,10 +195,10 @@ module gdc_formal_tx_subband
   assign lower_now       = block_start_now || (block_active && !block_upper && pair_choice);
 
   // Every sample of a block comes within 64 frames of its issue slot, so
-  // that positions compare within their wrap. An admitted plan completes a
-  // block within its deadline, and a late inverse job drains from the
-  // transform within 8,192 clocks (Transmit Scheduler and Context Manager,
-  // sections 6.1 and 6.6), both far inside this bound.
+  // that positions compare within their wrap. An admitted plan keeps this
+  // by its deadline, and a late block when its inverse job starts within the
+  // bound, because the transform drains within 8,192 clocks (Transmit
+  // Scheduler and Context Manager, sections 6.1 and 6.6).
   always_comb begin
     if (block_active) begin
       assume ($signed(block_lag) < $signed(POSITION_W'(LATE_PFB)));
