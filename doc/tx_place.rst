@@ -240,7 +240,11 @@ The tail-valid bit of the sub-band is captured when a block's first sample
 arrives, and ``z[j] = sat(y[j] + T[j], TX_SUB_W)`` is formed only if it is set.
 When the block ends, the bit is set if the block was in time and not empty,
 and cleared otherwise, so an empty job sends its valid tail alone and leaves
-the tail invalid.
+the tail invalid. A block of the same sub-band can arrive right behind it
+(inverse jobs that pass the transform back to back after an overrun) and
+begin before that end. The end then also sets or clears the bit carried with
+every sample of the later block already in the pipeline and with its block
+in progress.
 
 2.4 Late Blocks
 ---------------
@@ -358,6 +362,8 @@ Test               Content
 ``saturation``     Extreme profiles and bins, repeated offsets, sums and tails that saturate
 ``overlap_add``    Blocks in three frames, a flush by an empty job, silence after it
 ``late_block``     Two blocks issued after their first read, overrun events, no tail after them
+``late_behind``    A block that enters the inverse transform right behind a late block of its
+                   own sub-band, before that block has ended, and adds no tail
 ``run_restart``    Tails and ready flags left before ``run`` rises never reach the output
 ``reset_mid_job``  Reset during channel and inverse jobs, a block of deadline 0 that ends with
                    ``run`` still low, then a clean run

@@ -212,6 +212,14 @@ def scenario(name, rng):
         s.block(64, 1, [-7, 7], tick=FRAME_PFB + block_start(64) + 1, late=True)
         s.block(0, 2, [5, 8, -20], gap=0)
         s.block(128, 2, [102], gap=0)
+    elif name == "late_behind":
+        # Frame 2 of sub-band 0 passes the inverse transform right behind the
+        # late frame 1, beginning before frame 1 has ended, and adds no tail
+        s.segment(ticks=1100)
+        s.block(0, 0, [3, 8, -20], gap=0)
+        s.block(0, 1, [4, 8, -20], tick=FRAME_PFB + block_start(0), late=True)
+        s.block(0, 2, [5, 8, -20], tick=FRAME_PFB + block_start(0), gap=0)
+        s.block(128, 2, [102], gap=0)
     elif name == "run_restart":
         # Tails and ready flags from before a restart never reach the output
         s.segment(ticks=40)

@@ -84,6 +84,23 @@ module gdc_tx_subband
   logic [SUBBANDS-1:0][1:0] ready;
   logic [SUBBANDS-1:0][1:0] ready_pair;
 
+  // Block end, ahead of the pipeline that it reaches back into
+  logic                     block_end;
+  logic                     in_time;
+  logic                     end_tail_valid;
+  logic [SUBBAND_W-1:0]     done_subband;
+  logic                     done_empty;
+  logic [SUBBANDS-1:0]      tail_now;
+
+  assign end_tail_valid = in_time && !done_empty;
+
+  always_comb begin
+    tail_now = tail_valid;
+    if (block_end) begin
+      tail_now[done_subband] = end_tail_valid;
+    end
+  end
+
   // ===========================================================================
   // Input register
   // ===========================================================================
@@ -127,7 +144,7 @@ module gdc_tx_subband
   logic [SUBBAND_W-1:0] head_subband;
 
   assign head_tag        = in_first ? in_tag : job_tag;
-  assign head_tail_valid = in_first ? tail_valid[in_tag.subband] : job_tail_valid;
+  assign head_tail_valid = in_first ? tail_now[in_tag.subband] : job_tail_valid;
   assign head_valid      = in_valid && (in_first || taking);
   assign block_begin     = in_valid && in_first;
   assign head_subband    = head_tag.subband;
@@ -142,10 +159,15 @@ module gdc_tx_subband
     end
   end
 
+  // Back-to-back blocks of one sub-band (an inverse backlog after an overrun)
+  // begin before the earlier block's end has set its tail-valid bit, so that
+  // end also updates the bit carried by the later block's samples.
   always_ff @(posedge clk) begin
     if (block_begin) begin
       job_tag        <= in_tag;
-      job_tail_valid <= restart ? 1'b0 : tail_valid[in_tag.subband];
+      job_tail_valid <= restart ? 1'b0 : tail_now[in_tag.subband];
+    end else if (block_end && (done_subband == job_tag.subband)) begin
+      job_tail_valid <= end_tail_valid;
     end
   end
 
@@ -204,7 +226,7 @@ module gdc_tx_subband
     add_subband[1]    <= head_subband;
     add_frame[1]      <= head_tag.frame;
     add_empty[1]      <= head_tag.empty;
-    add_tail_valid[1] <= head_tail_valid;
+    add_tail_valid[1] <= (block_end && (done_subband == head_subband)) ? end_tail_valid : head_tail_valid;
     add_re[1]         <= in_re;
     add_im[1]         <= in_im;
     for (int stage = 2; stage <= READ_STAGES; stage++) begin
@@ -212,7 +234,8 @@ module gdc_tx_subband
       add_subband[stage]    <= add_subband[stage-1];
       add_frame[stage]      <= add_frame[stage-1];
       add_empty[stage]      <= add_empty[stage-1];
-      add_tail_valid[stage] <= add_tail_valid[stage-1];
+      add_tail_valid[stage] <= (block_end && (done_subband == add_subband[stage-1])) ? end_tail_valid
+                                                                                       : add_tail_valid[stage-1];
       add_re[stage]         <= add_re[stage-1];
       add_im[stage]         <= add_im[stage-1];
     end
@@ -220,9 +243,7 @@ module gdc_tx_subband
 
   logic                       done_valid;
   logic [HALF_W-1:0]          done_index;
-  logic [SUBBAND_W-1:0]       done_subband;
   logic [FRAME_NUMBER_W-1:0]  done_frame;
-  logic                       done_empty;
   logic signed [TX_SUB_W-1:0] done_re;
   logic signed [TX_SUB_W-1:0] done_im;
   logic signed [TX_SUB_W-1:0] kept_re;
@@ -259,8 +280,6 @@ module gdc_tx_subband
   logic                      started_now;
   logic [POSITION_W-1:0]     deadline;
   logic [POSITION_W-1:0]     margin;
-  logic                      block_end;
-  logic                      in_time;
   logic                      late;
 
   assign tick         = timeline.tick && timeline.running;
