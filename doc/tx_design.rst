@@ -653,9 +653,12 @@ Target                            Engine    Depth  Result                       
                                   bitwuzla         ``a_inv_*`` proved unbounded,   18 s
                                                    covers met by clock 6,276 of
                                                    6,290
+``formal-tx_subband-tail``        abc bmc3  4,460  No failure along the scripted   14 s
+                                                   trace of a block right behind
+                                                   a late block
 ================================  ========  =====  ==============================  ========
 
-The ten processes take about 340 s of CPU time together, against the
+The eleven processes take about 355 s of CPU time together, against the
 transmitter's share of about 400 s in the CI's budget. The half-block proof
 took 91 s of elapsed time on the loaded machine. Its set has a task
 ``pdr``, which runs abc pdr on the same harness outside ``make formal``. It
@@ -663,10 +666,9 @@ proved 36 of the 97 assertions and had no result on the others when its
 time-out of 1,500 s of elapsed time stopped it, so the target uses
 k-induction.
 
-Two further targets run the same way outside ``make formal``. The history
-proof fails because its induction does not close yet, and the tail run of
-the half-block set fails on a hazard of the RTL (section 7.6). Both are
-listed with the transmitter's known issues.
+One further target runs the same way outside ``make formal``. The history
+proof fails because its induction does not close yet (section 7.6), and it
+is listed with the transmitter's known issues.
 
 ============================  ========  =====  =====================================
 Target                        Engine    Depth  Result
@@ -674,8 +676,6 @@ Target                        Engine    Depth  Result
 ``formal-tx_pfb-prove``       smtbmc    16     No failure from reset to clock 16,
                               yices            induction step fails on
                                                ``a_history_valid_age``
-``formal-tx_subband-tail``    abc bmc3  4,460  ``a_tail_kept`` fails at step 4,436
-                                               of the scripted trace
 ============================  ========  =====  =====================================
 
 7.5 Covers
@@ -777,16 +777,17 @@ needs invariants that tie the pass and transform counts to the base, read
 and write slots and to the slot states.
 
 The half-block harness lets a block of a sub-band follow the previous one in
-the next clock, as the inverse transform can (FFT Engine, section 4). A
-block that begins within four clocks of the end of a late block of its
-sub-band reads the tail-valid bit before the late block clears it, so it
-adds the dropped block's tail, against the dropped-block rule of the
-datapath arithmetic, section 9. The ``tail`` task of the set asserts that a
-block adds a kept tail only while the last block of its sub-band ended in
-time and was not empty (``a_tail_kept``). Its script sends sub-band 0 frame
-0 before the first tick, frame 1 from PFB frame 9, after its deadline, and
-frame 2 in the clock after frame 1's last sample, and the assertion fails
-when frame 2's first sample adds the tail (``make formal-tx_subband-tail``).
+the next clock, as the inverse transform can (FFT Engine, section 4). Such a
+block begins before the block ahead of it has ended, so the end of that
+block also sets or clears the tail-valid bit carried by the later block's
+samples. The ``tail`` task of the set asserts that a block adds a kept tail
+only while the last block of its sub-band ended in time and was not empty
+(``a_tail_kept``). Its script sends sub-band 0 frame 0 before the first
+tick, frame 1 from PFB frame 9, after its deadline, and frame 2 in the clock
+after frame 1's last sample, and the assertion holds along all 4,460 clocks
+(``make formal-tx_subband-tail``). The same assertion failed at step 4,436
+before the end updated the later block's bit, when frame 2's first sample
+added the dropped block's tail.
 Along the cover script, where frame 1 of sub-band 0 adds its tail in time
 and the late block is not followed at once, the same assertion and every
 other assertion of the set hold for all 6,290 clocks.

@@ -26,7 +26,8 @@ FORMAL_RUNS ?= record_fifo:prove \
                tx_input:scenario \
                tx_input:records \
                tx_place:prove \
-               tx_subband:prove
+               tx_subband:prove \
+               tx_subband:tail
 
 # Deeper bounded runs, too slow for every merge and kept out of make formal
 FORMAL_DEEP_RUNS    ?= scheduler:admitted_deep \
@@ -36,8 +37,7 @@ FORMAL_DEEP_TIMEOUT ?= 3600
 
 # Runs that fail until their invariants are written or the fault that they
 # show is fixed, each a target of its own
-FORMAL_OPEN_RUNS    ?= tx_pfb:prove \
-                       tx_subband:tail
+FORMAL_OPEN_RUNS    ?= tx_pfb:prove
 
 FORMAL_TARGETS      := $(foreach run,$(FORMAL_RUNS),formal-$(subst :,-,$(run)))
 FORMAL_DEEP_TARGETS := $(foreach run,$(FORMAL_DEEP_RUNS),formal-$(subst :,-,$(run)))

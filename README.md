@@ -345,13 +345,6 @@ figure and the make target that measured it, or the reason it has none.
   the drain before a rise of RUN. The proof of the bank's history does not
   close its induction (`make formal-tx_pfb-prove`, outside `make formal`),
   so it is checked by the bound assertions in simulation.
-- A block that begins within four clocks of the end of a late block of its
-  sub-band reads the tail-valid bit before the late block clears it, so it
-  adds the dropped block's tail where the datapath arithmetic (section 9)
-  leaves the tail invalid. This needs two blocks of one sub-band back to back
-  from the inverse transform, which passes back-to-back transforms with no
-  gap (FFT Engine, section 4). The scripted run `make formal-tx_subband-tail`
-  (outside `make formal`) shows it and fails.
 - The shared scheduler event module's cover `c_two_waiting`, a commit
   result waiting in the same clock as an overrun event, can occur only in the
   receiver, whose scheduler posts the overrun, and no test places the two in
