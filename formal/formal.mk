@@ -23,8 +23,7 @@ FORMAL_RUNS ?= record_fifo:prove \
                scheduler:restart \
                tx_scheduler:flight \
                tx_scheduler:scenario \
-               tx_input:scenario \
-               tx_input:records \
+               tx_input:prove \
                tx_place:prove
 
 # Deeper bounded runs, too slow for every merge and kept out of make formal
