@@ -51,5 +51,10 @@ bind gdc_tx_input gdc_tx_input_checker #(
   .state_present      (current.present),
   .updated_present    (updated.present),
   .state_drops        (current.drop_count),
-  .updated_drops      (updated.drop_count)
+  .updated_drops      (updated.drop_count),
+  .update_job         (update_kind == OP_JOB),
+  .record_slot        (record_slot),
+  .update_advance     (update.advance),
+  .done_channel       (done.channel),
+  .done_drops         (done.status.drop_count)
 );

@@ -63,7 +63,13 @@ module gdc_tx_input_checker
   input logic [TX_QUEUE_BLOCKS-1:0]         state_present,
   input logic [TX_QUEUE_BLOCKS-1:0]         updated_present,
   input logic [TX_COUNT_W-1:0]              state_drops,
-  input logic [TX_COUNT_W-1:0]              updated_drops
+  input logic [TX_COUNT_W-1:0]              updated_drops,
+
+  input logic                               update_job,
+  input logic [TX_QUEUE_BLOCK_W-1:0]        record_slot,
+  input logic [TX_QUEUE_BLOCK_W:0]          update_advance,
+  input logic [CHANNEL_W-1:0]               done_channel,
+  input logic [TX_COUNT_W-1:0]              done_drops
 );
 
   localparam int RUN_W    = $clog2(RUN_LIMIT + 2);
@@ -259,5 +265,81 @@ module gdc_tx_input_checker
 
   a_late_drop_posted : assert property (@(posedge clk) disable iff (!rst_n)
     32'(late_wait) < LATE_LIMIT);
+
+  // ===========================================================================
+  // Blocks held and seen, kept apart from the window state
+  // ===========================================================================
+
+  // Each channel's written blocks by slot, those its last job saw at its
+  // update and its drops since the restart. A fetch presents exactly the
+  // seen blocks, so a block that has left is never fetched again, and every
+  // done report carries the drops of dropped records and unseen passed
+  // blocks.
+  logic [TX_QUEUE_BLOCKS-1:0]  shadow_held [CHANNELS];
+  logic [TX_QUEUE_BLOCKS-1:0]  shadow_seen [CHANNELS];
+  logic [TX_COUNT_W-1:0]       shadow_drops [CHANNELS];
+  logic [TX_QUEUE_BLOCK_W-1:0] shadow_base [CHANNELS];
+  logic [TX_QUEUE_BLOCKS-1:0]  shadow_passed;
+  logic [TX_QUEUE_BLOCKS-1:0]  shadow_unseen;
+  logic [TX_COUNT_W:0]         shadow_total;
+  logic [TX_QUEUE_BLOCKS-1:0]  fetch_seen;
+  logic [CHANNEL_W-1:0]        fetch_channel;
+
+  assign fetch_channel = CHANNEL_W'(fetch_desc.channel);
+
+  always_comb begin
+    for (int s = 0; s < TX_QUEUE_BLOCKS; s++) begin
+      shadow_passed[s] = 32'(TX_QUEUE_BLOCK_W'(TX_QUEUE_BLOCK_W'(s) - shadow_base[update_channel]))
+                       < 32'(update_advance);
+    end
+    shadow_unseen = shadow_held[update_channel] & shadow_passed & ~shadow_seen[update_channel];
+    shadow_total  = (TX_COUNT_W + 1)'(shadow_drops[update_channel])
+                  + (TX_COUNT_W + 1)'($countones(shadow_unseen));
+    for (int i = 0; i < TX_FETCH_BLOCKS; i++) begin
+      fetch_seen[i] = shadow_seen[fetch_channel][TX_QUEUE_BLOCK_W'(fetch_base + TX_SEQUENCE_W'(i))];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        shadow_held[c]  <= '0;
+        shadow_seen[c]  <= '0;
+        shadow_drops[c] <= '0;
+        shadow_base[c]  <= '0;
+      end
+    end else begin
+      if (update_valid && update_record) begin
+        if (record_accept) begin
+          shadow_held[update_channel][record_slot] <= 1'b1;
+        end else if (shadow_drops[update_channel] != '1) begin
+          shadow_drops[update_channel] <= shadow_drops[update_channel] + 1'b1;
+        end
+      end
+      if (update_job) begin
+        if (update_restart) begin
+          shadow_held[update_channel]  <= '0;
+          shadow_seen[update_channel]  <= '0;
+          shadow_drops[update_channel] <= '0;
+        end else begin
+          shadow_seen[update_channel] <= shadow_held[update_channel];
+        end
+      end
+      if (update_retire) begin
+        shadow_held[update_channel]  <= shadow_held[update_channel] & ~shadow_passed;
+        shadow_drops[update_channel] <= shadow_total[TX_COUNT_W] ? '1
+                                      : shadow_total[TX_COUNT_W-1:0];
+      end
+      if (fetch_valid && fetch_ready) begin
+        shadow_base[fetch_channel] <= TX_QUEUE_BLOCK_W'(fetch_base);
+      end
+    end
+  end
+
+  a_fetch_seen : assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_valid |-> (fetch_present == fetch_seen));
+
+  a_done_drops : assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid |-> (done_drops == shadow_drops[done_channel]));
 
 endmodule
