@@ -372,11 +372,15 @@ so.
        ``late_record`` test sends such records under traffic and checks the
        output, the drop count, the events and STATUS against the model. The
        checker asserts that no queued block is cleared unless fetched or
-       counted. ``make formal`` checks the same along the input's scripted
-       trace (tx_input-scenario, 72 clocks) and over every record trace of a
-       job script with one restarting job (tx_input-records, 36 clocks), and
-       covers a late drop, a restart and a stale record. No top-level test of
-       late records across a restart is written yet.
+       counted, and that every fetch presents exactly the blocks held at its
+       job's update. ``make formal`` proves the same without a depth limit
+       over every trace of records to any channel and jobs of two channels
+       at 4 sub-bands and 8 channels (tx_input-prove, k-induction at depth
+       8), and its cover
+       trace reaches a restart, a stale record, a late block with its drop
+       posted, a second job of a channel and a late queue holding two job
+       ends. No top-level test of late records across a restart is written
+       yet.
    * - T5
      - On single-port macros, placement needed 256 clocks per job, a clearing
        pass cost as much as the inverse job, and the overlap-add buffer needed

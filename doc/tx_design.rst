@@ -411,8 +411,8 @@ tx_scheduler  ``gdc_tx_scheduler`` with its     Bank stub, job ready, done repor
               buffers, load check, issue and    pulses and RUN from the solver, or scripted
               status
 tx_input      ``gdc_tx_input`` with its         Records, jobs, fetch ready, job ends and the
-              arbiter, retire buffer, poster    enabled channels from the solver, or scripted,
-              and request FIFO                  with one record marked
+              arbiter, retire buffer, poster,   enabled channels from the solver, or scripted,
+              late queue and request FIFO       with one record marked
 tx_place      ``gdc_tx_place`` with its pool    Channel bins and inverse jobs from the solver
               banks, profile port and           under the scheduler's pool rule, or scripted
               inverse queue
@@ -440,23 +440,24 @@ high, every done report comes 48 clocks after its job and every spectrum is
 released 8 clocks after its inverse job is taken, so channel 0 is still in
 flight from slot 3 when the walk of slot 0 reaches it.
 
-In the input set the enabled channels are chosen at reset, records go to
-channels 0, 1 and 8 (out of range) with sequence numbers below 16, and jobs go
-to channels 0 and 1, one per channel until its done report. A job end follows
-its fetch within 24 clocks, moves the window by at most 4 blocks and is never
-sent into a full retire buffer. The request port is always ready. The marked
-record is the only one with symbol bit 0 set, so a fetched block with that bit
-can only be the marked one. The input's job script enables channels 0 and 1,
-issues a job of channel 0 at clock 12 whose end, 4 clocks after its fetch,
-moves the window by 3 blocks, and then a restarting job. Its record script
-sends blocks 0 and 1 (the mark) of channel 0, a duplicate of block 1, records
-for channel 8, for block 12 and for an old generation of channel 1, block 2
-after the job has been fetched, which the job's end drops as late, and a
-record of the old generation after the restart. The ``records`` task gives
-channel 0 a single job, at clock 6, that restarts it, with the same end, and
-leaves the records free within these limits: channels 0 and 8, generations 0
-to 3, sequence numbers 0 to 7 and only the tag bit of the symbols. It checks
-every record trace against that job timing.
+In the input set the enabled channels are chosen at reset. Records go to
+any channel number with any generation and sequence number. Jobs go to
+channels 0 and 1, one per channel from its offer to its done report (section
+3.1), and stand for any two channels with jobs, because the unit keeps
+channels apart only by their address. A job end comes only for a job that has
+been fetched and has not ended, and moves the window by at most 4 blocks
+(Transmitter Datapath Arithmetic, section 2.6). Fetch ready and request
+ready are free. The symbols are cut down to a tag in bit 0,
+which only the marked record carries, so a fetched block with the tag can
+only be the marked one.
+
+The input's cover script enables channels 0 and 1 and offers a job of each at
+clocks 12 and 13. Channel 0 gets blocks 0 and 1 (the mark), a duplicate of
+block 1 and records that are dropped for each other reason. Blocks 2 and 3 of
+channel 0 and block 0 of channel 1 arrive after their jobs' fetches, and the
+two job ends, which move the windows by 4 blocks and 1 block, come in
+consecutive clocks. Block 4 of channel 0 is then flushed by a restarting job,
+and a record of the old generation follows that job's fetch.
 
 In the pool set a channel job's 128 bins come on consecutive clocks with any
 gap between jobs, at any bin offset and frame parity. A job may start only
@@ -517,8 +518,10 @@ or dropped and counted with its      ``a_mark_drop_reason``,              ``a_re
 reason, leaves the queue exactly     ``a_mark_in_range``,                 ``a_absent_zero``,
 once, by a job end after a fetch     ``a_mark_fetched``, ``a_tag_held``,  ``a_cleared_only_by_job_end``,
 that presented it, by a restart or   ``a_absent_zero``,                   ``a_unfetched_counted``,
-as a late drop, and is never         ``a_fetch_held``, ``a_late_owed``,   ``a_late_drop_owed``,
-fetched after it has left            ``a_drops_reported``                 ``a_late_drop_posted``
+as a late drop, and is never         ``a_mark_consumed``,                 ``a_late_drop_owed``,
+fetched after it has left            ``a_fetch_held``, ``a_late_owed``,   ``a_late_drop_posted``,
+                                     ``a_drops_reported``, ``a_inv_*``    ``a_fetch_seen``,
+                                                                          ``a_done_drops``
                                                                           (``gdc_tx_input_checker``)
 No spectrum in the pool is           ``a_pool_write_owned``,              ``a_pool_write_owned``,
 overwritten before its inverse job   ``a_pool_read_complete``,            ``a_pool_start_free``,
@@ -556,6 +559,32 @@ The ``a_inv_*`` assertions tie the unit's in-flight marks to the jobs that the
 harness holds in flight and to the descriptor waiting on ``job``, and state
 that the walk loads only a channel that it found free. They make
 ``a_one_in_flight`` inductive.
+
+The input harness follows each job of channels 0 and 1 through its phases
+(offered, held in the job register, updated, fetched, ending, ended) and
+keeps every written block of those channels until a job end passes it or a
+restart empties the queue. A job sees the blocks held at its update. A passed
+block that its job did not see is owed one late drop, and every drop event
+without a dropped record behind it must pay one. The drop counts follow
+every record drop and late block and saturate as the unit's do. The marked
+record is followed from its transfer to its update, through every fetch that
+covers it, to the job end, restart or late drop by which it leaves.
+
+The input's ``a_inv_*`` assertions tie the window word that the next update
+will find (the word being written, else the RAM word, else the reset state of
+a channel never written) to the harness's held blocks, drop count,
+generation and job phase. The ``late`` bits must be the blocks written since
+the job's update within its four fetched slots. Each phase is tied to exactly
+one place in the unit (the offer, the job register, the fetch register, the
+retire buffer or the state pipeline, and the done report), and the late
+queue's entries, a push on its way and a drop event in flight add up to the
+late drops that each channel still owes. The tag of every held queue slot
+must be set exactly for the mark. A job runs a fixed schedule of 14 clocks
+from the clock the arbiter starts it, so its age fixes the arbiter's job
+slots, the job's stages in the state pipeline, the queue reads, the returns
+and the tags of the blocks read so far. With these invariants the input
+properties are proved by k-induction at depth 8. Without the schedule
+invariants the induction step failed at depth 12 and passed at depth 16.
 
 The pool harness keeps the scheduler's view of each spectrum (free, filling,
 queued for its inverse job, read) with the jobs started, owed and declared
@@ -602,18 +631,16 @@ Target                            Engine    Depth  Result                       
                                   bitwuzla         ``a_inv_*`` proved, unbounded
 ``formal-tx_scheduler-scenario``  abc bmc3  372    No failure along the scripted   30 s and
                                                    trace, covers met by clock 367  134 s
-``formal-tx_input-scenario``      abc bmc3  72     No failure along the scripted   10 s and
-                                                   trace, covers met by clock 65   10 s
-``formal-tx_input-records``       abc bmc3  36     No failure over every record    12 s and
-                                                   trace of the job script,        9 s
-                                                   covers met by clock 29
+``formal-tx_input-prove``         smtbmc    8      Input properties and            81 s and
+                                  yices            ``a_inv_*`` proved unbounded,   12 s
+                                                   covers met by clock 85 of 90
 ``formal-tx_place-prove``         smtbmc    12     Pool properties and             26 s and
                                   yices            ``a_inv_*`` proved unbounded,   32 s
                                                    covers met by clock 1,301 of
                                                    1,320
 ================================  ========  =====  ==============================  ========
 
-The eight processes take about 280 s of CPU time together, against the
+The seven processes take about 330 s of CPU time together, against the
 transmitter's share of about 400 s in the CI's budget. Two further targets
 run the same way outside ``make formal``, because their induction does not
 close yet. Each fails, and each is listed with the transmitter's known
@@ -651,15 +678,14 @@ Cover                        Run                 Clock  Event
                                                         retried after a higher channel of its block
 ``c_moved_paid``             tx_scheduler        367    The moved channel gets its job of the new plan
 ``c_mark_fetched``           tx_input            31     The marked block leaves in a fetch
-``c_mark_passed``            tx_input            36     A job end moves the window past it
-``c_late_counted``           tx_input            44     A block written after its job was fetched is
-                                                        dropped at the job end
-``c_restart_fetch``          tx_input            59     A restarting job is fetched after that
-``c_generation_drop``        tx_input            65     A record of the old generation is dropped
-``c_restart_flush``          tx_input records    14     A restart empties a queue that holds blocks
-``c_generation_drop``        tx_input records    25     A record of the old generation is dropped
-``c_mark_late``              tx_input records    29     A job end passes the marked block, which its
-                                                        job did not see
+``c_mark_passed``            tx_input            61     A job end moves the window past it
+``c_late_posted``            tx_input            63     The drop event of a block written after its job
+                                                        was fetched and passed by the job end
+``c_late_queue_two``         tx_input            63     The late queue holds drops of two job ends
+``c_restart_flush``          tx_input            69     A restart empties a queue that holds blocks
+``c_second_job``             tx_input            79     The second job of a channel is fetched
+``c_restart_fetch``          tx_input            79     That job restarts the channel
+``c_generation_drop``        tx_input            85     A record of the old generation is dropped
 ``c_pool_read_beside_fill``  tx_place            270    One spectrum is read while another is added to
 ``c_pool_reused``            tx_place            1,298  A job claims a spectrum that has been read and
                                                         released
@@ -677,23 +703,24 @@ covers within 6,000 clocks.
 7.6 Limits
 ----------
 
-That no channel has two jobs in flight, and the pool properties, are proved
-unbounded over every trace of their sets' environments. The scheduler's
-order, frame, boundary and restart properties are checked along the
-scripted trace only, and the input's properties along its scripted trace and
-over every record trace of its job script to 36 clocks. These runs reach
-every cover above. Three tasks of the ``.sby`` files go further over every trace
-but stay outside ``make formal``: ``timed`` keeps the scheduler script's
+That no channel has two jobs in flight, the input properties and the pool
+properties are proved unbounded over every trace of their sets'
+environments. The scheduler's order, frame, boundary and restart properties
+are checked along the scripted trace only. These runs reach every cover
+above. Three tasks of the scheduler's ``.sby`` file go further over every
+trace but stay outside ``make formal``: ``timed`` keeps the script's
 registers and ticks and leaves job ready, done reports and releases free,
 ``driven`` frees the ticks as well, and ``free`` leaves the whole environment
-of a set free. The known issues give the depth that each reached.
+free. The known issues give the depth that each reached.
 
-The input harness
-keeps every written block of channels 0 and 1 until a job end passes it or a
-restart empties the queue, and checks that each fetch presents exactly the
-blocks held at its job's update, that every drop event without a dropped
-record behind it pays a block that a job end passed unseen, and that each
-done report carries the drops counted since the restart.
+The input proof gives jobs to two channels, so the retire buffer never holds
+more than two job ends and its full case, which the scheduler's job rate rules
+out, is not reached. The proof reads only the tag bit of each block. The other
+48 bits pass through the same queue word and the same zeroing of absent
+blocks, which the checker's ``a_absent_zero`` checks on the whole word in
+simulation. That a late drop is posted within 512 clocks
+(``a_late_drop_posted``) is a bound on progress and is checked in simulation
+only.
 
 The pool proof covers the placement unit under the scheduler's pool rule.
 That the scheduler gives a block only a spectrum that no earlier block still

@@ -300,6 +300,10 @@ check, and the selection of the updated word.
   job end clears without the channel's last fetch having presented it added
   to ``drop_count``, and every ``drop_pulse`` without a dropped record one
   clock before paying for such a block, with reason 2, within 512 clocks;
+* every fetch presenting exactly the blocks that its channel held at the
+  job's update, by a record of written, restarted and passed slots kept apart
+  from the window state, and every done report carrying the drops of that
+  record since the restart;
 * ``ahead`` never above 8, and ``level`` never above 8.
 
 10 Verification

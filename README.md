@@ -142,12 +142,13 @@ duplicated from the symbol engine's record port to the output stream, and
 that no channel has two jobs in flight. The other scheduler properties are
 checked by bounded runs whose cover tasks must reach a job, a restart, a
 retry and a plan switch within their depth (see the known issues). For the
-transmitter it proves the same for the in-flight marks of its scheduler,
-proves without a depth limit that no spectrum of the pool is added to or
-freed before its inverse job has read it, and checks its job issue, plan
-boundary and symbol input along scripted traces, and the symbol input also
-over every record trace of a short job script (Transmitter Design, section
-7). `make formal-deep` runs three deeper
+transmitter it proves the same for the in-flight marks of its scheduler.
+It also proves without a depth limit that every accepted record's block is
+fetched by the job whose end passes it, emptied by a restart or counted as
+dropped with its reason, and never fetched after it has left, and that no
+spectrum of the pool is added to or freed before its inverse job has read
+it. The transmitter's job issue and plan boundary are checked along a
+scripted trace (Transmitter Design, section 7). `make formal-deep` runs three deeper
 bounded runs. `make mutants` runs 45 planted faults, 30 in the receiver (21
 killed by their tests, 8 proved equivalent, 1 waived) and 15 in the
 transmitter (11 killed, 3 proved equivalent, 1 surviving, see the
@@ -324,15 +325,12 @@ figure and the make target that measured it, or the reason it has none.
   after its in-flight counts took the done report from a register
   (`make pnr-tx_scheduler`, Transmitter Synthesis and Layout, section 2.3).
 - The transmit scheduler's job, order, frame and commit-boundary assertions
-  and the symbol input's queued-block and marked-record assertions are
-  checked along one scripted trace each, to 372 and 72 clocks (`make
-  formal`). Over every trace of the scheduler's register script with free
-  job timing they hold to 237 clocks (sby task `timed`, outside `make
-  formal`). The input's assertions are not proved over every trace. Over
-  every record trace of a job script with one restarting job they hold to
-  36 clocks, past a restart, a stale record and a late block
-  (`make formal-tx_input-records`), and with free jobs as well to 25 clocks
-  (sby task `free` with its depth raised, outside `make formal`). The
+  are checked along one scripted trace, to 372 clocks (`make formal`). Over
+  every trace of the scheduler's register script with free job timing they
+  hold to 237 clocks (sby task `timed`, outside `make formal`). The symbol
+  input's proof gives jobs to two channels only, so the retire buffer never
+  holds more than two job ends, and it reads only the tag bit of each block
+  (`make formal-tx_input-prove`). The
   spectrum pool is proved unbounded under the scheduler's pool rule (`make
   formal-tx_place-prove`), a rule that the scheduler's harness checks along
   its scripted trace only. The proofs of the sub-band buffer's half-blocks and
