@@ -282,7 +282,7 @@ module gdc_tx_input_checker
   logic [TX_QUEUE_BLOCKS-1:0]  shadow_passed;
   logic [TX_QUEUE_BLOCKS-1:0]  shadow_unseen;
   logic [TX_COUNT_W:0]         shadow_total;
-  logic [TX_QUEUE_BLOCKS-1:0]  fetch_seen;
+  logic [TX_FETCH_BLOCKS-1:0]  fetch_seen;
   logic [CHANNEL_W-1:0]        fetch_channel;
 
   assign fetch_channel = CHANNEL_W'(fetch_desc.channel);
