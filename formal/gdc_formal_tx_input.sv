@@ -192,18 +192,18 @@ module gdc_formal_tx_input
   // Jobs go to these channels alone. The unit keeps channels apart by their
   // address only, so two of them stand for any pair, and records still go
   // to every channel number.
-  phase_e              phase [GHOSTS];
-  logic                job_valid;
-  tx_job_desc_t        job_desc;
-  logic                job_fire;
-  logic                fetch_fire;
-  logic                update_job;
-  logic                update_restart;
-  logic                update_retire;
-  logic                update_record;
+  phase_e               phase [GHOSTS];
+  logic                 job_valid;
+  tx_job_desc_t         job_desc;
+  logic                 job_fire;
+  logic                 fetch_fire;
+  logic                 update_job;
+  logic                 update_restart;
+  logic                 update_retire;
+  logic                 update_record;
   logic [CHANNEL_W-1:0] update_channel;
-  logic                update_ghost;
-  logic [GHOST_W-1:0]  update_index;
+  logic                 update_ghost;
+  logic [GHOST_W-1:0]   update_index;
 
   assign job.valid      = job_valid;
   assign job.desc       = job_desc;
@@ -703,13 +703,13 @@ module gdc_formal_tx_input
 
   // Window word of each job channel as the next update would find it: the
   // word being written, else the RAM word, else the reset state
-  logic [56:0]                window       [GHOSTS];
-  logic [TX_SEQUENCE_W-1:0]   window_base  [GHOSTS];
+  logic [56:0]                window            [GHOSTS];
+  logic [TX_SEQUENCE_W-1:0]   window_base       [GHOSTS];
   logic [TX_GENERATION_W-1:0] window_generation [GHOSTS];
-  logic [TX_QUEUE_BLOCKS-1:0] window_present [GHOSTS];
-  logic [TX_COUNT_W-1:0]      window_drops [GHOSTS];
-  logic [TX_QUEUE_BLOCKS-1:0] window_late  [GHOSTS];
-  logic                       window_busy  [GHOSTS];
+  logic [TX_QUEUE_BLOCKS-1:0] window_present    [GHOSTS];
+  logic [TX_COUNT_W-1:0]      window_drops      [GHOSTS];
+  logic [TX_QUEUE_BLOCKS-1:0] window_late       [GHOSTS];
+  logic                       window_busy       [GHOSTS];
   logic [56:0]                recent_word;
 
   assign recent_word = u_input.recent_state[0];
