@@ -136,7 +136,7 @@ module gdc_formal_tx_input
   );
 
   // ===========================================================================
-  // Reset and plan
+  // Reset and enables
   // ===========================================================================
 
   // Reset is asserted in the first clock alone. It is made here rather than
@@ -149,12 +149,9 @@ module gdc_formal_tx_input
 
   assign reset_n = started;
 
-  // The enabled channels are chosen once, as one active plan
-  always_ff @(posedge clk) begin
-    if (!reset_n) begin
-      enabled <= enabled_choice;
-    end
-  end
+  // The enabled channels may change in any clock, which takes in every plan
+  // boundary
+  assign enabled = enabled_choice;
 
   // ===========================================================================
   // Records
@@ -901,7 +898,7 @@ module gdc_formal_tx_input
       a_inv_late_remaining : assert (late_counts_valid);
       a_inv_retire_advance : assert (retire_advances_valid);
       if (mark_held) begin
-        a_inv_mark_held : assert (marked && mark_in_range && enabled[mark_channel] && (!mark_ghost
+        a_inv_mark_held : assert (marked && mark_in_range && (!mark_ghost
             || (ghost_held[mark_index][mark_slot]
                 && (mark.generation == generation[mark_index])
                 && (32'(TX_SEQUENCE_W'(mark.sequence_number - window_base[mark_index]))
