@@ -187,8 +187,8 @@ module gdc_formal_tx_input
   // ===========================================================================
 
   // Jobs go to these channels alone. The unit keeps channels apart by their
-  // address only, so two of them stand for any pair, and records still go
-  // to every channel number.
+  // address only, so they stand for any channels with jobs, and records
+  // still go to every channel number.
   phase_e               phase [GHOSTS];
   logic                 job_valid;
   tx_job_desc_t         job_desc;

@@ -1,29 +1,33 @@
 # =============================================================================
-# tx_input.sby : symbol input proofs and their cover trace
+# tx_input.sby : symbol input proofs and their cover traces
 # =============================================================================
 
 [tasks]
-prove
-prove_cover
+prove_four unbounded
+prove_four_cover reach
+prove unbounded
+prove_cover reach
 
 [options]
-prove: mode prove
-prove: depth 8
-prove_cover: mode bmc
-prove_cover: depth 90
-prove_cover: expect fail
+unbounded: mode prove
+unbounded: depth 8
+reach: mode bmc
+reach: depth 90
+reach: expect fail
 
 [engines]
-prove: smtbmc yices
-prove_cover: abc bmc3
+unbounded: smtbmc yices
+reach: abc bmc3
 
 [script]
 prove: read_slang -D GDC_FORMAL --top gdc_formal_tx_input gdc_pkg.sv gdc_tx_pkg.sv gdc_event_if.sv gdc_tx_job_if.sv gdc_tx_fetch_if.sv gdc_tx_retire_if.sv gdc_tx_done_if.sv gdc_ram_sp.sv gdc_ram_1r1w.sv gdc_stream_fifo.sv gdc_tx_input_arbiter.sv gdc_tx_input_retire_buffer.sv gdc_tx_input_poster.sv gdc_tx_input_late_queue.sv gdc_tx_input.sv gdc_formal_tx_input.sv
 prove_cover: read_slang -D GDC_FORMAL -D GDC_FORMAL_SCENARIO -D GDC_FORMAL_REACH --top gdc_formal_tx_input gdc_pkg.sv gdc_tx_pkg.sv gdc_event_if.sv gdc_tx_job_if.sv gdc_tx_fetch_if.sv gdc_tx_retire_if.sv gdc_tx_done_if.sv gdc_ram_sp.sv gdc_ram_1r1w.sv gdc_stream_fifo.sv gdc_tx_input_arbiter.sv gdc_tx_input_retire_buffer.sv gdc_tx_input_poster.sv gdc_tx_input_late_queue.sv gdc_tx_input.sv gdc_formal_tx_input.sv
+prove_four: read_slang -D GDC_FORMAL -G GHOSTS=4 --top gdc_formal_tx_input gdc_pkg.sv gdc_tx_pkg.sv gdc_event_if.sv gdc_tx_job_if.sv gdc_tx_fetch_if.sv gdc_tx_retire_if.sv gdc_tx_done_if.sv gdc_ram_sp.sv gdc_ram_1r1w.sv gdc_stream_fifo.sv gdc_tx_input_arbiter.sv gdc_tx_input_retire_buffer.sv gdc_tx_input_poster.sv gdc_tx_input_late_queue.sv gdc_tx_input.sv gdc_formal_tx_input.sv
+prove_four_cover: read_slang -D GDC_FORMAL -D GDC_FORMAL_SCENARIO -D GDC_FORMAL_REACH -G GHOSTS=4 --top gdc_formal_tx_input gdc_pkg.sv gdc_tx_pkg.sv gdc_event_if.sv gdc_tx_job_if.sv gdc_tx_fetch_if.sv gdc_tx_retire_if.sv gdc_tx_done_if.sv gdc_ram_sp.sv gdc_ram_1r1w.sv gdc_stream_fifo.sv gdc_tx_input_arbiter.sv gdc_tx_input_retire_buffer.sv gdc_tx_input_poster.sv gdc_tx_input_late_queue.sv gdc_tx_input.sv gdc_formal_tx_input.sv
 prep -top gdc_formal_tx_input
 memory_map
 opt -fast
-prove_cover: chformal -assert -remove gdc_formal_tx_input/* gdc_formal_tx_input/a_reach_covers %d
+reach: chformal -assert -remove gdc_formal_tx_input/* gdc_formal_tx_input/a_reach_covers %d
 
 [files]
 rtl/gdc_pkg.sv
