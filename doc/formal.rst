@@ -414,6 +414,9 @@ With every assertion, scheduler-scenario once passed in 3,367 s. It now
 leaves the restart and progress assertions to scheduler-restart and
 scheduler-progress, and still slows to over a minute per clock past clock
 190. It is listed in the known issues with the clock that it reached.
+``make formal-deep`` also runs the transmitter's symbol input proof with jobs
+to four channels (tx_input-prove_four), which the Transmitter Design, section
+7.4, describes.
 
 4.3 Tries Without a Result
 --------------------------

@@ -440,11 +440,12 @@ high, every done report comes 48 clocks after its job and every spectrum is
 released 8 clocks after its inverse job is taken, so channel 0 is still in
 flight from slot 3 when the walk of slot 0 reaches it.
 
-In the input set the enabled channels are chosen at reset. Records go to
-any channel number with any generation and sequence number. Jobs go to
-channels 0 and 1, one per channel from its offer to its done report (section
-3.1), and stand for any two channels with jobs, because the unit keeps
-channels apart only by their address. A job end comes only for a job that has
+In the input set the enabled channels may change in any clock, which takes
+in every plan boundary. Records go to any channel number with any generation
+and sequence number. Jobs go to channels 0 and 1, or to channels 0 to 3 in
+the ``prove_four`` task, one per channel from its offer to its done report
+(section 3.1). These channels stand for any channels with jobs, because the
+unit keeps channels apart only by their address. A job end comes only for a job that has
 been fetched and has not ended, and moves the window by at most 4 blocks
 (Transmitter Datapath Arithmetic, section 2.6). Fetch ready and request
 ready are free. The symbols are cut down to a tag in bit 0,
@@ -631,7 +632,7 @@ Target                            Engine    Depth  Result                       
                                   bitwuzla         ``a_inv_*`` proved, unbounded
 ``formal-tx_scheduler-scenario``  abc bmc3  372    No failure along the scripted   30 s and
                                                    trace, covers met by clock 367  134 s
-``formal-tx_input-prove``         smtbmc    8      Input properties and            81 s and
+``formal-tx_input-prove``         smtbmc    8      Input properties and            97 s and
                                   yices            ``a_inv_*`` proved unbounded,   12 s
                                                    covers met by clock 85 of 90
 ``formal-tx_place-prove``         smtbmc    12     Pool properties and             26 s and
@@ -640,7 +641,7 @@ Target                            Engine    Depth  Result                       
                                                    1,320
 ================================  ========  =====  ==============================  ========
 
-The seven processes take about 330 s of CPU time together, against the
+The seven processes take about 350 s of CPU time together, against the
 transmitter's share of about 400 s in the CI's budget. Two further targets
 run the same way outside ``make formal``, because their induction does not
 close yet. Each fails, and each is listed with the transmitter's known
@@ -656,6 +657,12 @@ Target                        Engine    Depth  Result
                               yices            induction step fails on
                                                ``a_history_valid_age``
 ============================  ========  =====  =====================================
+
+``make formal-deep`` runs the input proof once more with jobs to channels 0
+to 3 (``formal-tx_input-prove_four``). It proves the same properties and
+invariants by k-induction at depth 8, and its cover task meets every cover by
+clock 85 of 90, as in ``make formal``. It takes 384 s and 15 s of CPU time,
+too much for every merge.
 
 7.5 Covers
 ----------
@@ -713,9 +720,11 @@ registers and ticks and leaves job ready, done reports and releases free,
 ``driven`` frees the ticks as well, and ``free`` leaves the whole environment
 free. The known issues give the depth that each reached.
 
-The input proof gives jobs to two channels, so the retire buffer never holds
-more than two job ends and its full case, which the scheduler's job rate rules
-out, is not reached. The proof reads only the tag bit of each block. The other
+The input proof of ``make formal`` gives jobs to two channels, so the retire
+buffer never holds more than two job ends. The proof with jobs to four
+channels fills the buffer, but no proof sends a job end into a full buffer,
+which the scheduler's job rate rules out and ``a_retire_room`` checks in
+simulation. The proof reads only the tag bit of each block. The other
 48 bits pass through the same queue word and the same zeroing of absent
 blocks, which the checker's ``a_absent_zero`` checks on the whole word in
 simulation. That a late drop is posted within 512 clocks

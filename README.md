@@ -148,8 +148,9 @@ fetched by the job whose end passes it, emptied by a restart or counted as
 dropped with its reason, and never fetched after it has left, and that no
 spectrum of the pool is added to or freed before its inverse job has read
 it. The transmitter's job issue and plan boundary are checked along a
-scripted trace (Transmitter Design, section 7). `make formal-deep` runs three deeper
-bounded runs. `make mutants` runs 45 planted faults, 30 in the receiver (21
+scripted trace (Transmitter Design, section 7). `make formal-deep` runs
+three deeper bounded runs and the symbol input's proof with jobs to four
+channels. `make mutants` runs 45 planted faults, 30 in the receiver (21
 killed by their tests, 8 proved equivalent, 1 waived) and 15 in the
 transmitter (11 killed, 3 proved equivalent, 1 surviving, see the
 transmitter's known issues). These are deliberate test bugs, each applied to
@@ -328,9 +329,11 @@ figure and the make target that measured it, or the reason it has none.
   are checked along one scripted trace, to 372 clocks (`make formal`). Over
   every trace of the scheduler's register script with free job timing they
   hold to 237 clocks (sby task `timed`, outside `make formal`). The symbol
-  input's proof gives jobs to two channels only, so the retire buffer never
-  holds more than two job ends, and it reads only the tag bit of each block
-  (`make formal-tx_input-prove`). The
+  input's proof gives jobs to two channels, so the retire buffer never holds
+  more than two job ends (`make formal-tx_input-prove`). With jobs to four
+  channels the buffer fills (`make formal-tx_input-prove_four`, in `make
+  formal-deep`, 384 s of CPU time), but no proof sends a job end into a full
+  buffer, and both read only the tag bit of each block. The
   spectrum pool is proved unbounded under the scheduler's pool rule (`make
   formal-tx_place-prove`), a rule that the scheduler's harness checks along
   its scripted trace only. The proofs of the sub-band buffer's half-blocks and
