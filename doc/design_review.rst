@@ -376,11 +376,11 @@ so.
        job's update. ``make formal`` proves the same without a depth limit
        over every trace of records to any channel and jobs of two channels
        at 4 sub-bands and 8 channels (tx_input-prove, k-induction at depth
-       8), and its cover
-       trace reaches a restart, a stale record, a late block with its drop
-       posted, a second job of a channel and a late queue holding two job
-       ends. No top-level test of late records across a restart is written
-       yet.
+       8, and with jobs of four channels in ``make formal-deep``), and its
+       cover trace reaches a restart, a stale record, a late block with its
+       drop posted, a second job of a channel and a late queue holding two
+       job ends. No top-level test of late records across a restart is
+       written yet.
    * - T5
      - On single-port macros, placement needed 256 clocks per job, a clearing
        pass cost as much as the inverse job, and the overlap-add buffer needed
