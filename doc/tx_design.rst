@@ -392,6 +392,12 @@ clocks. That spacing takes in the bank's 64 clocks and every slower pace, and
 the scripted trace ticks every 16 clocks so that two plan boundaries fall
 within its depth. No property of these sets depends on a deadline.
 
+The symbol input has no time base of its own. It keeps its full constants
+in the formal build (queues of 8 blocks, fetches of 4, a patience of 256
+clocks for job ends and of 8 for late drops, and the ready limits), and its
+proof holds for any timing of records, jobs and job ends, so no scaling
+enters it.
+
 The placement unit, the overlap-add buffer and the synthesis bank keep their
 full block sizes in the formal build (128 bins a job, 1,024 bins a spectrum,
 256 branches and 24 history frames), so a spectrum is read in 1,024 clocks
