@@ -23,8 +23,7 @@ FORMAL_RUNS ?= record_fifo:prove \
                scheduler:restart \
                tx_scheduler:flight \
                tx_scheduler:scenario \
-               tx_input:scenario \
-               tx_input:records \
+               tx_input:prove \
                tx_place:prove \
                tx_subband:prove \
                tx_subband:tail
@@ -32,7 +31,8 @@ FORMAL_RUNS ?= record_fifo:prove \
 # Deeper bounded runs, too slow for every merge and kept out of make formal
 FORMAL_DEEP_RUNS    ?= scheduler:admitted_deep \
                        scheduler:scenario \
-                       scheduler:progress
+                       scheduler:progress \
+                       tx_input:prove_four
 FORMAL_DEEP_TIMEOUT ?= 3600
 
 # Runs that fail until their invariants are written or the fault that they
