@@ -232,6 +232,7 @@ def tests(p):
         Test("late_record", [late_record_phase(p)]),
         Test("backlog", [backlog_phase(p)], host_delay=HOST_DELAY // 4),
         Test("burst_end", [burst_end_phase(p)], host_delay=HOST_DELAY // 4),
+        random_test(p, "random", 0xA11CE),
     ]
 
 
@@ -378,6 +379,119 @@ def burst_end_phase(p):
         entry(p, 40, subband_of_slot(p.TX_LEAD + 2, p), 150, 12500, MOD_8PSK, profile=2),
     ]
     return Phase(items, seed=0x900D, blocks_after_start=0, eob={(5, 0)})
+
+
+# -----------------------------------------------------------------------------
+# Random test
+# -----------------------------------------------------------------------------
+
+# Records in flight when a change applies must reach the symbol input before
+# the channel's next job. The host's answer, the bank's lead and the release
+# delay of the model take this many PFB frames beyond the host delay.
+RANDOM_GUARD = 24
+
+# Longest host delay in PFB frames. The testbench waits 60,000 clocks after
+# the last sample for the records of the last jobs.
+RANDOM_HOST_FRAMES = 56
+
+# Activation frames and changes of the random commits. Each also enables a
+# new channel.
+RANDOM_COMMIT_FRAMES = (1, 2, 3)
+RANDOM_COMMIT_KINDS  = (("move", "mod", "gain"), ("disable", "tune", "profile"),
+                        ("enable", "rate", "move"))
+
+
+def random_test(p, name, seed):
+    """A plan, three commits, burst ends, held, withheld and repeated records,
+    a host delay and a jittered consumer, all drawn from one seed."""
+    rng = np.random.default_rng(seed)
+    host_frames = int(rng.integers(HOST_DELAY // PFB_FRAME_CLOCKS // 4, RANDOM_HOST_FRAMES + 1))
+    reach = (p.TX_FRAME_PFB_FRAMES - host_frames - RANDOM_GUARD) // p.TX_SLOT_PFB_FRAMES
+
+    def draw_entry(channel, subband=None, slowest=6250):
+        subband = int(rng.integers(p.SUBBANDS)) if subband is None else subband
+        return entry(p, channel, subband, int(rng.integers(-512, 512)), int(rng.integers(slowest, 25001)),
+                     int(rng.integers(5)), fine_freq=int(rng.integers(-0x0800, 0x0800)),
+                     profile=int(rng.integers(8)), gain=int(rng.integers(0x0800, 0x3000)))
+
+    # Plan, with one sub-band shared by two channels
+    numbers = [int(n) for n in rng.choice(p.CHANNELS, size=12, replace=False)]
+    plan = {n: draw_entry(n, slowest=18750 if n in numbers[1:4] else 6250) for n in numbers[:7]}
+    plan[numbers[7]] = draw_entry(numbers[7], plan[numbers[0]].subband)
+    spare = numbers[8:]
+    initial = list(plan.values())
+
+    # A held, a withheld and a repeated record, on channels of 18.75 kbaud or
+    # more that no commit touches. They are among the blocks that the restart
+    # job requests and are read within the run.
+    quiet = numbers[1:4]
+    hold, duplicates, eob = {}, {}, set()
+    slot = rev(plan[quiet[0]].subband, p)
+    frame = first_frame(plan[quiet[0]].subband, p) + int(rng.integers(1, 3))
+    hold[(quiet[0], int(rng.integers(1, 4)))] = \
+        tx_top.issue_pfb_frame(frame, slot, p) + int(rng.integers(20, 480))
+    hold[(quiet[1], int(rng.integers(1, 4)))] = None
+    slot = rev(plan[quiet[2]].subband, p)
+    duplicates[(quiet[2], int(rng.integers(2, 8)))] = \
+        tx_top.issue_pfb_frame(2, slot, p) + int(rng.integers(80, 480))
+    for channel in (numbers[4], numbers[7]):
+        eob.add((channel, int(rng.integers(2, 7))))
+
+    # Commits of every kind of change, each to a channel drawn from those it
+    # suits. A restart or disable is drawn only for a channel whose slot lets
+    # its records arrive before the boundary, and a move only by as many slots
+    # earlier as the host delay allows.
+    movable = [numbers[0], numbers[4], numbers[5], numbers[6], numbers[7]]
+    commits = []
+    for frame, kinds in zip(RANDOM_COMMIT_FRAMES, RANDOM_COMMIT_KINDS):
+        boundary = tx_top.issue_pfb_frame(frame, 0, p)
+        earlier = tx_top.issue_pfb_frame(frame - 1, 0, p)
+        pfb = int(rng.integers(max(earlier + 20, 60), boundary - 24))
+        writes = []
+        for kind in kinds:
+            def suits(item):
+                if item.channel in (w.channel for w in writes):
+                    return False
+                if kind == "enable":
+                    return not item.enable
+                if kind in ("mod", "rate", "disable"):
+                    return item.enable and rev(item.subband, p) <= reach
+                return item.enable
+            choices = [plan[n] for n in movable if suits(plan[n])]
+            if not choices:
+                continue
+            item = choices[int(rng.integers(len(choices)))]
+            slot = rev(item.subband, p)
+            if kind == "gain":
+                item = replace(item, gain=int(rng.integers(0x0800, 0x3000)))
+            elif kind == "tune":
+                item = replace(item, bin_offset=int(rng.integers(-512, 512)),
+                               fine_freq=int(rng.integers(0, 0x10000)))
+            elif kind == "profile":
+                item = replace(item, profile=(item.profile + 1 + int(rng.integers(7))) % 8)
+            elif kind == "mod":
+                item = replace(item, mod=(item.mod + 1 + int(rng.integers(4))) % 5)
+            elif kind == "rate":
+                item = replace(item, rate_step=rate_step(int(rng.integers(6250, 25001)), p))
+            elif kind == "disable":
+                item = replace(item, enable=False)
+            elif kind == "enable":
+                item = replace(item, enable=True)
+            else:
+                targets = [s for s in range(p.SUBBANDS) if slot - rev(s, p) <= reach and s != item.subband]
+                item = replace(item, subband=int(targets[int(rng.integers(len(targets)))]))
+            plan[item.channel] = item
+            writes.append(item)
+        added = draw_entry(spare.pop())
+        plan[added.channel] = added
+        writes.append(added)
+        commits.append(Commit(pfb, writes))
+
+    phase = Phase(initial, seed=seed & 0xFFFF, commits=commits, hold=hold, eob=eob,
+                  duplicates=duplicates, probe=False, end=4 * p.TX_FRAME_PFB_FRAMES - 64)
+    return Test(name, [phase], consumer=1, request_ready=int(rng.integers(40, 101)),
+                record_gap=int(rng.integers(10, 60)), host_delay=host_frames * PFB_FRAME_CLOCKS,
+                out_scale=int(rng.integers(0x0C00, 0x1400)))
 
 
 # -----------------------------------------------------------------------------
