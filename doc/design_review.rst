@@ -313,8 +313,11 @@ so.
      - Slots and frames count PFB frames made by the bank, and deadlines are
        checked against the bank's read position. The consumer paces the block
        only through FIFO room.
-     - Top-level tests ``jitter`` and ``mixed`` of ``dv/tx_top``, bit-exact
-       with a jittered and a nominal consumer. The sub-band checker asserts
+     - Top-level tests ``jitter``, ``mixed`` and ``random`` of
+       ``dv/tx_top``, bit-exact with jittered and nominal consumers, and
+       ``overrun``, whose consumer runs 15% faster than the bound so that the
+       bank reads one block before it is complete, which is dropped with its
+       event, count and interrupt. The sub-band checker asserts
        that no completed half-block is read before its inverse job has
        written it (``a_read_after_write``), and ``dv/tx_place`` ``late_block``
        drops late blocks with their events. The full-load top-level test is
@@ -335,7 +338,12 @@ so.
        ``a_activation_boundary``. The scripted trace of ``make formal``
        (tx_scheduler-scenario) moves a channel in flight between sub-bands and
        checks one job in every frame for it. No run over every trace reaches
-       the move, and no top-level test of these moves is written yet.
+       the move. At the top level ``tx_top`` ``commits`` swaps two channels
+       between slots 250 and 1 with the commit ending in the last ``TX_LEAD``
+       slots of the frame, and moves a channel of slot 255 whose job is in
+       flight to slot 0, and ``random`` moves channels between sub-bands
+       under traffic. Every request is checked against the model and the
+       output is bit-exact across each boundary.
    * - T3
      - Reset clears no RAM, so the first inverse job added an unwritten tail
        and the bank summed unwritten history. A sub-band's last channel
@@ -348,11 +356,12 @@ so.
        tail.
      - ``dv/tx_place`` ``overlap_add``, ``run_restart`` and ``late_block``,
        ``dv/tx_pfb`` ``run_restart``, ``dv/tx_scheduler`` ``empty_block``,
-       and the top-level ``reset_mid`` test, bit-exact after a reset in
-       mid-traffic. At the top level ``tx_top`` ``commits`` disables and
-       re-enables a sub-band's only channel, and ``overrun`` forces a drop
-       with a consumer 15% faster than the bound and checks the next block
-       bit-exact with no tail. The bank checker asserts that a MAC pass
+       and the top-level tests ``reset_mid`` and ``random_ram``, bit-exact
+       after a reset in mid-traffic, the second with every memory started at
+       random values. At the top level ``tx_top`` ``commits`` and ``random``
+       disable and re-enable a sub-band's only channel, and ``overrun``
+       forces a drop with a consumer 15% faster than the bound and checks the
+       next block bit-exact with no tail. The bank checker asserts that a MAC pass
        starts only on a written transform (``a_frame_written``). The history
        proof (``make formal-tx_pfb-prove``) does not close its induction yet
        and stays outside ``make formal``.
@@ -365,7 +374,11 @@ so.
      - ``dv/tx_input`` ``misbehave`` (old generations, blocks past the
        window, duplicates, disabled channels), ``meet`` and ``late_record``,
        and the top-level ``reset_mid`` test, whose first record after reset
-       is dropped and counted. A record written after its job has taken the
+       is dropped and counted. At the top level ``commits`` drops a held
+       record of the old generation after a modulation change, ``bursts``
+       drops a held block that the window has passed, ``overrun`` drops a
+       second copy of a queued block as a duplicate, and ``random`` holds,
+       withholds and repeats records beside its restarts. A record written after its job has taken the
        window is dropped for the window when the job's end passes it and
        kept for the next job otherwise, so every written block is fetched by
        a job that passes it, emptied by a restart, or counted. The top-level
@@ -391,7 +404,8 @@ so.
        (``make synth-tx``). At the top level ``tx_top_load`` ``throughput``
        runs 2,048 channels at 25 kbaud, one channel job per 128 clocks, with
        no underrun, dropped record, overrun or underflow and every sample
-       bit-exact.
+       bit-exact, and ``tx_top`` ``pool_wait`` runs walks that wait for a
+       spectrum.
 
 5 Transmit Lead and Restart
 ===========================
@@ -452,9 +466,11 @@ rows T9 to T16 are the reviewer's.
        ports and registers section states.
      - ``dv/tx_scheduler`` ``restart_rule`` and the checker's
        ``a_restart_owed``. At the top level ``tx_top`` ``commits`` changes
-       gain, bin offset and fine frequency mid-burst. The channels keep their
-       generation and window, every request is checked against the model, and
-       the output is bit-exact across the boundary.
+       gain, bin offset and fine frequency mid-burst, and ``random`` changes
+       gains, tunings, profiles and sub-bands beside restarts by modulation
+       and rate. The channels keep their generation and window, every request
+       is checked against the model, and the output is bit-exact across the
+       boundary.
    * - T9
      - A commit made while stopped is checked from idle. RUN rose during its
        build, so it was applied at an issue slot 0 behind the work of the

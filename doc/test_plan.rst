@@ -209,33 +209,7 @@ Profile access held off by a window  spectrum select checker
 ADC overload burst, AGC recovery     top-level testbench (``overload``)
 Record FIFO full                     output checker
 Event queue full                     output checker
-Request FIFO full, then taken        transmitter top-level testbench
-                                     (``backlog``, ``bursts``)
-End-of-burst record                  transmitter top-level testbench (``bursts``,
-                                     ``burst_end``)
-Held record taken                    transmitter top-level testbench (``bursts``,
-                                     ``commits``)
-Transmit event queue full while      transmitter top-level testbench (``bursts``)
-running
-Commit rejected while running        transmitter top-level testbench (``commits``)
-Clipped output sample                transmitter top-level testbench (``clip``)
-Pull with the output FIFO empty      transmitter top-level testbench (``clip``)
-under traffic
-Transmit record of each modulation   transmitter top-level testbench (``mixed``)
-Record dropped as disabled, as an    transmitter top-level testbench
-old generation, outside the window   (``reset_mid``, ``commits``, ``bursts``,
-and as a duplicate                   ``overrun``)
-Underrun event                       transmitter top-level testbench (``bursts``)
-Burst-end event read by firmware     transmitter top-level testbench
-                                     (``burst_end``)
-Sub-band overrun event, block late   transmitter top-level testbench
-for its first read                   (``overrun``), sub-band buffer checker
-Clip and underflow events            transmitter top-level testbench (``clip``)
-Request of a new generation after a  transmitter top-level testbench
-restart                              (``commits``)
-Transmit reset in mid-traffic, with  transmitter top-level testbench
-a commit pending and with the        (``reset_mid``, ``reset_commit``,
-request FIFO full                    ``reset_full``)
+Transmitter cover points             section 10.2
 ===================================  ===========================================
 
 6 Second-Review Cases
@@ -786,6 +760,9 @@ million clocks instead of 14.7 million.
 10 Transmitter
 ==============
 
+10.1 Testbenches
+----------------
+
 The transmitter is tested by the benches below, each against the transaction
 model or a reference written from the transmitter's specification. Every
 bench with a top-level design binds the checkers of every unit.
@@ -842,7 +819,9 @@ Testbench                Cases
                          event read, and a reset with the data inputs unknown, which
                          also runs in the four-state simulator from X and from a
                          random state with every control output known after reset
-                         (``make test4-top``)
+                         (``make test4-top``). A random test draws its plan,
+                         commits, burst ends, host and consumer from one seed
+                         (section 10.3)
 ``dv/tx_top_load``       Throughput of 2,048 channels, the 6.25 kHz raster of 2,048
                          channels, spectral purity at 64 positions and accuracy from
                          -50 to -6 dBFS (Transmitter Design, section 5). The purity
@@ -855,3 +834,83 @@ Testbench                Cases
 The scenarios of the transmitter's review that are not yet run at the top
 level are listed in the review table (Design Review, section 4) and in the
 README's known issues.
+
+10.2 Cover Points
+-----------------
+
+The transmitter's cover points are cover properties of the top-level
+testbench ``tb_tx_top``, apart from the late block, which is a property of
+the sub-band buffer's checker. The table gives the tests of ``dv/tx_top``
+whose coverage database holds a hit of each (``python3 dv/run_tests.py
+--coverage tx_top``). Every point is hit at the top level, so none rests on a
+unit testbench alone. The drop and event points count only events that the
+testbench reads from the event queue and checks against the model.
+
+================================  ==============================  ==========================================
+Cover point                       Property                        Top-level tests
+================================  ==============================  ==========================================
+Record of a BPSK channel          ``c_tx_mod_bpsk``               ``mixed``, ``jitter``, ``bursts``,
+                                                                  ``overrun``, ``pool_wait``, ``backlog``,
+                                                                  ``random``
+Record of a QPSK channel          ``c_tx_mod_qpsk``               ``basic``, ``mixed``, ``commits``,
+                                                                  ``random`` and 11 others
+Record of an 8PSK channel         ``c_tx_mod_8psk``               ``mixed``, ``jitter``, ``backlog``,
+                                                                  ``random`` and 5 others
+Record of a pi/4-QPSK channel     ``c_tx_mod_pi4qpsk``            ``mixed``, ``jitter``, ``commits``,
+                                                                  ``random`` and 3 others
+Record of a DQPSK channel         ``c_tx_mod_dqpsk``              ``mixed``, ``jitter``, ``commits``,
+                                                                  ``burst_end`` and 3 others
+Dropped as disabled               ``c_tx_drop_disabled``          ``reset_mid``, ``random_ram``,
+                                                                  ``reset_commit``, ``reset_full``
+Dropped as an old generation      ``c_tx_drop_generation``        ``commits``
+Dropped outside the window        ``c_tx_drop_window``            ``bursts``, ``late_record``, ``random``
+Dropped as a duplicate            ``c_tx_drop_duplicate``         ``overrun``
+Held record taken                 ``c_tx_held_record``            ``bursts``, ``commits``, ``overrun``,
+                                                                  ``random``
+End-of-burst record               ``c_tx_end_of_burst_record``    ``bursts``, ``burst_end``, ``random``
+Underrun event                    ``c_tx_underrun_event``         ``bursts``, ``late_record``, ``random``
+Burst-end event                   ``c_tx_burst_end_event``        ``burst_end``
+New generation requested after a  ``c_tx_restart_request``        ``commits``, ``random``
+restart
+Request FIFO full, then taken     ``c_tx_request_backlog``        ``backlog``, ``bursts``
+Commit rejected while running     ``c_tx_rejected_running``       ``commits``
+Clipped output sample             ``c_tx_clipped_sample``         ``clip``
+Clip event                        ``c_tx_clip_event``             ``clip``
+Pull with the output FIFO empty   ``c_tx_underflow_pull``         ``clip``
+under traffic
+Underflow event                   ``c_tx_underflow_event``        ``clip``
+Block late for its first read     ``c_late_block``                ``overrun``
+Sub-band overrun event            ``c_tx_overrun_event``          ``overrun``
+Event queue full while running    ``c_tx_events_lost_running``    ``bursts``, ``overrun``
+Reset in mid-traffic              ``c_tx_reset_in_flow``          ``reset_mid``, ``random_ram``,
+                                                                  ``reset_commit``
+Reset with a commit pending       ``c_tx_reset_commit_pending``   ``reset_commit``
+Reset with the request FIFO full  ``c_tx_reset_request_full``     ``reset_full``
+================================  ==============================  ==========================================
+
+The covers of the placement unit's, the sub-band buffer's and the bank's
+checkers are hit by the top-level tests as well.
+
+10.3 Random Test
+----------------
+
+``tx_top/random`` draws a test from one seed. The plan has eight channels
+with random sub-bands, two of them in one sub-band, bin offsets, rates from
+6.25 to 25 kbaud, modulations, profiles, gains and fine frequencies. Three
+commits under traffic each make three changes of their own kinds (a move, a
+modulation change and a gain, then a disable, a retune and a profile, then
+the enable of the disabled channel, a rate change and a second move) and
+enable one new channel. Two channels carry an end-of-burst flag, and one
+record is held, one withheld and one sent twice. The host delay, the shares
+of clocks on which requests are taken and records offered, and the output
+scale are drawn as well, and the consumer is jittered. Every sample, request,
+event, counter and STATUS word is checked against the model.
+
+A change that restarts or disables a channel is drawn only for a channel in
+a slot early enough that the records of its last jobs arrive before the plan
+boundary, and a move only by as many slots earlier as the host delay leaves
+room for, because the model's host answers a request before the channel's
+next job. The host delay is at most 56 PFB frames, so that the last records
+arrive within the testbench's 60,000 quiet clocks. With seed 0xA11CE the test
+runs 2,061 PFB frames (2.07 million clocks) in 65 s of CPU time on a build
+with coverage, and its vectors take 6 s.
