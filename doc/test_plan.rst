@@ -163,6 +163,14 @@ Test                   Stimulus and check
 ``switch_tight``       Channels whose walk ends just before the boundary move to
                        the front of slot 0 in a plan at the limit, which carries
                        no margin, with no overrun and every record bit-exact
+``two_waiting``        The plan of ``overrun`` in four groups of slots 64 apart,
+                       from a source of one sample per 6.25 clocks, so that one
+                       forward job of each group is dropped, and commits that
+                       the range check rejects, each written so that its result
+                       waits in the clock of the next overrun event. The
+                       overrun event is read first and the rejection second,
+                       and the records, counts and events are checked against
+                       the model
 =====================  =========================================================
 
 4 Target Measurements

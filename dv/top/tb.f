@@ -7,5 +7,7 @@ dv/top/tb_stream_monitor.sv
 dv/top/tb_pool_checker.sv
 dv/top/tb_monitor_bind.sv
 dv/top/tb_pool_bind.sv
+dv/top/tb_event_monitor.sv
+dv/top/tb_event_bind.sv
 dv/top/tb_regs_dpi.c
 dv/top/tb_top.sv

@@ -454,6 +454,132 @@ module tb_top;
     end
   endtask
 
+  // Rejected commits aimed at the clock in which an overrun event is posted.
+  // The slot start to overrun post and the write to rejection post are measured
+  // on the scheduler's ports, and each attempt uses the figures of the one
+  // before. When both results wait in one clock the overrun is posted first and
+  // the rejection one clock after its own time.
+  bit two_waiting_seen;
+
+  // Slots ahead of a drop at which its commit is timed, more than a build
+  localparam int AIM_SLOTS = 3;
+
+  task automatic wait_slot_start(int frame, int slot);
+    while (tb_top_pkg::slot_started != slot || tb_top_pkg::frame_started != frame) tick();
+  endtask
+
+  function automatic int posts(bit rejections);
+    return rejections ? tb_top_pkg::rejected_posts.size() : tb_top_pkg::overrun_posts.size();
+  endfunction
+
+  task automatic wait_posts(bit rejections, int count, string line);
+    int waited = 0;
+    while (posts(rejections) < count && waited < 4 * FRAME_PFB_FRAMES * PFB_FRAME_CLOCKS) begin
+      tick();
+      waited++;
+    end
+    if (posts(rejections) < count)
+      script_error(line, $sformatf("%0d events posted, %0d expected", posts(rejections), count));
+  endtask
+
+  task automatic script_collide(string line, string words[$]);
+    int              slot_clocks = words[2].atoi();
+    int unsigned     status = words[3].atohex();
+    int unsigned     rejected = words[4].atohex();
+    int              drops = words[5].atoi();
+    longint          offset = 0;
+    longint          latency = 0;
+    int              attempts = 0;
+    int unsigned     data;
+
+    two_waiting_seen = 1'b0;
+    tb_top_pkg::overrun_posts.delete();
+    tb_top_pkg::rejected_posts.delete();
+    for (int i = 0; i < drops; i++) begin
+      int              frame = words[6 + 3 * i].atoi();
+      int              slot = words[7 + 3 * i].atoi();
+      int unsigned     overrun = words[8 + 3 * i].atohex();
+      int unsigned     wanted[$];
+      longint unsigned start = 0;
+      longint unsigned slot_clock;
+      bit              aimed = i > 0 && !two_waiting_seen;
+
+      // Commit written so that its rejection would be posted with the overrun
+      if (aimed) begin
+        longint unsigned target;
+        wait_slot_start(frame, slot - AIM_SLOTS);
+        target = tb_top_pkg::slot_start_clock + longint'(AIM_SLOTS * slot_clocks) + offset - latency;
+        if (target <= tb_top_pkg::scheduler_clock) begin
+          script_error(line, $sformatf("commit for the drop of slot %0d due before it can be written", slot));
+          aimed = 1'b0;
+        end else begin
+          while (tb_top_pkg::scheduler_clock < target) tick();
+          start = tb_top_pkg::scheduler_clock;
+          write_reg("COMMIT", reg_of("COMMIT_START_MASK"));
+          attempts++;
+        end
+      end
+
+      wait_slot_start(frame, slot);
+      slot_clock = tb_top_pkg::slot_start_clock;
+      wait_posts(1'b0, i + 1, line);
+      offset = longint'(tb_top_pkg::overrun_posts[i]) - longint'(slot_clock);
+      if (aimed) begin
+        longint unsigned posted;
+        string           note = "";
+        wait_posts(1'b1, attempts, line);
+        posted = tb_top_pkg::rejected_posts[$];
+        if (posted == tb_top_pkg::overrun_posts[i] + 1 && longint'(posted - start) == latency + 1) begin
+          two_waiting_seen = 1'b1;
+          note             = ", one clock late behind the overrun";
+        end else begin
+          latency = longint'(posted - start);
+        end
+        $display("drop of slot %0d: overrun posted %0d clocks after the slot start, rejection %0d clocks after the write%s",
+                 slot, offset, posted - start, note);
+        wanted.push_back(posted > tb_top_pkg::overrun_posts[i] ? overrun : rejected);
+        wanted.push_back(posted > tb_top_pkg::overrun_posts[i] ? rejected : overrun);
+        poll_commit_done(line);
+        expect_reg("COMMIT_STATUS", status);
+      end else begin
+        wanted.push_back(overrun);
+      end
+
+      // Events in the order of posting
+      expect_reg("EVENT_STATUS", wanted.size(), reg_of("EVENT_STATUS_COUNT_MASK"));
+      foreach (wanted[k]) begin
+        read_reg("EVENT_DATA", data);
+        if (data != wanted[k]) script_error(line, $sformatf("event %0d of the drop of slot %0d read 0x%08h, expected 0x%08h",
+                                                            k, slot, data, wanted[k]));
+      end
+
+      // A first rejection away from any overrun gives the write to post time
+      if (i == 0) begin
+        start = tb_top_pkg::scheduler_clock;
+        write_reg("COMMIT", reg_of("COMMIT_START_MASK"));
+        attempts++;
+        wait_posts(1'b1, attempts, line);
+        latency = longint'(tb_top_pkg::rejected_posts[$] - start);
+        poll_commit_done(line);
+        expect_reg("COMMIT_STATUS", status);
+        expect_reg("EVENT_DATA", rejected);
+        $display("drop of slot %0d: overrun posted %0d clocks after the slot start, a rejection %0d clocks after the write",
+                 slot, offset, latency);
+      end
+    end
+    if (!two_waiting_seen) script_error(line, $sformatf("no rejection waited beside an overrun in %0d attempts", attempts - 1));
+  endtask
+
+  task automatic poll_commit_done(string line);
+    int unsigned data;
+    int          waited = 0;
+    do begin
+      read_reg("COMMIT", data);
+      waited++;
+    end while ((data & reg_of("COMMIT_PENDING_MASK")) != 0 && waited < 4096);
+    if ((data & reg_of("COMMIT_REJECTED_MASK")) == 0) script_error(line, $sformatf("COMMIT read 0x%08h", data));
+  endtask
+
   task automatic script_action(string line);
     string       words[$];
     int unsigned data;
@@ -514,6 +640,7 @@ module tb_top;
       "clocks": repeat (words[2].atoi()) tick();
       "status": script_status(line, words);
       "events": script_events(line, words);
+      "collide": script_collide(line, words);
       default: $fatal(1, "unknown script action in \"%s\"", line);
     endcase
   endtask

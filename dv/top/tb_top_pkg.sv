@@ -52,4 +52,17 @@ package tb_top_pkg;
   bit pool_check_on;
   int pool_overruns;
 
+  // ===========================================================================
+  // Scheduler slots and events
+  // ===========================================================================
+
+  // Clocks counted by the event monitor, the last slot start, and the clock
+  // of every overrun and rejected-commit event as the scheduler posts it
+  longint unsigned scheduler_clock;
+  int              slot_started = -1;
+  int              frame_started = -1;
+  longint unsigned slot_start_clock;
+  longint unsigned overrun_posts[$];
+  longint unsigned rejected_posts[$];
+
 endpackage

@@ -1294,6 +1294,68 @@ def overrun_case(p, coef, profiles):
                 adc_period_milli=OVERRUN_PERIOD_MILLI, pool_overruns=len(lost))
 
 
+# The overrun plan repeated in four groups of slots 64 apart, from a source of
+# one sample per 6.25 clocks, 17% above the nominal rate. Each group drops one
+# forward job in frame 0, and the groups run alike because slots are a whole
+# number of clocks long.
+TWO_WAITING_GROUPS = (0, 64, 128, 192)
+TWO_WAITING_PERIOD_MILLI = 6250
+
+
+def two_waiting_case(p, coef, profiles):
+    """Rejected commits that end in the clock of an overrun event."""
+    assert p.SUBBANDS == 256, "the two_waiting test needs the full build"
+    rng = np.random.default_rng(81)
+    frames = 1
+
+    slots = {(slot + group) % p.SLOTS: count for group in TWO_WAITING_GROUPS
+             for slot, count in OVERRUN_SLOTS.items()}
+    counts = plans.by_slot(slots, p)
+    entries = plans.fill(counts, p)
+    plan = {entry.channel: entry for entry in entries}
+    check = admission.Admission(p)
+    assert check.check(plan)[0].applied, "the two_waiting plan is rejected"
+
+    slot_clocks = pool.slot_clocks_of(TWO_WAITING_PERIOD_MILLI / 1000, p)
+    assert slot_clocks == int(slot_clocks)
+    lost = [claim for claim in pool.claims(counts, frames, slot_clocks, p) if claim.dropped]
+    assert len(lost) == len(TWO_WAITING_GROUPS), lost
+
+    # A shadow entry with an undefined modulation, so every later commit is
+    # rejected by the range check after the count walk
+    bad = Entry(channel=p.CHANNELS - 1, mod=5, subband=3, bin_offset=0, profile=0, halfbands=0,
+                rate_step=rate_step(25000, 0, p))
+    outcome = check.check({**plan, bad.channel: bad})[0]
+    assert not outcome.applied
+    rejected = event(EVENT_COMMIT_REJECTED, outcome.reason | outcome.channel << 4)
+    status = outcome.reason | outcome.channel << 16
+
+    # Noise alone, because the test is about timing and the signals of 1,196
+    # channels would take most of the vector time
+    count = input_samples(frames, p)
+    x_re, x_im = quantize(noise(count, 4 * NOISE_RMS, rng))
+    result = records(x_re, x_im, [Epoch(0, plan)], frames, coef, profiles, NO_LOCK, p=p,
+                     dropped={(claim.frame, claim.subband) for claim in lost})
+
+    s = Script()
+    s.write("LOCK_THRESHOLD", 0)
+    s.entry(bad)
+    s.at(slot_sample(0, lost[0].slot - 2, p))
+    s.add("collide", int(slot_clocks), f"{status:08x}", f"{rejected:08x}", len(lost),
+          *[f"{claim.frame} {claim.slot} "
+            f"{event(EVENT_SUBBAND_OVERRUN, claim.subband | (claim.frame & 0xFF) << 8):08x}"
+            for claim in lost])
+    s.at("end")
+    s.read("SUBBAND_OVERRUN_COUNT", len(lost))
+    s.write("SUBBAND_OVERRUN_COUNT", 0)
+    s.read("IRQ_STATUS", IRQ_COMMIT_REJECTED | IRQ_SUBBAND_OVERRUN)
+    s.write("IRQ_STATUS", IRQ_COMMIT_REJECTED | IRQ_SUBBAND_OVERRUN)
+    s.read("IRQ_STATUS", 0)
+    s.read("EVENT_STATUS", 0)
+    return Case("two_waiting", entries, x_re, x_im, result, s, frames=frames,
+                adc_period_milli=TWO_WAITING_PERIOD_MILLI, pool_overruns=len(lost))
+
+
 def input_rate_case(p, coef, profiles):
     """Input at the fastest rate that the interface section allows, with no drop."""
     rng = np.random.default_rng(71)
@@ -1343,6 +1405,7 @@ SCENARIOS = {
     "lock": lock_case,
     "overrun": overrun_case,
     "input_rate": input_rate_case,
+    "two_waiting": two_waiting_case,
 }
 
 

@@ -339,11 +339,6 @@ figure and the make target that measured it, or the reason it has none.
   the bank's history do not close their induction (`make
   formal-tx_subband-prove`, `make formal-tx_pfb-prove`, outside `make
   formal`), so those two are checked by the bound assertions in simulation.
-- The shared scheduler event module's cover `c_two_waiting`, a commit
-  result waiting in the same clock as an overrun event, can occur only in the
-  receiver, whose scheduler posts the overrun, and no test places the two in
-  one clock (`make coverage`). It asked before for an applied and a rejected
-  result at once, which the commit rule never allows.
 - Of the transmitter's top-level tests only `reset_x` runs on the RTL in the
   four-state simulator, from X and from three random states
   (`make test4-top`), and `registers` on the reduced netlist (`make gate`).
