@@ -922,3 +922,23 @@ next job. The host delay is at most 56 PFB frames, so that the last records
 arrive within the testbench's 60,000 quiet clocks. With seed 0xA11CE the test
 runs 2,061 PFB frames (2.07 million clocks) in 65 s of CPU time on a build
 with coverage, and its vectors take 6 s.
+
+10.4 Line and Branch Coverage
+-----------------------------
+
+The transmitter's files were measured on the unit testbenches and
+``dv/tx_top`` alone, without ``dv/tx_top_load`` and ``dv/tx_loopback``
+(``python3 dv/run_tests.py --coverage`` on those benches, then ``python3
+dv/coverage_report.py`` on the same list). The table gives the result, and
+``make coverage`` adds the two benches left out. No transmitter point is
+waived.
+
+====================================  =====================  ================
+Figure                                Lines                  Branches
+====================================  =====================  ================
+All files of ``rtl/tx``               99.1% (2,077/2,096)    98.2% (709/722)
+Least file in lines,                  90.0% (45/50)          94.4% (17/18)
+``gdc_tx_scheduler_status.sv``
+Least file in branches,               100.0% (22/22)         91.7% (11/12)
+``gdc_tx_input_late_queue.sv``
+====================================  =====================  ================
