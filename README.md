@@ -229,6 +229,12 @@ not fail CI.
   layouts of the reduced units.
 - The reduced build has no admission test, because by the model its load
   check can never reject a plan of 256 channels.
+- A steady source of one sample per 6 clocks, which the interface's average
+  figure allows, loses samples at the input FIFO, 340 over the two frames of
+  the `overrun` plan, with the records wrong from the first job of frame 0.
+  The same section's exact rule, 130 samples over at least 780 clocks, holds
+  only from 6.047 clocks per sample, and every top-level test keeps to it (a
+  probe of `top/overrun` with its source at 6 clocks, outside `make test`).
 - Only `reset_x` and `registers` run on the synthesized netlist. The other
   top-level tests run millions of clocks (`make gate`).
 - `make ci` took 32 minutes on 8 cores against its 30, and it is not within
