@@ -81,10 +81,10 @@ model does not predict the records of a run after a drop.
 
 The scheduler's load check admits a plan against slots 0.2% shorter than
 nominal, which covers a mean sample period of 7.485 clocks or more (Channel
-Scheduler and Context Manager, section 4.4.4). The input accepts sources up to
-one sample per 6 clocks on average, 25% above the nominal rate, so a source
-between these two rates loses no sample but can overrun the spectrum pool
-under an admitted plan. A forward job that finds every pool buffer held is
+Scheduler and Context Manager, section 4.4.4). The input accepts a steady source of
+up to one sample per 6.05 clocks (780 clocks over 129 sample periods, 24%
+above the nominal rate), so a source between these two rates loses no sample
+but can overrun the spectrum pool under an admitted plan. A forward job that finds every pool buffer held is
 dropped. The channels of its sub-band then get no job and no records in that
 frame, ``SUBBAND_OVERRUN_COUNT`` increments and a sub-band overrun event
 (kind 7) is posted with the sub-band and the frame number. A restart owed to

@@ -76,7 +76,7 @@ target that measured it.
 | 8PSK lock, 16 dB, 200 ppm, 300 Hz        | 300 symbols              | 292 symbols worst                                    | `make test` (`loops/lock_8psk_16`), `make model-loops` |
 | 8PSK lock, 10 dB, 200 ppm, 300 Hz        | 300 symbols              | not met, none of the 12 cases locks within 300 symbols; 7 of 12 lock within 5,000 (symbols 2,073 to 3,296) | `make test` (`loops/lock_8psk_10`, `loops/lock_8psk_10_long`), `make model-loops` |
 | QPSK BER at 1e-3                         | within 0.5 dB of theory  | 0.26 dB                                              | `make test` (`loops/ber_curve`), `make model-loops` |
-| Line and branch coverage of the RTL      | 90%                      | 99.2% of lines and 99.1% of branches overall with the transmitter in the last CI run, `gdc_carrier.sv` alone below 90% of its branches (81.0%), every cover point hit except `c_two_waiting` (see the transmitter's known issues) | `make coverage` |
+| Line and branch coverage of the RTL      | 90%                      | 99.2% of lines and 99.1% of branches overall with the transmitter in the last CI run, `gdc_carrier.sv` alone below 90% of its branches (81.0%), every cover point hit | `make coverage` |
 | Full-size synthesis at 384 MHz, slow corner | no negative slack     | 475,363 cells, 807,579 um2, +0.02 ps estimated, -291.8 ps on the bare netlist (Gardner term of the timing loop) | `make synth` |
 
 BPSK locks within 174 symbols at 10 dB in all 12 cases. pi/4-QPSK and DQPSK,
@@ -300,7 +300,7 @@ make target that measured it.
 
 | Target                                   | Required                 | Measured                                             | Make target |
 |------------------------------------------|--------------------------|------------------------------------------------------|-------------|
-| Output bit-exact against the model, all five modulations, 6.25 to 25 kbaud, odd sub-bands and bin offsets, wrap past bin 0, nominal and jittered consumer, reset in mid-traffic, bursts, held and stale records, a full request FIFO drained in the order of posting, a burst that ends in its first job, records that arrive in their job's flight, commits under traffic, clipping, a block dropped late under a consumer 15% faster than its bound, reset with a commit pending and with the request FIFO full | every sample | every sample of 0.6 to 3.1 million clocks per test bit-exact | `make test` (`tx_top/mixed`, `tx_top/jitter`, `tx_top/reset_mid`, `tx_top/random_ram`, `tx_top/bursts`, `tx_top/commits`, `tx_top/clip`, `tx_top/pool_wait`, `tx_top/overrun`, `tx_top/reset_commit`, `tx_top/reset_full`, `tx_top/backlog`, `tx_top/burst_end`, `tx_top/late_record`) |
+| Output bit-exact against the model, all five modulations, 6.25 to 25 kbaud, odd sub-bands and bin offsets, wrap past bin 0, nominal and jittered consumer, reset in mid-traffic, bursts, held and stale records, a full request FIFO drained in the order of posting, a burst that ends in its first job, records that arrive in their job's flight, commits under traffic, clipping, a block dropped late under a consumer 15% faster than its bound, reset with a commit pending and with the request FIFO full, a random plan with random commits, burst ends, held records, host delay and consumer jitter | every sample | every sample of 0.6 to 3.1 million clocks per test bit-exact | `make test` (`tx_top/mixed`, `tx_top/jitter`, `tx_top/reset_mid`, `tx_top/random_ram`, `tx_top/bursts`, `tx_top/commits`, `tx_top/clip`, `tx_top/pool_wait`, `tx_top/overrun`, `tx_top/reset_commit`, `tx_top/reset_full`, `tx_top/backlog`, `tx_top/burst_end`, `tx_top/late_record`, `tx_top/random`) |
 | Throughput, 2,048 channels at 25 kbaud, host answering within one frame, nominal and jittered consumer, four frames after fill | no underrun, drop, overrun or underflow, symbols within one | 0 underruns, 0 dropped records, 0 overruns, 0 underflows, every channel 128 symbols of 128, every sample bit-exact | `make test` (`tx_top_load/throughput`, `tx_top_load/throughput_jitter`) |
 | 6.25 kHz raster, 2,048 channels at 6.25 kbaud in sub-bands 64 to 127, two frames after fill | admitted, no underrun, drop, overrun or underflow | admitted, 0 underruns, 0 dropped records, 0 overruns, 0 underflows, every channel 16 symbols of 16, every sample bit-exact | `make test` (`tx_top_load/raster`) |
 | Spectral purity, one channel at each of 64 positions, windows 12.5 kHz or more beyond the band edge | 75 dB | 80.1 dB worst (sub-band 192, bin offset 255, at unity gain and scale) | `make test` (`tx_top_load/purity`) |
@@ -345,11 +345,6 @@ figure and the make target that measured it, or the reason it has none.
   the drain before a rise of RUN. The proof of the bank's history does not
   close its induction (`make formal-tx_pfb-prove`, outside `make formal`),
   so it is checked by the bound assertions in simulation.
-- The shared scheduler event module's cover `c_two_waiting`, a commit
-  result waiting in the same clock as an overrun event, can occur only in the
-  receiver, whose scheduler posts the overrun, and no test places the two in
-  one clock (`make coverage`). It asked before for an applied and a rejected
-  result at once, which the commit rule never allows.
 - Of the transmitter's top-level tests only `reset_x` runs on the RTL in the
   four-state simulator, from X and from three random states
   (`make test4-top`), and `registers` on the reduced netlist (`make gate`).
