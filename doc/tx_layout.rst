@@ -238,7 +238,7 @@ Unit              Cells    Macros  Area um2  Density  Setup WC  Hold WC  Setup B
 ``tx_input``      20,551   8       10,502    0.48     +550.8    +72.5    +734.9    +22.7    0       0    proved       ``make pnr-tx_input``
 ``tx_place``      51,644   36      18,492    0.49     +412.2    +69.8    +667.5    +22.1    0       0    proved       ``make pnr-tx_place``
 ``tx_scheduler``  85,336   9       39,987    0.48     +296.3    +33.6    +979.1    +22.3    0       0    proved       ``make pnr-tx_scheduler``
-``tx_subband``    26,106   24      83,246    0.46     +61.1     +70.4    +855.4    +23.1    0       0    proved       ``make pnr-tx_subband``
+``tx_subband``    26,630   24      83,203    0.46     +310.5    +66.5    +950.0    +19.6    0       0    proved       ``make pnr-tx_subband``
 ``tx_modulator``  90,280   3       12,527    0.54     +558.0    +54.6    +1,098.7  +23.4    0       0    proved       ``make pnr-tx_modulator``
 ``tx_fft128``     59,149   2       8,437     0.50     +761.5    +83.4    +1,172.7  +25.6    0       0    proved       ``make pnr-tx_fft128``
 ``tx_pfb``        115,338  78      41,638    0.48     +98.8     +57.0    +566.3    +14.4    0       0    proved       ``make pnr-tx_pfb``
@@ -250,10 +250,11 @@ routed, no antenna violation and no global route overflow, and passes every
 sign-off check. The scheduler passed at its third attempt (section 2.3), and
 every other unit at its first, none of them needing a change of its RTL for
 layout. The symbol input's row was measured after its window state gained
-the late bits and its late queue.
+the late bits and its late queue, and the overlap-add buffer's after a
+block's end began to set the tail-valid bit of a later block of its sub-band
+already in the pipeline.
 
-The least setup slacks at WC lie on port paths in the overlap-add buffer
-(``timeline_running`` to ``ready``), the modulator (``fetch_valid`` to the
+The least setup slacks at WC lie on port paths in the modulator (``fetch_valid`` to the
 block buffer) and the bank (``run`` to ``stream_open``), on a partial product
 of a twiddle multiplier in the 128-point transform, and on a butterfly sum of
 stage 4 in the 1,024-point transform. The least hold slack at BC, +14.4 ps in

@@ -116,7 +116,7 @@ figures are in the transmitter synthesis and layout section.
 | `tx_input`     | +550.8   | +22.7   | `make pnr-tx_input`      |
 | `tx_scheduler` | +296.3   | +22.3   | `make pnr-tx_scheduler`  |
 | `tx_place`     | +412.2   | +22.1   | `make pnr-tx_place`      |
-| `tx_subband`   | +61.1    | +23.1   | `make pnr-tx_subband`    |
+| `tx_subband`   | +310.5   | +19.6   | `make pnr-tx_subband`    |
 | `tx_modulator` | +558.0   | +23.4   | `make pnr-tx_modulator`  |
 | `tx_pfb`       | +98.8    | +14.4   | `make pnr-tx_pfb`        |
 | `tx_fft128`    | +761.5   | +25.6   | `make pnr-tx_fft128`     |
