@@ -18,7 +18,7 @@ import timing
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD_ROOT = pathlib.Path(os.environ.get("GDC_BUILD", ROOT / "build")).resolve()
 PASS_PATTERN = "TEST PASSED {name}"
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage.vlt"]
 
 VERILATE = "verilator --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style"
 
@@ -119,12 +119,13 @@ def build_commands(verilate, unit, folder, jobs, coverage, cacheable):
         "-f", f"dv/{unit}/tb.f", "--top-module", f"tb_{unit}", "--Mdir", str(folder)]
     if coverage:
         command += COVERAGE_FLAGS
+    answer_once = [sys.executable, str(ROOT / "dv" / "ci_assert_control.py"), str(folder)]
     compile = ["make", "-C", str(folder), "-f", f"Vtb_{unit}.mk", "-j", str(jobs)]
     fast = FAST_OPTIMIZATION.get(unit, "-O1") if unit in LONG_BENCHES else "-O0"
     compile += [f"OPT_FAST={fast}", "OPT_GLOBAL=-O2"]
     if cacheable:
         compile += CACHEABLE_FLAGS
-    return [("verilate", command), ("build", compile)]
+    return [("verilate", command), ("verilate", answer_once), ("build", compile)]
 
 
 def build_model(commands, log, timeout, cwd, step, name):
