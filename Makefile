@@ -62,13 +62,17 @@ share           = $(shell echo $$(( $(CORES) * $(1) / $(2) > 0 ? $(CORES) * $(1)
 # longest tests first, and the mutants and the four-state unit tests follow
 # them at once, since they need only the unit results and vectors. The
 # coverage report is made when both runs have ended. The longest tests start
-# as soon as their build ends, ahead of the other tests. dv/timing.py
-# --estimate replays this schedule and must follow it.
+# as soon as their build ends, ahead of the other tests. The top-level benches
+# are built in the order of CI_TOP_FIRST, tx_loopback first, since its one
+# test is the longest piece of the run and took the last slot when it was
+# built fourth. dv/timing.py --estimate replays this schedule and must follow
+# it, the build order included.
 CI_TEST_JOBS   ?= $(CORES)
 CI_UNIT_JOBS   ?= $(call share,1,2)
-CI_FORMAL_JOBS ?= $(call share,3,8)
+CI_FORMAL_JOBS ?= $(call share,1,2)
 CI_PARALLEL    ?= 2
-CI_TOP_BENCHES ?= $(TOP_BENCHES)
+CI_TOP_FIRST   ?= tx_loopback top top_load tx_top tx_top_load loops
+CI_TOP_BENCHES ?= $(CI_TOP_FIRST) $(filter-out $(CI_TOP_FIRST),$(TOP_BENCHES))
 CI_EARLY       ?=
 CI_LATE        ?= $(TEST_EXTRA)
 CI_LONGEST     ?= tx_loopback/loopback_all tx_top_load/purity top/lock top_load/selectivity \
@@ -97,7 +101,7 @@ ci:
 	  $(CI_STEP) late -- $(MAKE) --no-print-directory -k -j$(CI_PARALLEL) --output-sync=target \
 	    TEST_COVERAGE=1 MUTANT_RESULTS=$(RESULTS)/test-units.txt mutants $(CI_LATE) || part=1; \
 	  exit $$part ) > $(BUILD)/ci-units.log 2>&1 & units=$$!; \
-	$(CI_STEP) test-top -- $(CI_TESTS) $(CI_TOP_BENCHES) --first $(CI_TOP_BENCHES) --jobs $(CI_TEST_JOBS) \
+	$(CI_STEP) test-top -- $(CI_TESTS) $(CI_TOP_BENCHES) --first $(CI_TOP_FIRST) --jobs $(CI_TEST_JOBS) \
 	  --longest $(CI_LONGEST) --step test-top --results $(RESULTS)/test.txt || status=1; \
 	wait $$units || status=1; \
 	cat $(BUILD)/ci-units.log; \

@@ -7,6 +7,7 @@ import argparse
 import fnmatch
 import os
 import pathlib
+import re
 import signal
 import subprocess
 import sys
@@ -239,7 +240,7 @@ def ci_plan(cores):
     """
     builds = max(1, cores // 4)
     return {
-        "formal":     ((), share(cores, 3, 8), 0, 1),
+        "formal":     ((), share(cores, 1, 2), 0, 1),
         "lint":       ((), 1, 0, 1),
         "elab":       ((), 1, 0, 1),
         "test4-top":  ((), 1, 0, 1),
@@ -252,6 +253,21 @@ def ci_plan(cores):
         "coverage":   (("test-top", "mutants", "test4"), 1, 0, 1),
     }
 
+
+def make_list(name):
+    """Words of a list variable of the Makefile, with the lists it names expanded."""
+    text = (ROOT / "Makefile").read_text().replace("\\\n", " ")
+    match = re.search(rf"^{name}\s*\??:?=(.*)$", text, re.M)
+    words = []
+    for word in match[1].split() if match else []:
+        inner = re.fullmatch(r"\$\((\w+)\)", word)
+        words += make_list(inner[1]) if inner else [word]
+    return words
+
+
+# Builds start in the order that make ci gives dv/run_tests.py with --first,
+# then by name
+BUILD_ORDER = {"test-top": "CI_TOP_FIRST", "test-units": "CI_UNIT_FIRST"}
 
 # Share of an undivided build's CPU time that the verilation takes, on one
 # core. Verilator took 13 to 19 s of the top-level builds of 700 to 1,035 s.
@@ -296,14 +312,17 @@ def ci_jobs(rows, cores):
                 if kind == "build" and row["kind"] == "build" and unit not in split:
                     row = dict(row, whole=True)
                 units[unit].setdefault(kind, []).append(row)
+            first = make_list(BUILD_ORDER[step])
+            rank = {unit: number for number, unit in enumerate(first)}
+            rank.update({unit: len(first) + number
+                         for number, unit in enumerate(sorted(set(units) - set(first)))})
             for unit, parts in units.items():
                 build = Job(step, parts["build"], "build", threads) if parts["build"] else None
                 side = [Job(step, [row], None, 1) for row in parts["vectors"]]
-                total = sum(row["cpu"] for kind in parts.values() for row in kind)
                 for job in side:
                     job.leader = build
                 if build:
-                    build.order = -total
+                    build.order = -1e9 + rank[unit]
                     jobs.append(build)
                 jobs += side
                 ready = ([build] if build else []) + side

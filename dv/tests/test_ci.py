@@ -122,3 +122,38 @@ def test_estimate_follows_cores():
     assert spans["mutants"][0] == pytest.approx(spans["test-units"][1])
     assert two == pytest.approx(860 / 2, rel=0.01)
     assert eight < two
+
+
+def test_estimate_builds_in_make_order():
+    assert timing.make_list("CI_TOP_FIRST")[0] == "tx_loopback"
+    rows = [dict(step="test-top", kind=kind, name=name, start=0.0, end=100.0, wall=100.0,
+                 cpu=cpu, code="0")
+            for kind, name, cpu in (("build", "top", 400.0), ("build", "tx_loopback", 100.0),
+                                    ("build", "tx_top", 400.0), ("test", "tx_loopback/loopback_all", 600.0))]
+    _, jobs = timing.ci_jobs(rows, 8)
+    builds = sorted((job for job in jobs if job.slot == "build"), key=lambda job: job.order)
+    assert sum(part[0] for part in builds[0].parts) == pytest.approx(100.0)
+
+
+# Assertion control read once
+def test_assert_control_read_once(tmp_path):
+    query = "vlSymsp->_vm_contextp__->assertCtlGet(VerilatedAssertCtlQuery::ASSERT_CTL_ON, 1, 1)"
+    (tmp_path / "Vtb__0.cpp").write_text(f"    if ({query}) {{\n")
+    script = DV / "ci_assert_control.py"
+    subprocess.run([sys.executable, str(script), str(tmp_path)], check=True, capture_output=True)
+    text = (tmp_path / "Vtb__0.cpp").read_text()
+    assert "static const uint32_t answer" in text and text.count("assertCtlGet") == 1
+
+
+def test_assert_control_left_when_changed(tmp_path):
+    query = "vlSymsp->_vm_contextp__->assertCtlGet(VerilatedAssertCtlQuery::ASSERT_CTL_ON, 1, 1)"
+    text = f"    vlSymsp->_vm_contextp__->assertCtl(2, 1, 7);\n    if ({query}) {{\n"
+    (tmp_path / "Vtb__0.cpp").write_text(text)
+    script = DV / "ci_assert_control.py"
+    subprocess.run([sys.executable, str(script), str(tmp_path)], check=True, capture_output=True)
+    assert (tmp_path / "Vtb__0.cpp").read_text() == text
+
+
+def test_assert_control_needs_sources(tmp_path):
+    script = DV / "ci_assert_control.py"
+    assert subprocess.run([sys.executable, str(script), str(tmp_path)], capture_output=True).returncode != 0
