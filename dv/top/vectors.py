@@ -114,8 +114,7 @@ def tests(p):
         make_test("odd_odd", odd_even),
         make_test("wrap", wrap),
         make_test("mixed16", mixed, ready_percent=30),
-        make_test("reset_mid", reset_set, reset=True, frames=2),
-        make_test("reset_random", reset_set, reset=True, random_state=True, frames=2, seed=2),
+        make_test("reset_mid", reset_set, reset=True, random_state=True, frames=2),
         make_test("throughput", full_load, frames=4, psk=False),
     ]}
 

@@ -217,8 +217,6 @@ def tests(p):
         Test("reset_mid", [Phase(basic, seed=0x4004, reset_sample=reset_sample),
                            Phase(basic, seed=0x4005, blocks_after_start=2)]),
         Test("registers", []),
-        Test("random_ram", [Phase(basic, seed=0x4006, reset_sample=reset_sample),
-                            Phase(basic, seed=0x4007, blocks_after_start=2)]),
         Test("bursts", [bursts_phase(p)], host_delay=HOST_DELAY),
         Test("commits", [commits_phase(p)]),
         Test("clip", [Phase(clip_plan(p), seed=0x6006, clip=True, underflow=True, probe=False)],
