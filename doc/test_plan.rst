@@ -105,9 +105,9 @@ Test                   Stimulus and check
 ``wrap``               Windows that wrap past bin 0 and past bin 1,023
 ``mixed16``            16 channels over several sub-bands with mixed rates and
                        half-band counts
-``reset_mid``          Reset in mid-traffic, then an APB access and an input
-                       sample in the first cycle after reset
-``reset_random``       The same from a random initial state
+``reset_mid``          Random inputs from a random initial state, then a reset,
+                       a run and a reset in mid-traffic, then an APB access and
+                       an input sample in the first cycle after reset
 ``reset_x``            The same from X in the four-state simulator, with every
                        control output known after reset
 ``throughput``         All 2,048 channels at 25 kbaud with random ready on half
@@ -440,13 +440,14 @@ unit runs.
 
 Every job count is derived from the number of cores that ``nproc`` reports,
 which ``taskset`` limits, as the following table shows for N cores. Every
-share is at least one job. On 8 cores the proofs take three jobs, so that
-they end with the top-level tests once those take less CPU time.
+share is at least one job. On 8 cores the proofs take four jobs, because
+with three they ended after the top-level tests once those took less CPU
+time. On 2 cores they take one job either way.
 
 =================  ==================================================  ==========
 Start              Steps                                               Jobs
 =================  ==================================================  ==========
-At once            Proofs, the six longest first                       3N/8
+At once            Proofs, the six longest first                       N/2
 At once            Model and CI self-tests, lint, elaboration,         One each
                    top-level four-state resets
 At once            Top-level two-state tests                           N
@@ -455,9 +456,13 @@ Unit tests done    Mutants and four-state unit tests side by side      N/2 each
 All tests done     Coverage report                                     One
 =================  ==================================================  ==========
 
-Builds start in the order of ``CI_TOP_BENCHES`` and ``CI_UNIT_FIRST``, the
+Builds start in the order of ``CI_TOP_FIRST`` and ``CI_UNIT_FIRST``, the
 benches with the longest tests first, N/4 at a time, and the compiler jobs
-of a build share the cores left to it. The tests of a testbench start as
+of a build share the cores left to it. ``tx_loopback`` is built first,
+because its one test is the longest piece of the run. Built fourth, it
+waited for the builds of ``top_load``, ``top`` and ``tx_top_load``, and its
+test started last, 101 s after its build had ended, when every test slot
+was held by a test of ``top``. The tests of a testbench start as
 soon as its build ends, and the model writes the vectors of a testbench
 while it compiles. The longest tests, listed in ``CI_LONGEST`` and
 ``CI_UNIT_LONGEST``, start ahead of every other test once their testbench is
@@ -595,6 +600,23 @@ wall time and 13,626 s of CPU time and counted 849 checks passed and none
 failed. Replayed, it takes 1,840 s on 8 cores and 6,820 s (114 minutes) on
 2, so both targets are still missed, the 2-core one by 24 minutes.
 
+The changes of section 9.6 that followed that run were measured on single
+tests and builds, not yet in a run of ``make ci``. Taken on the pieces of
+the run, as 0.83 of the CPU time of every top-level test (``top/odd_odd``),
+0.77 of every ``tx_scheduler`` test (``tx_scheduler/random_6``) and without
+``top/reset_random`` and ``tx_top/random_ram``, and with the build order and
+proof jobs of section 9.2, the estimate is 6,212 s (104 minutes) on 2 cores
+and 1,569 s (26 minutes) on 8, with 12,411 s of CPU time (``python3
+dv/timing.py --estimate 2 --cpu 'test-top test *=x0.83' --cpu 'test-units
+test tx_scheduler/*=x0.77' --cpu 'test-top test top/reset_random=0' --cpu
+'test-top test tx_top/random_ram=0'``). The builds, which took 0.94 of
+their CPU time in the build of ``top``, are left at the times of the run.
+The 8-core estimate meets its target, and the 2-core estimate misses it by
+about 800 s, so the CPU time must still fall by about 1,600 s. With the
+proofs at 1.47 times their CPU time in the run, about 1,000 s more, the
+estimate is 7,102 s on 2 cores and 1,870 s on 8, and the proofs end last on
+both, on 2 cores in their one job.
+
 9.5 Build Options
 -----------------
 
@@ -695,8 +717,8 @@ records are checked. ``tb_top_load`` read the ready percentage from its
 configuration table in every clock, and ``tb_top`` converted the sample
 number of a script line in every time step of the wait for it.
 
-No test was shortened or merged, so every test runs what sections 4 to 8
-and 10 give. The CPU time of each change, measured before and after it on
+None of these changes shortened or merged a test, so every test runs what
+sections 4 to 8 and 10 give. The CPU time of each change, measured before and after it on
 the same run or build, is listed in the next table. The rows marked CI
 compare a run of ``make ci`` from a clean clone on the commit before these
 changes with one on the commit that made them, both built with coverage as
@@ -742,6 +764,53 @@ of the 23 ``tx_scheduler`` tests passed, and together they took 181 s
 without coverage and 219 s with it in ``make ci``. In an earlier run of
 ``make ci``, at commit 4477fde, the 16 ``tx_scheduler`` tests of the time
 took 1,640 s and the build of ``top_load`` with coverage 818 s.
+
+The verilated model asks the simulator's run-time library whether
+assertions are on, and whether their failures are reported, before every
+group of assertions in every clock, through a call that the compiler cannot
+inline. In a profile of ``top/odd_odd`` on the build of the last CI run
+these calls took 9.6% of the samples. No testbench or checker changes
+assertion control, so after verilation ``dv/ci_assert_control.py`` makes
+each query of the model answer once, when the model first reaches it, which
+is after the command line (``+verilator+noassert``) has been read. A model
+that contains a call to change assertion control, from ``$asserton``,
+``$assertoff``, ``$assertkill`` or ``$assertcontrol``, is left as it is. The
+builds with coverage also take no line coverage in the testbenches, the
+checkers and the binds (``dv/coverage.vlt``), whose lines the coverage goal
+of section 5 does not count. Their cover properties are kept. On
+``top/odd_odd`` the coverage database of the new build holds the same line,
+branch and cover points of the RTL with the same counts as that of the old
+build.
+
+The receiver's ``reset_random`` and the transmitter's ``random_ram`` ran the
+scenario of ``reset_mid`` again from a random initial state, with another
+symbol seed. Each pair is merged into ``reset_mid``, which now starts with
+every memory and register of the simulation at random values
+(``+verilator+rand+reset+2``). The merged test keeps every check of both
+tests: the reset in mid-traffic with the accesses of the first clock after
+it, the reset values and the bit-exact run that follows, and in the
+receiver the random inputs before the first reset. Only the second symbol
+seed of each pair is gone. The vector files of every other test are
+unchanged. Those of ``tx_top/reset_mid`` are byte for byte the same, and
+those of ``top/reset_mid`` differ only in the ``random_state`` line of
+their configuration.
+
+The next table gives the CPU time of these changes. The builds were made
+with coverage as CI makes them, and each pair of runs marked side by side ran
+at the same time on the same vectors, at a load of about 20 on 8 cores. The
+merged tests were run on builds with coverage and are compared with the two
+tests of the last CI run.
+
+===========================  ===========================================  ========  ========
+Change                       Run                                          Before s  After s
+===========================  ===========================================  ========  ========
+Assertion control, coverage  ``top/odd_odd``, side by side                83.9      69.6
+Assertion control, coverage  ``tx_scheduler/random_6``, side by side      26.4      20.4
+Assertion control, coverage  Build of ``top``                             463.0     433.6
+Assertion control, coverage  Build of ``tx_scheduler``                    74.4      69.2
+Merged test                  ``top/reset_mid`` and ``reset_random``, CI   352       161.8
+Merged test                  ``tx_top/reset_mid`` and ``random_ram``, CI  210       73.4
+===========================  ===========================================  ========  ========
 
 9.7 Transmitter Tests and Vectors
 ---------------------------------

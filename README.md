@@ -232,11 +232,14 @@ not fail CI.
 - Only `reset_x` and `registers` run on the synthesized netlist. The other
   top-level tests run millions of clocks (`make gate`).
 - `make ci` took 32 minutes on 8 cores against its 30, and it is not within
-  90 minutes on 2 cores. It takes 13,626 s of CPU time, so a 2-core run is estimated at 6,820 s (114 minutes) (`python3 dv/timing.py
-  --estimate 2` on the last run of `make ci`), and the CPU time must fall to
-  about 10,800 s to meet the target. The largest remaining pieces are the
-  top-level tests with coverage, the proofs and the top-level builds (test
-  plan, section 9.4).
+  90 minutes on 2 cores. The last run took 13,626 s of CPU time, which
+  replays at 6,820 s (114 minutes) on 2 cores (`python3 dv/timing.py
+  --estimate 2` on the last run of `make ci`). With the changes measured
+  since on single tests and builds, the same pieces are estimated at 6,212 s
+  (104 minutes) on 2 cores and 1,569 s on 8, with 12,411 s of CPU time, and
+  the CPU time must fall to about 10,800 s to meet the 2-core target. The
+  largest remaining pieces are the top-level tests with coverage, the proofs
+  and the builds (test plan, section 9.4).
 
 ## Transmitter
 
@@ -295,7 +298,7 @@ make target that measured it.
 
 | Target                                   | Required                 | Measured                                             | Make target |
 |------------------------------------------|--------------------------|------------------------------------------------------|-------------|
-| Output bit-exact against the model, all five modulations, 6.25 to 25 kbaud, odd sub-bands and bin offsets, wrap past bin 0, nominal and jittered consumer, reset in mid-traffic, bursts, held and stale records, a full request FIFO drained in the order of posting, a burst that ends in its first job, records that arrive in their job's flight, commits under traffic, clipping, a block dropped late under a consumer 15% faster than its bound, reset with a commit pending and with the request FIFO full | every sample | every sample of 0.6 to 3.1 million clocks per test bit-exact | `make test` (`tx_top/mixed`, `tx_top/jitter`, `tx_top/reset_mid`, `tx_top/random_ram`, `tx_top/bursts`, `tx_top/commits`, `tx_top/clip`, `tx_top/pool_wait`, `tx_top/overrun`, `tx_top/reset_commit`, `tx_top/reset_full`, `tx_top/backlog`, `tx_top/burst_end`, `tx_top/late_record`) |
+| Output bit-exact against the model, all five modulations, 6.25 to 25 kbaud, odd sub-bands and bin offsets, wrap past bin 0, nominal and jittered consumer, reset in mid-traffic, bursts, held and stale records, a full request FIFO drained in the order of posting, a burst that ends in its first job, records that arrive in their job's flight, commits under traffic, clipping, a block dropped late under a consumer 15% faster than its bound, reset with a commit pending and with the request FIFO full | every sample | every sample of 0.6 to 3.1 million clocks per test bit-exact | `make test` (`tx_top/mixed`, `tx_top/jitter`, `tx_top/reset_mid`, `tx_top/bursts`, `tx_top/commits`, `tx_top/clip`, `tx_top/pool_wait`, `tx_top/overrun`, `tx_top/reset_commit`, `tx_top/reset_full`, `tx_top/backlog`, `tx_top/burst_end`, `tx_top/late_record`) |
 | Throughput, 2,048 channels at 25 kbaud, host answering within one frame, nominal and jittered consumer, four frames after fill | no underrun, drop, overrun or underflow, symbols within one | 0 underruns, 0 dropped records, 0 overruns, 0 underflows, every channel 128 symbols of 128, every sample bit-exact | `make test` (`tx_top_load/throughput`, `tx_top_load/throughput_jitter`) |
 | 6.25 kHz raster, 2,048 channels at 6.25 kbaud in sub-bands 64 to 127, two frames after fill | admitted, no underrun, drop, overrun or underflow | admitted, 0 underruns, 0 dropped records, 0 overruns, 0 underflows, every channel 16 symbols of 16, every sample bit-exact | `make test` (`tx_top_load/raster`) |
 | Spectral purity, one channel at each of 64 positions, windows 12.5 kHz or more beyond the band edge | 75 dB | 80.1 dB worst (sub-band 192, bin offset 255, at unity gain and scale) | `make test` (`tx_top_load/purity`) |
