@@ -66,10 +66,11 @@ share           = $(shell echo $$(( $(CORES) * $(1) / $(2) > 0 ? $(CORES) * $(1)
 # are built in the order of CI_TOP_FIRST, tx_loopback first, since its one
 # test is the longest piece of the run and took the last slot when it was
 # built fourth. dv/timing.py --estimate replays this schedule and must follow
-# it, the build order included.
+# it, the build order included. The proofs take at least two jobs, so that on
+# 2 cores the longest ones do not queue behind each other at the end.
 CI_TEST_JOBS   ?= $(CORES)
 CI_UNIT_JOBS   ?= $(call share,1,2)
-CI_FORMAL_JOBS ?= $(call share,1,2)
+CI_FORMAL_JOBS ?= $(shell jobs=$(call share,1,2); echo $$(( jobs > 2 ? jobs : 2 )))
 CI_PARALLEL    ?= 2
 CI_TOP_FIRST   ?= tx_loopback top top_load tx_top tx_top_load loops
 CI_TOP_BENCHES ?= $(CI_TOP_FIRST) $(filter-out $(CI_TOP_FIRST),$(TOP_BENCHES))

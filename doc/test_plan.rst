@@ -440,14 +440,16 @@ unit runs.
 
 Every job count is derived from the number of cores that ``nproc`` reports,
 which ``taskset`` limits, as the following table shows for N cores. Every
-share is at least one job. On 8 cores the proofs take four jobs, because
-with three they ended after the top-level tests once those took less CPU
-time. On 2 cores they take one job either way.
+share is at least one job, and the proofs take at least two. On 8 cores
+the proofs take four jobs, because with three they ended after the
+top-level tests once those took less CPU time. On 2 cores they take two,
+so that the longest proofs do not queue behind each other at the end of
+the run.
 
 =================  ==================================================  ==========
 Start              Steps                                               Jobs
 =================  ==================================================  ==========
-At once            Proofs, the six longest first                       N/2
+At once            Proofs, the six longest first                       N/2, two or more
 At once            Model and CI self-tests, lint, elaboration,         One each
                    top-level four-state resets
 At once            Top-level two-state tests                           N
@@ -614,8 +616,8 @@ their CPU time in the build of ``top``, are left at the times of the run.
 The 8-core estimate meets its target, and the 2-core estimate misses it by
 about 800 s, so the CPU time must still fall by about 1,600 s. With the
 proofs at 1.47 times their CPU time in the run, about 1,000 s more, the
-estimate is 7,102 s on 2 cores and 1,870 s on 8, and the proofs end last on
-both, on 2 cores in their one job.
+estimate is 6,715 s on 2 cores and 1,870 s on 8, where the proofs then end
+last. With one proof job on 2 cores it was 7,102 s.
 
 9.5 Build Options
 -----------------

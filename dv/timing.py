@@ -240,7 +240,7 @@ def ci_plan(cores):
     """
     builds = max(1, cores // 4)
     return {
-        "formal":     ((), share(cores, 1, 2), 0, 1),
+        "formal":     ((), max(2, share(cores, 1, 2)), 0, 1),
         "lint":       ((), 1, 0, 1),
         "elab":       ((), 1, 0, 1),
         "test4-top":  ((), 1, 0, 1),
