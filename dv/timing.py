@@ -321,6 +321,7 @@ def ci_jobs(rows, cores):
                 side = [Job(step, [row], None, 1) for row in parts["vectors"]]
                 for job in side:
                     job.leader = build
+                # Builds sort ahead of every recorded start time
                 if build:
                     build.order = -1e9 + rank[unit]
                     jobs.append(build)
@@ -344,9 +345,9 @@ def estimate(rows, cores):
     """Replay the pieces of a CI run on a number of cores.
 
     Jobs start when their step may start, the pieces they wait for have
-    ended and their step has a free slot. Testbench builds and tests start
-    longest first, as the lists of make ci intend, and the other jobs in the
-    order they were recorded.
+    ended and their step has a free slot. Testbench builds start in the
+    order of the lists of make ci, tests longest first, and the other jobs in
+    the order they were recorded.
     Running pieces share the cores by their threads, as the kernel shares
     them, so a build of four compiler jobs gets four shares. Returns the
     predicted wall time and the start and end of every step.
