@@ -603,21 +603,23 @@ failed. Replayed, it takes 1,840 s on 8 cores and 6,820 s (114 minutes) on
 2, so both targets are still missed, the 2-core one by 24 minutes.
 
 The changes of section 9.6 that followed that run were measured on single
-tests and builds, not yet in a run of ``make ci``. Taken on the pieces of
-the run, as 0.83 of the CPU time of every top-level test (``top/odd_odd``),
-0.77 of every ``tx_scheduler`` test (``tx_scheduler/random_6``) and without
-``top/reset_random`` and ``tx_top/random_ram``, and with the build order and
-proof jobs of section 9.2, the estimate is 6,212 s (104 minutes) on 2 cores
-and 1,569 s (26 minutes) on 8, with 12,411 s of CPU time (``python3
-dv/timing.py --estimate 2 --cpu 'test-top test *=x0.83' --cpu 'test-units
-test tx_scheduler/*=x0.77' --cpu 'test-top test top/reset_random=0' --cpu
-'test-top test tx_top/random_ram=0'``). The builds, which took 0.94 of
-their CPU time in the build of ``top``, are left at the times of the run.
-The 8-core estimate meets its target, and the 2-core estimate misses it by
-about 800 s, so the CPU time must still fall by about 1,600 s. With the
-proofs at 1.47 times their CPU time in the run, about 1,000 s more, the
-estimate is 6,715 s on 2 cores and 1,870 s on 8, where the proofs then end
-last. With one proof job on 2 cores it was 7,102 s.
+tests and builds, not yet in a run of ``make ci``. They are taken on the
+pieces of the run as 0.83 of the CPU time of every top-level test, as
+measured on ``top/odd_odd`` (``tx_top/basic`` took 0.77), 0.77 of every
+``tx_scheduler`` test (``tx_scheduler/random_6``), and no
+``top/reset_random`` or ``tx_top/random_ram``. The builds took 0.94 and
+0.97 of their CPU time in the builds of ``top`` and ``tx_top``, and are left
+at the times of the run. With the build order and proof jobs of section
+9.2, the estimate is 6,212 s (104 minutes) on 2 cores and 1,569 s (26
+minutes) on 8, with 12,411 s of CPU time (``python3 dv/timing.py --estimate
+2 --cpu 'test-top test *=x0.83' --cpu 'test-units test tx_scheduler/*=x0.77'
+--cpu 'test-top test top/reset_random=0' --cpu 'test-top test
+tx_top/random_ram=0'``). The 8-core estimate meets its target, and the
+2-core estimate misses it by about 800 s, so the CPU time must still fall
+by about 1,600 s. With the proofs at 1.47 times their CPU time in the run,
+about 1,000 s more, the estimate is 6,715 s on 2 cores and 1,870 s on 8,
+where the proofs then end last. With one proof job on 2 cores it was
+7,102 s.
 
 9.5 Build Options
 -----------------
@@ -807,8 +809,10 @@ tests of the last CI run.
 Change                       Run                                          Before s  After s
 ===========================  ===========================================  ========  ========
 Assertion control, coverage  ``top/odd_odd``, side by side                83.9      69.6
+Assertion control, coverage  ``tx_top/basic``, side by side               55.3      42.6
 Assertion control, coverage  ``tx_scheduler/random_6``, side by side      26.4      20.4
 Assertion control, coverage  Build of ``top``                             463.0     433.6
+Assertion control, coverage  Build of ``tx_top``                          484.5     469.1
 Assertion control, coverage  Build of ``tx_scheduler``                    74.4      69.2
 Merged test                  ``top/reset_mid`` and ``reset_random``, CI   352       161.8
 Merged test                  ``tx_top/reset_mid`` and ``random_ram``, CI  210       73.4
