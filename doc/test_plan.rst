@@ -604,22 +604,23 @@ failed. Replayed, it takes 1,840 s on 8 cores and 6,820 s (114 minutes) on
 
 The changes of section 9.6 that followed that run were measured on single
 tests and builds, not yet in a run of ``make ci``. They are taken on the
-pieces of the run as 0.83 of the CPU time of every top-level test, as
-measured on ``top/odd_odd`` (``tx_top/basic`` took 0.77), 0.77 of every
-``tx_scheduler`` test (``tx_scheduler/random_6``), and no
-``top/reset_random`` or ``tx_top/random_ram``. The builds took 0.94 and
-0.97 of their CPU time in the builds of ``top`` and ``tx_top``, and are left
-at the times of the run. With the build order and proof jobs of section
-9.2, the estimate is 6,212 s (104 minutes) on 2 cores and 1,569 s (26
-minutes) on 8, with 12,411 s of CPU time (``python3 dv/timing.py --estimate
-2 --cpu 'test-top test *=x0.83' --cpu 'test-units test tx_scheduler/*=x0.77'
---cpu 'test-top test top/reset_random=0' --cpu 'test-top test
-tx_top/random_ram=0'``). The 8-core estimate meets its target, and the
-2-core estimate misses it by about 800 s, so the CPU time must still fall
-by about 1,600 s. With the proofs at 1.47 times their CPU time in the run,
-about 1,000 s more, the estimate is 6,715 s on 2 cores and 1,870 s on 8,
-where the proofs then end last. With one proof job on 2 cores it was
-7,102 s.
+pieces of the run as the measured share of the CPU time of each top-level
+test, 0.83 in ``top`` (``top/odd_odd``), 0.91 in ``top_load``
+(``top_load/reject_running``) and 0.77 in ``tx_top`` (``tx_top/basic``),
+with the least of them, 0.91, for the three benches not measured, as 0.77
+of every ``tx_scheduler`` test (``tx_scheduler/random_6``), and without
+``top/reset_random`` and ``tx_top/random_ram``. The builds, which took 0.94
+to 0.99 of their CPU time, are left at the times of the run. With the build
+order and proof jobs of section 9.2, the estimate is 6,287 s (105 minutes)
+on 2 cores and 1,599 s (27 minutes) on 8, with 12,559 s of CPU time. The
+command is ``python3 dv/timing.py --estimate 2`` with one ``--cpu`` option
+for each of these, such as ``--cpu 'test-top test top/*=x0.83'`` and
+``--cpu 'test-top test top/reset_random=0'``. The 8-core estimate meets its
+target, and the 2-core estimate misses it by about 900 s, so the CPU time
+must still fall by about 1,750 s. With the proofs at 1.47 times their CPU
+time in the run, about 1,000 s more, the estimate is 6,789 s on 2 cores and
+1,879 s on 8, where the proofs then end last. With one proof job on 2 cores
+it was 7,102 s.
 
 9.5 Build Options
 -----------------
@@ -722,8 +723,8 @@ configuration table in every clock, and ``tb_top`` converted the sample
 number of a script line in every time step of the wait for it.
 
 None of these changes shortened or merged a test, so every test runs what
-sections 4 to 8 and 10 give. The CPU time of each change, measured before and after it on
-the same run or build, is listed in the next table. The rows marked CI
+sections 4 to 8 and 10 give. The CPU time of each change, measured before
+and after it on the same run or build, is listed in the next table. The rows marked CI
 compare a run of ``make ci`` from a clean clone on the commit before these
 changes with one on the commit that made them, both built with coverage as
 CI builds. The other rows were measured alone, the test on a build made
@@ -801,22 +802,24 @@ their configuration.
 
 The next table gives the CPU time of these changes. The builds were made
 with coverage as CI makes them, and each pair of runs marked side by side ran
-at the same time on the same vectors, at a load of about 20 on 8 cores. The
+at the same time on the same vectors, at a load of 20 to 32 on 8 cores. The
 merged tests were run on builds with coverage and are compared with the two
 tests of the last CI run.
 
-===========================  ===========================================  ========  ========
-Change                       Run                                          Before s  After s
-===========================  ===========================================  ========  ========
-Assertion control, coverage  ``top/odd_odd``, side by side                83.9      69.6
-Assertion control, coverage  ``tx_top/basic``, side by side               55.3      42.6
-Assertion control, coverage  ``tx_scheduler/random_6``, side by side      26.4      20.4
-Assertion control, coverage  Build of ``top``                             463.0     433.6
-Assertion control, coverage  Build of ``tx_top``                          484.5     469.1
-Assertion control, coverage  Build of ``tx_scheduler``                    74.4      69.2
-Merged test                  ``top/reset_mid`` and ``reset_random``, CI   352       161.8
-Merged test                  ``tx_top/reset_mid`` and ``random_ram``, CI  210       73.4
-===========================  ===========================================  ========  ========
+===========================  =============================================  ========  ========
+Change                       Run                                            Before s  After s
+===========================  =============================================  ========  ========
+Assertion control, coverage  ``top/odd_odd``, side by side                  83.9      69.6
+Assertion control, coverage  ``tx_top/basic``, side by side                 55.3      42.6
+Assertion control, coverage  ``top_load/reject_running``, side by side      107.0     96.9
+Assertion control, coverage  ``tx_scheduler/random_6``, side by side        26.4      20.4
+Assertion control, coverage  Build of ``top``                               463.0     433.6
+Assertion control, coverage  Build of ``tx_top``                            484.5     469.1
+Assertion control, coverage  Build of ``top_load``                          200.7     198.8
+Assertion control, coverage  Build of ``tx_scheduler``                      74.4      69.2
+Merged test                  ``top/reset_mid`` and ``reset_random``, CI     352       161.8
+Merged test                  ``tx_top/reset_mid`` and ``random_ram``, CI    210       73.4
+===========================  =============================================  ========  ========
 
 9.7 Transmitter Tests and Vectors
 ---------------------------------

@@ -235,8 +235,8 @@ not fail CI.
   90 minutes on 2 cores. The last run took 13,626 s of CPU time, which
   replays at 6,820 s (114 minutes) on 2 cores (`python3 dv/timing.py
   --estimate 2` on the last run of `make ci`). With the changes measured
-  since on single tests and builds, the same pieces are estimated at 6,212 s
-  (104 minutes) on 2 cores and 1,569 s on 8, with 12,411 s of CPU time, and
+  since on single tests and builds, the same pieces are estimated at 6,287 s
+  (105 minutes) on 2 cores and 1,599 s on 8, with 12,559 s of CPU time, and
   the CPU time must fall to about 10,800 s to meet the 2-core target. The
   largest remaining pieces are the top-level tests with coverage, the proofs
   and the builds (test plan, section 9.4).
