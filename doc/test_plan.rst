@@ -607,7 +607,7 @@ tests and builds, not yet in a run of ``make ci``. They are taken on the
 pieces of the run as the measured share of the CPU time of each top-level
 test, 0.83 in ``top`` (``top/odd_odd``), 0.91 in ``top_load``
 (``top_load/reject_running``) and 0.77 in ``tx_top`` (``tx_top/basic``),
-with the least of them, 0.91, for the three benches not measured, as 0.77
+with 0.91, the smallest saving, for the three benches not measured, as 0.77
 of every ``tx_scheduler`` test (``tx_scheduler/random_6``), and without
 ``top/reset_random`` and ``tx_top/random_ram``. The builds, which took 0.94
 to 0.99 of their CPU time, are left at the times of the run. With the build
@@ -620,7 +620,7 @@ target, and the 2-core estimate misses it by about 900 s, so the CPU time
 must still fall by about 1,750 s. With the proofs at 1.47 times their CPU
 time in the run, about 1,000 s more, the estimate is 6,789 s on 2 cores and
 1,879 s on 8, where the proofs then end last. With one proof job on 2 cores
-it was 7,102 s.
+it would be 7,139 s.
 
 9.5 Build Options
 -----------------
