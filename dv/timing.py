@@ -40,21 +40,22 @@ def record(step, kind, name, start, end, cpu, code):
         handle.write("\t".join(row) + "\n")
 
 
-def run(command, log=None, timeout=None, env=None, cwd=ROOT, timing=None, cpu_limit=None, append=False):
+def run(command, log=None, timeout=None, env=None, cwd=ROOT, timing=None, cpu_limit=None, append=False,
+        guard=4):
     """Run a command in its own process group and return its exit code.
 
     The CPU time is the user and system time of the command and of every
     process below it that it waited for. timeout is a wall-clock limit, which
     kills the whole group. cpu_limit is a CPU-time limit for each process of
     the command, which does not depend on how loaded the machine is, and it
-    brings a wall-clock guard of four times its value. A command stopped by
+    brings a wall-clock guard of guard times its value. A command stopped by
     either limit gets code 124 and a line saying so at the end of its log.
     timing is (step, kind, name), or None to record nothing. With append the
     log is extended.
     """
     if cpu_limit:
         command = ["bash", "-c", f'ulimit -S -t {int(cpu_limit)} && exec "$@"', "limit"] + list(command)
-        timeout = min(timeout or 4 * cpu_limit, 4 * cpu_limit)
+        timeout = min(timeout or guard * cpu_limit, guard * cpu_limit)
     handle = open(log, "a" if append else "w") if log else None
     start = time.time()
     try:

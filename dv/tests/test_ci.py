@@ -100,9 +100,12 @@ def test_command_line_exit_code(build):
 
 
 # Time-outs of a timed run
+# The wall-clock guard is raised here, because at the start of a CI run on 2
+# cores the spinning process can get less than a quarter of a core, and the
+# guard of four times the limit then stops it first
 def test_cpu_limit_stops_run(tmp_path):
     log = tmp_path / "spin.log"
-    code = timing.run([sys.executable, "-c", "while True: pass"], log=log, cpu_limit=1)
+    code = timing.run([sys.executable, "-c", "while True: pass"], log=log, cpu_limit=1, guard=60)
     assert code == timing.TIMEOUT_CODE
     assert "CPU-time limit of 1 s reached" in log.read_text()
 
