@@ -602,25 +602,34 @@ wall time and 13,626 s of CPU time and counted 849 checks passed and none
 failed. Replayed, it takes 1,840 s on 8 cores and 6,820 s (114 minutes) on
 2, so both targets are still missed, the 2-core one by 24 minutes.
 
+A run of ``make ci`` on the next commit, with the same RTL and tests, from
+a clean clone held to 2 cores of an otherwise loaded machine, took 6,521 s
+(109 minutes) of wall time and 12,858 s of CPU time, and its own replay on
+2 cores gives 6,437 s. It counted 848 checks passed and one failed, the CI
+self-test of the CPU-time limit, whose spinning process was stopped by the
+wall-clock guard of four times the limit. The test now has a guard of 60
+times its limit.
+
 The changes of section 9.6 that followed that run were measured on single
 tests and builds, not yet in a run of ``make ci``. They are taken on the
-pieces of the run as the measured share of the CPU time of each top-level
-test, 0.83 in ``top`` (``top/odd_odd``), 0.91 in ``top_load``
-(``top_load/reject_running``) and 0.77 in ``tx_top`` (``tx_top/basic``),
-with 0.91, the smallest saving, for the three benches not measured, as 0.77
-of every ``tx_scheduler`` test (``tx_scheduler/random_6``), and without
+pieces of the run of 1,928 s as the measured share of the CPU time of each
+top-level test, 0.83 in ``top`` (``top/odd_odd``), 0.91 in ``top_load``
+(``top_load/reject_running``), 0.77 in ``tx_top`` (``tx_top/basic``) and
+0.97 in ``tx_loopback`` (``tx_loopback/loopback_all``), with 0.97, the
+smallest saving, for the two benches not measured, as 0.77 of every
+``tx_scheduler`` test (``tx_scheduler/random_6``), and without
 ``top/reset_random`` and ``tx_top/random_ram``. The builds, which took 0.94
-to 0.99 of their CPU time, are left at the times of the run. With the build
-order and proof jobs of section 9.2, the estimate is 6,287 s (105 minutes)
-on 2 cores and 1,599 s (27 minutes) on 8, with 12,559 s of CPU time. The
+to 1.00 of their CPU time, are left at the times of the run. With the build
+order and proof jobs of section 9.2, the estimate is 6,320 s (105 minutes)
+on 2 cores and 1,640 s (27 minutes) on 8, with 12,626 s of CPU time. The
 command is ``python3 dv/timing.py --estimate 2`` with one ``--cpu`` option
 for each of these, such as ``--cpu 'test-top test top/*=x0.83'`` and
 ``--cpu 'test-top test top/reset_random=0'``. The 8-core estimate meets its
 target, and the 2-core estimate misses it by about 900 s, so the CPU time
-must still fall by about 1,750 s. With the proofs at 1.47 times their CPU
-time in the run, about 1,000 s more, the estimate is 6,789 s on 2 cores and
-1,879 s on 8, where the proofs then end last. With one proof job on 2 cores
-it would be 7,139 s.
+must still fall by about 1,800 s. With the proofs at 1.47 times their CPU
+time in the run, about 1,000 s more, the estimate is 6,822 s on 2 cores and
+1,880 s on 8, where the proofs then end last. With one proof job on 2 cores
+it would be 7,156 s.
 
 9.5 Build Options
 -----------------
@@ -806,20 +815,22 @@ at the same time on the same vectors, at a load of 20 to 32 on 8 cores. The
 merged tests were run on builds with coverage and are compared with the two
 tests of the last CI run.
 
-===========================  =============================================  ========  ========
-Change                       Run                                            Before s  After s
-===========================  =============================================  ========  ========
-Assertion control, coverage  ``top/odd_odd``, side by side                  83.9      69.6
-Assertion control, coverage  ``tx_top/basic``, side by side                 55.3      42.6
-Assertion control, coverage  ``top_load/reject_running``, side by side      107.0     96.9
-Assertion control, coverage  ``tx_scheduler/random_6``, side by side        26.4      20.4
-Assertion control, coverage  Build of ``top``                               463.0     433.6
-Assertion control, coverage  Build of ``tx_top``                            484.5     469.1
-Assertion control, coverage  Build of ``top_load``                          200.7     198.8
-Assertion control, coverage  Build of ``tx_scheduler``                      74.4      69.2
-Merged test                  ``top/reset_mid`` and ``reset_random``, CI     352       161.8
-Merged test                  ``tx_top/reset_mid`` and ``random_ram``, CI    210       73.4
-===========================  =============================================  ========  ========
+===========================  ===========================================  ========  ========
+Change                       Run                                          Before s  After s
+===========================  ===========================================  ========  ========
+Assertion control, coverage  ``top/odd_odd``, side by side                83.9      69.6
+Assertion control, coverage  ``tx_top/basic``, side by side               55.3      42.6
+Assertion control, coverage  ``top_load/reject_running``, side by side    107.0     96.9
+Assertion control, coverage  ``tx_loopback/loopback_all``, side by side   637.1     620.6
+Assertion control, coverage  ``tx_scheduler/random_6``, side by side      26.4      20.4
+Assertion control, coverage  Build of ``top``                             463.0     433.6
+Assertion control, coverage  Build of ``tx_top``                          484.5     469.1
+Assertion control, coverage  Build of ``top_load``                        200.7     198.8
+Assertion control, coverage  Build of ``tx_loopback``                     190.4     189.8
+Assertion control, coverage  Build of ``tx_scheduler``                    74.4      69.2
+Merged test                  ``top/reset_mid`` and ``reset_random``, CI   352       161.8
+Merged test                  ``tx_top/reset_mid`` and ``random_ram``, CI  210       73.4
+===========================  ===========================================  ========  ========
 
 9.7 Transmitter Tests and Vectors
 ---------------------------------

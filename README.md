@@ -231,15 +231,14 @@ not fail CI.
   check can never reject a plan of 256 channels.
 - Only `reset_x` and `registers` run on the synthesized netlist. The other
   top-level tests run millions of clocks (`make gate`).
-- `make ci` took 32 minutes on 8 cores against its 30, and it is not within
-  90 minutes on 2 cores. The last run took 13,626 s of CPU time, which
-  replays at 6,820 s (114 minutes) on 2 cores (`python3 dv/timing.py
-  --estimate 2` on the last run of `make ci`). With the changes measured
-  since on single tests and builds, the same pieces are estimated at 6,287 s
-  (105 minutes) on 2 cores and 1,599 s on 8, with 12,559 s of CPU time, and
-  the CPU time must fall to about 10,800 s to meet the 2-core target. The
-  largest remaining pieces are the top-level tests with coverage, the proofs
-  and the builds (test plan, section 9.4).
+- `make ci` took 32 minutes on 8 cores against its 30, and 109 minutes held
+  to 2 cores against its 90, with 13,626 s and 12,858 s of CPU time. With the
+  changes measured since on single tests and builds, the pieces of the 8-core
+  run are estimated at 6,320 s (105 minutes) on 2 cores and 1,640 s on 8,
+  with 12,626 s of CPU time (`python3 dv/timing.py --estimate`). The CPU
+  time must fall to about 10,800 s to meet the 2-core target. The largest
+  remaining pieces are the top-level tests with coverage, the proofs and the
+  builds (test plan, section 9.4).
 
 ## Transmitter
 
@@ -435,10 +434,12 @@ The last run of `.ci/run` from a clean clone with an empty HOME, on an
 8-core machine with nothing else running, took 1,928 s (32 minutes) and
 13,626 s of CPU time, and counted 849 checks passed and 0 failed, with 11
 known issues marked known and coverage at 99.2% of lines and 99.1% of
-branches. Replayed on 2 cores (`python3 dv/timing.py --estimate 2`), the
-same pieces take 6,820 s (114 minutes), because there the CPU time alone
-sets the length. No run held to 2 cores has been measured. The run before
-these changes took 21,434 s of CPU time, and the test plan (sections 9.4 to
+branches. A run of the next commit held to 2 cores took 6,521 s (109
+minutes) and 12,858 s of CPU time, and failed one CI self-test, whose
+wall-clock guard a loaded 2-core run can reach (test plan, section 9.4). The
+changes made since then are
+estimated to bring the 8-core run to 1,640 s and the 2-core run to 6,320 s
+(`python3 dv/timing.py --estimate`), and the test plan (sections 9.4 to
 9.7) gives the pieces that were cut and by how much.
 The team's tool commands live in `tools/`, whose
 README gives the versions and the step each tool runs.
