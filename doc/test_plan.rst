@@ -606,9 +606,11 @@ A run of ``make ci`` on the next commit, with the same RTL and tests, from
 a clean clone held to 2 cores of an otherwise loaded machine, took 6,521 s
 (109 minutes) of wall time and 12,858 s of CPU time, and its own replay on
 2 cores gives 6,437 s. It counted 848 checks passed and one failed, the CI
-self-test of the CPU-time limit, whose spinning process was stopped by the
-wall-clock guard of four times the limit. The test now has a guard of 60
-times its limit.
+self-tests, whose log was not kept. The test of the CPU-time limit is the
+one of them that depends on the load. Its spinning process gets a share of
+the two cores with every other process at the start of the run, and the
+wall-clock guard of four times the limit can stop it before it has used
+its second of CPU time. That test now has a guard of 60 times its limit.
 
 The changes of section 9.6 that followed that run were measured on single
 tests and builds, not yet in a run of ``make ci``. They are taken on the

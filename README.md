@@ -435,11 +435,11 @@ The last run of `.ci/run` from a clean clone with an empty HOME, on an
 13,626 s of CPU time, and counted 849 checks passed and 0 failed, with 11
 known issues marked known and coverage at 99.2% of lines and 99.1% of
 branches. A run of the next commit held to 2 cores took 6,521 s (109
-minutes) and 12,858 s of CPU time, and failed one CI self-test, whose
-wall-clock guard a loaded 2-core run can reach (test plan, section 9.4). The
-changes made since then are
-estimated to bring the 8-core run to 1,640 s and the 2-core run to 6,320 s
-(`python3 dv/timing.py --estimate`), and the test plan (sections 9.4 to
-9.7) gives the pieces that were cut and by how much.
+minutes) and 12,858 s of CPU time, and failed the CI self-tests, most
+likely on a wall-clock guard that a loaded 2-core run can reach (test plan,
+section 9.4). The changes made since then are estimated to bring the 8-core
+run to 1,640 s and the 2-core run to 6,320 s (`python3 dv/timing.py
+--estimate`), and the test plan (sections 9.4 to 9.7) gives the pieces that
+were cut and by how much.
 The team's tool commands live in `tools/`, whose
 README gives the versions and the step each tool runs.
