@@ -235,8 +235,8 @@ issues. The table gives them in the form of the findings above.
      - ``s_axis_tready`` is ``rst_n`` itself, and ``pready`` and
        ``m_axis_tvalid`` are registers gated low while ``rst_n`` is low. The
        constraints give these three paths an input budget of their own.
-     - Top-level tests ``reset_ports``, ``reset_mid`` and ``reset_random``,
-       ``reset_x`` from X and from random states (``make test4-top``) and on
+     - Top-level tests ``reset_ports`` and ``reset_mid`` (from a random
+       start), ``reset_x`` from X and from random states (``make test4-top``) and on
        the netlist (``make gate``), and front-end test ``reset_traffic``.
    * - L7
      - The overload bit of a forward job covered the last 1,024 PFB frames,
@@ -367,9 +367,8 @@ so.
        tail.
      - ``dv/tx_place`` ``overlap_add``, ``run_restart`` and ``late_block``,
        ``dv/tx_pfb`` ``run_restart``, ``dv/tx_scheduler`` ``empty_block``,
-       and the top-level tests ``reset_mid`` and ``random_ram``, bit-exact
-       after a reset in mid-traffic, the second with every memory started at
-       random values. At the top level ``tx_top`` ``commits`` and ``random``
+       and the top-level test ``reset_mid``, bit-exact after a reset in
+       mid-traffic with every memory and register started at random values. At the top level ``tx_top`` ``commits`` and ``random``
        disable and re-enable a sub-band's only channel, and ``overrun``
        forces a drop with a consumer 15% faster than the bound and checks the
        next block bit-exact with no tail. The bank checker asserts that a MAC pass

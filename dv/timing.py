@@ -7,6 +7,7 @@ import argparse
 import fnmatch
 import os
 import pathlib
+import re
 import signal
 import subprocess
 import sys
@@ -39,21 +40,22 @@ def record(step, kind, name, start, end, cpu, code):
         handle.write("\t".join(row) + "\n")
 
 
-def run(command, log=None, timeout=None, env=None, cwd=ROOT, timing=None, cpu_limit=None, append=False):
+def run(command, log=None, timeout=None, env=None, cwd=ROOT, timing=None, cpu_limit=None, append=False,
+        guard=4):
     """Run a command in its own process group and return its exit code.
 
     The CPU time is the user and system time of the command and of every
     process below it that it waited for. timeout is a wall-clock limit, which
     kills the whole group. cpu_limit is a CPU-time limit for each process of
     the command, which does not depend on how loaded the machine is, and it
-    brings a wall-clock guard of four times its value. A command stopped by
+    brings a wall-clock guard of guard times its value. A command stopped by
     either limit gets code 124 and a line saying so at the end of its log.
     timing is (step, kind, name), or None to record nothing. With append the
     log is extended.
     """
     if cpu_limit:
         command = ["bash", "-c", f'ulimit -S -t {int(cpu_limit)} && exec "$@"', "limit"] + list(command)
-        timeout = min(timeout or 4 * cpu_limit, 4 * cpu_limit)
+        timeout = min(timeout or guard * cpu_limit, guard * cpu_limit)
     handle = open(log, "a" if append else "w") if log else None
     start = time.time()
     try:
@@ -239,7 +241,7 @@ def ci_plan(cores):
     """
     builds = max(1, cores // 4)
     return {
-        "formal":     ((), share(cores, 3, 8), 0, 1),
+        "formal":     ((), max(2, share(cores, 1, 2)), 0, 1),
         "lint":       ((), 1, 0, 1),
         "elab":       ((), 1, 0, 1),
         "test4-top":  ((), 1, 0, 1),
@@ -252,6 +254,21 @@ def ci_plan(cores):
         "coverage":   (("test-top", "mutants", "test4"), 1, 0, 1),
     }
 
+
+def make_list(name):
+    """Words of a list variable of the Makefile, with the lists it names expanded."""
+    text = (ROOT / "Makefile").read_text().replace("\\\n", " ")
+    match = re.search(rf"^{name}\s*\??:?=(.*)$", text, re.M)
+    words = []
+    for word in match[1].split() if match else []:
+        inner = re.fullmatch(r"\$\((\w+)\)", word)
+        words += make_list(inner[1]) if inner else [word]
+    return words
+
+
+# Builds start in the order that make ci gives dv/run_tests.py with --first,
+# then by name
+BUILD_ORDER = {"test-top": "CI_TOP_FIRST", "test-units": "CI_UNIT_FIRST"}
 
 # Share of an undivided build's CPU time that the verilation takes, on one
 # core. Verilator took 13 to 19 s of the top-level builds of 700 to 1,035 s.
@@ -296,14 +313,18 @@ def ci_jobs(rows, cores):
                 if kind == "build" and row["kind"] == "build" and unit not in split:
                     row = dict(row, whole=True)
                 units[unit].setdefault(kind, []).append(row)
+            first = make_list(BUILD_ORDER[step])
+            rank = {unit: number for number, unit in enumerate(first)}
+            rank.update({unit: len(first) + number
+                         for number, unit in enumerate(sorted(set(units) - set(first)))})
             for unit, parts in units.items():
                 build = Job(step, parts["build"], "build", threads) if parts["build"] else None
                 side = [Job(step, [row], None, 1) for row in parts["vectors"]]
-                total = sum(row["cpu"] for kind in parts.values() for row in kind)
                 for job in side:
                     job.leader = build
+                # Builds sort ahead of every recorded start time
                 if build:
-                    build.order = -total
+                    build.order = -1e9 + rank[unit]
                     jobs.append(build)
                 jobs += side
                 ready = ([build] if build else []) + side
@@ -325,9 +346,9 @@ def estimate(rows, cores):
     """Replay the pieces of a CI run on a number of cores.
 
     Jobs start when their step may start, the pieces they wait for have
-    ended and their step has a free slot. Testbench builds and tests start
-    longest first, as the lists of make ci intend, and the other jobs in the
-    order they were recorded.
+    ended and their step has a free slot. Testbench builds start in the
+    order of the lists of make ci, tests longest first, and the other jobs in
+    the order they were recorded.
     Running pieces share the cores by their threads, as the kernel shares
     them, so a build of four compiler jobs gets four shares. Returns the
     predicted wall time and the start and end of every step.

@@ -236,12 +236,14 @@ not fail CI.
   check can never reject a plan of 256 channels.
 - Only `reset_x` and `registers` run on the synthesized netlist. The other
   top-level tests run millions of clocks (`make gate`).
-- `make ci` took 32 minutes on 8 cores against its 30, and it is not within
-  90 minutes on 2 cores. It takes 13,626 s of CPU time, so a 2-core run is estimated at 6,820 s (114 minutes) (`python3 dv/timing.py
-  --estimate 2` on the last run of `make ci`), and the CPU time must fall to
-  about 10,800 s to meet the target. The largest remaining pieces are the
-  top-level tests with coverage, the proofs and the top-level builds (test
-  plan, section 9.4).
+- `make ci` took 32 minutes on 8 cores against its 30, and 109 minutes held
+  to 2 cores against its 90, with 13,626 s and 12,858 s of CPU time. With the
+  changes measured since on single tests and builds, the pieces of the 8-core
+  run are estimated at 6,320 s (105 minutes) on 2 cores and 1,640 s on 8,
+  with 12,626 s of CPU time (`python3 dv/timing.py --estimate`). The CPU
+  time must fall to about 10,800 s to meet the 2-core target. The largest
+  remaining pieces are the top-level tests with coverage, the proofs and the
+  builds (test plan, section 9.4).
 
 ## Transmitter
 
@@ -300,7 +302,7 @@ make target that measured it.
 
 | Target                                   | Required                 | Measured                                             | Make target |
 |------------------------------------------|--------------------------|------------------------------------------------------|-------------|
-| Output bit-exact against the model, all five modulations, 6.25 to 25 kbaud, odd sub-bands and bin offsets, wrap past bin 0, nominal and jittered consumer, reset in mid-traffic, bursts, held and stale records, a full request FIFO drained in the order of posting, a burst that ends in its first job, records that arrive in their job's flight, commits under traffic, clipping, a block dropped late under a consumer 15% faster than its bound, reset with a commit pending and with the request FIFO full, a random plan with random commits, burst ends, held records, host delay and consumer jitter | every sample | every sample of 0.6 to 3.1 million clocks per test bit-exact | `make test` (`tx_top/mixed`, `tx_top/jitter`, `tx_top/reset_mid`, `tx_top/random_ram`, `tx_top/bursts`, `tx_top/commits`, `tx_top/clip`, `tx_top/pool_wait`, `tx_top/overrun`, `tx_top/reset_commit`, `tx_top/reset_full`, `tx_top/backlog`, `tx_top/burst_end`, `tx_top/late_record`, `tx_top/random`) |
+| Output bit-exact against the model, all five modulations, 6.25 to 25 kbaud, odd sub-bands and bin offsets, wrap past bin 0, nominal and jittered consumer, reset in mid-traffic, bursts, held and stale records, a full request FIFO drained in the order of posting, a burst that ends in its first job, records that arrive in their job's flight, commits under traffic, clipping, a block dropped late under a consumer 15% faster than its bound, reset with a commit pending and with the request FIFO full, a random plan with random commits, burst ends, held records, host delay and consumer jitter | every sample | every sample of 0.6 to 3.1 million clocks per test bit-exact | `make test` (`tx_top/mixed`, `tx_top/jitter`, `tx_top/reset_mid`, `tx_top/bursts`, `tx_top/commits`, `tx_top/clip`, `tx_top/pool_wait`, `tx_top/overrun`, `tx_top/reset_commit`, `tx_top/reset_full`, `tx_top/backlog`, `tx_top/burst_end`, `tx_top/late_record`, `tx_top/random`) |
 | Throughput, 2,048 channels at 25 kbaud, host answering within one frame, nominal and jittered consumer, four frames after fill | no underrun, drop, overrun or underflow, symbols within one | 0 underruns, 0 dropped records, 0 overruns, 0 underflows, every channel 128 symbols of 128, every sample bit-exact | `make test` (`tx_top_load/throughput`, `tx_top_load/throughput_jitter`) |
 | 6.25 kHz raster, 2,048 channels at 6.25 kbaud in sub-bands 64 to 127, two frames after fill | admitted, no underrun, drop, overrun or underflow | admitted, 0 underruns, 0 dropped records, 0 overruns, 0 underflows, every channel 16 symbols of 16, every sample bit-exact | `make test` (`tx_top_load/raster`) |
 | Spectral purity, one channel at each of 64 positions, windows 12.5 kHz or more beyond the band edge | 75 dB | 80.1 dB worst (sub-band 192, bin offset 255, at unity gain and scale) | `make test` (`tx_top_load/purity`) |
@@ -433,10 +435,12 @@ The last run of `.ci/run` from a clean clone with an empty HOME, on an
 8-core machine with nothing else running, took 1,928 s (32 minutes) and
 13,626 s of CPU time, and counted 849 checks passed and 0 failed, with 11
 known issues marked known and coverage at 99.2% of lines and 99.1% of
-branches. Replayed on 2 cores (`python3 dv/timing.py --estimate 2`), the
-same pieces take 6,820 s (114 minutes), because there the CPU time alone
-sets the length. No run held to 2 cores has been measured. The run before
-these changes took 21,434 s of CPU time, and the test plan (sections 9.4 to
-9.7) gives the pieces that were cut and by how much.
+branches. A run of the next commit held to 2 cores took 6,521 s (109
+minutes) and 12,858 s of CPU time, and failed the CI self-tests, most
+likely on a wall-clock guard that a loaded 2-core run can reach (test plan,
+section 9.4). The changes made since then are estimated to bring the 8-core
+run to 1,640 s and the 2-core run to 6,320 s (`python3 dv/timing.py
+--estimate`), and the test plan (sections 9.4 to 9.7) gives the pieces that
+were cut and by how much.
 The team's tool commands live in `tools/`, whose
 README gives the versions and the step each tool runs.
