@@ -16,7 +16,8 @@ every ``rq`` step inside the transmitter's three transform instances rounds
 ties to even (``TX_FFT_EVEN``, the ``ROUND_EVEN`` mode of the FFT Engine
 section, section 1.4). Such a step is written ``rqe``. The sine and cosine
 ``SC(p)`` of a 24-bit phase ``p`` are the outputs of ``gdc_sincos`` as defined
-in the receiver's Channel Conditioning section, section 3. ``sat(v, w)`` limits
+in the receiver's Channel Conditioning section, section 3. The modulator's
+``gdc_tx_mod_sincos`` gives the same values one clock later. ``sat(v, w)`` limits
 ``v`` to ``w`` signed bits without rounding.
 
 1 Time Base

@@ -148,8 +148,9 @@ Stage    Work
 4        Pulse entries of the lane's term, difference, fraction copy
 5        Interpolation, as two partial products
 6        Pulse term ``p[j]``, constellation point ``a``
-7        Complex-by-real products, each as two partial products
-8        Partial-product pair sums, carrier phase into ``gdc_sincos``
+7        Complex-by-real products, each as two partial products, carrier phase
+         into ``gdc_tx_mod_sincos``
+8        Partial-product pair sums
 9        Four-lane sum
 10       First-clock sum kept, sample sum in the second clock
 11       Shaper requantization to ``TX_MOD_W``, gain copies
@@ -167,8 +168,12 @@ register for each product that reads it. These copies carry the ``keep``
 attribute, because synthesis would otherwise merge them and the merged
 register misses the clock on its fan-out.
 
-``gdc_sincos`` takes the phase at stage 8 and its outputs are copied at
-stage 14, ``SINCOS_LATENCY`` clocks later. Sample ``m`` is written into the
+``gdc_tx_mod_sincos`` takes the phase at stage 7 and its outputs are copied
+at stage 14, ``TX_SINCOS_LATENCY`` (7) clocks later. It gives the values of
+the receiver's ``gdc_sincos``, one clock later, because it forms each slope
+product from four registered partial products of the halves of the scaled
+offset and of the table value, and joins them over two clocks. The
+modulator's output timing is unchanged. Sample ``m`` is written into the
 block buffer at job clock ``2m + 19``, which still leaves the read of
 sample 63 three clocks after its write.
 

@@ -23,7 +23,6 @@ rtl/fft/gdc_fft_reorder.sv
 rtl/fft/gdc_fft.sv
 rtl/condition/gdc_requantize.sv
 rtl/condition/gdc_sine_table.sv
-rtl/condition/gdc_sincos.sv
 rtl/scheduler/gdc_scheduler_shadow.sv
 rtl/scheduler/gdc_scheduler_builder.sv
 rtl/scheduler/gdc_scheduler_plans.sv
@@ -36,6 +35,7 @@ rtl/tx/input/gdc_tx_input_retire_buffer.sv
 rtl/tx/input/gdc_tx_input_poster.sv
 rtl/tx/input/gdc_tx_input_late_queue.sv
 rtl/tx/input/gdc_tx_input.sv
+rtl/tx/modulator/gdc_tx_mod_sincos.sv
 rtl/tx/modulator/gdc_tx_mod_pulse.sv
 rtl/tx/modulator/gdc_tx_mod_shaper.sv
 rtl/tx/modulator/gdc_tx_modulator.sv

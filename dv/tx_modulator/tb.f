@@ -8,7 +8,7 @@ rtl/tx/if/gdc_tx_retire_if.sv
 rtl/ram/gdc_ram_sp.sv
 rtl/ram/gdc_ram_1r1w.sv
 rtl/condition/gdc_sine_table.sv
-rtl/condition/gdc_sincos.sv
+rtl/tx/modulator/gdc_tx_mod_sincos.sv
 rtl/tx/modulator/gdc_tx_mod_pulse.sv
 rtl/tx/modulator/gdc_tx_mod_shaper.sv
 rtl/tx/modulator/gdc_tx_modulator.sv

@@ -154,6 +154,10 @@ package gdc_tx_pkg;
   localparam int TX_GAIN_SHIFT     = 14;
   localparam int TX_MIX_SHIFT      = gdc_pkg::SINCOS_W - 1;
 
+  // Clocks from phase to sine and cosine in the modulator, one more than the
+  // receiver's SINCOS_LATENCY for the split slope products
+  localparam int TX_SINCOS_LATENCY = gdc_pkg::SINCOS_LATENCY + 1;
+
   // Modulator job: samples at positions 32 to 95 of a 128-point block
   localparam int TX_JOB_SAMPLES    = 64;
   localparam int TX_JOB_FIRST      = 32;

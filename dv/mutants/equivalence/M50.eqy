@@ -10,13 +10,13 @@
 splitnets on
 
 [gold]
-read_slang --keep-hierarchy --no-implicit-memories --top gdc_eqy_tx_modulator rtl/gdc_pkg.sv rtl/tx/gdc_tx_pkg.sv rtl/if/gdc_stream_if.sv rtl/if/gdc_event_if.sv rtl/if/gdc_access_if.sv rtl/tx/if/gdc_tx_fetch_if.sv rtl/tx/if/gdc_tx_retire_if.sv rtl/ram/gdc_ram_sp.sv rtl/ram/gdc_ram_1r1w.sv rtl/condition/gdc_sine_table.sv rtl/condition/gdc_sincos.sv rtl/tx/modulator/gdc_tx_mod_pulse.sv rtl/tx/modulator/gdc_tx_mod_shaper.sv rtl/tx/modulator/gdc_tx_modulator.sv dv/mutants/equivalence/gdc_eqy_tx_modulator.sv
+read_slang --keep-hierarchy --no-implicit-memories --top gdc_eqy_tx_modulator rtl/gdc_pkg.sv rtl/tx/gdc_tx_pkg.sv rtl/if/gdc_stream_if.sv rtl/if/gdc_event_if.sv rtl/if/gdc_access_if.sv rtl/tx/if/gdc_tx_fetch_if.sv rtl/tx/if/gdc_tx_retire_if.sv rtl/ram/gdc_ram_sp.sv rtl/ram/gdc_ram_1r1w.sv rtl/condition/gdc_sine_table.sv rtl/tx/modulator/gdc_tx_mod_sincos.sv rtl/tx/modulator/gdc_tx_mod_pulse.sv rtl/tx/modulator/gdc_tx_mod_shaper.sv rtl/tx/modulator/gdc_tx_modulator.sv dv/mutants/equivalence/gdc_eqy_tx_modulator.sv
 blackbox gdc_ram_sp* gdc_ram_1r1w* gdc_tx_mod_pulse* gdc_tx_mod_shaper*
 prep -top gdc_eqy_tx_modulator
 opt_clean
 
 [gate]
-read_slang --keep-hierarchy --no-implicit-memories --top gdc_eqy_tx_modulator rtl/gdc_pkg.sv rtl/tx/gdc_tx_pkg.sv rtl/if/gdc_stream_if.sv rtl/if/gdc_event_if.sv rtl/if/gdc_access_if.sv rtl/tx/if/gdc_tx_fetch_if.sv rtl/tx/if/gdc_tx_retire_if.sv rtl/ram/gdc_ram_sp.sv rtl/ram/gdc_ram_1r1w.sv rtl/condition/gdc_sine_table.sv rtl/condition/gdc_sincos.sv rtl/tx/modulator/gdc_tx_mod_pulse.sv rtl/tx/modulator/gdc_tx_mod_shaper.sv build/mutants/M50/rtl/tx/modulator/gdc_tx_modulator.sv dv/mutants/equivalence/gdc_eqy_tx_modulator.sv
+read_slang --keep-hierarchy --no-implicit-memories --top gdc_eqy_tx_modulator rtl/gdc_pkg.sv rtl/tx/gdc_tx_pkg.sv rtl/if/gdc_stream_if.sv rtl/if/gdc_event_if.sv rtl/if/gdc_access_if.sv rtl/tx/if/gdc_tx_fetch_if.sv rtl/tx/if/gdc_tx_retire_if.sv rtl/ram/gdc_ram_sp.sv rtl/ram/gdc_ram_1r1w.sv rtl/condition/gdc_sine_table.sv rtl/tx/modulator/gdc_tx_mod_sincos.sv rtl/tx/modulator/gdc_tx_mod_pulse.sv rtl/tx/modulator/gdc_tx_mod_shaper.sv build/mutants/M50/rtl/tx/modulator/gdc_tx_modulator.sv dv/mutants/equivalence/gdc_eqy_tx_modulator.sv
 blackbox gdc_ram_sp* gdc_ram_1r1w* gdc_tx_mod_pulse* gdc_tx_mod_shaper*
 prep -top gdc_eqy_tx_modulator
 opt_clean

@@ -432,13 +432,13 @@ module gdc_tx_mod_shaper
     sample_im    <= requantize(RQ_W'(mixed_im), TX_MIX_SHIFT);
   end
 
-  // The phase enters in stage 8, so sine and cosine are copied in stage 14 and
+  // The phase enters in stage 7, so sine and cosine are copied in stage 14 and
   // meet the level in stage 15
-  gdc_sincos u_sincos (
+  gdc_tx_mod_sincos u_sincos (
     .clk   (clk),
     .rst_n (rst_n),
-    .valid (group_valid[14 - SINCOS_LATENCY]),
-    .phase (group[14 - SINCOS_LATENCY].phase),
+    .valid (group_valid[14 - TX_SINCOS_LATENCY]),
+    .phase (group[14 - TX_SINCOS_LATENCY].phase),
     .sin   (sine),
     .cos   (cosine)
   );
