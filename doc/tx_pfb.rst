@@ -36,7 +36,7 @@ Module                    Function
 ``gdc_run_control``       Run, drain and stop sequence, shared with the receiver
 ``gdc_tx_pfb_history``    Transform history in eight banks, write holds, valid bits
 ``gdc_pfb_coef``          Prototype banks and access port of the receiver, read signed
-``gdc_tx_pfb_lane``       Complex-by-real MAC lane with split products
+``gdc_tx_pfb_lane``       Complex-by-real MAC lane with split products and sums
 ``gdc_stream_fifo``       Output FIFO with its read-ahead buffer and stream register
 ``gdc_fft``               256-point inverse instance (FFT Engine)
 ========================  ==============================================================
@@ -231,15 +231,18 @@ A lane registers its operands, forms the products of the real and imaginary
 history parts with the tap (``TX_HIST_W + TX_PFB_COEF_W`` bits) as two partial
 products of the tap with the upper and lower halves of the part, joins them in
 the next stage, and accumulates in the stage after that. The tap is held once
-for each of the four partial products, and the valid and first flags once for
-each of the two products, in registers with the ``keep`` attribute, so that
-synthesis does not merge the copies into one register of large fan-out. It
-holds the sums of its
-phase-0 and phase-1 outputs in two registers that swap every clock, so one
-adder serves both outputs and each closes its loop every second clock. The
-sums are exact in ``TX_BANK_ACC_W`` bits. At the end of a group the eight sums
-are captured, and the next eight clocks put them out in the order ``r`` =
-``8g`` to ``8g + 7``.
+for each of the four partial products, the valid flag once for each of the
+two products and the first flag once for each half of each sum, in registers
+with the ``keep`` attribute, so that synthesis does not merge the copies into
+one register of large fan-out. It holds the sums of its phase-0 and phase-1
+outputs in two registers that swap every clock, so one adder serves both
+outputs and each closes its loop every second clock. The sums are exact in
+``TX_BANK_ACC_W`` bits. The adder is split into a lower and an upper half with
+no carry between them. The newest sum keeps the carry of its lower half, which
+is added into the upper half as the sum moves to the older register and where
+the newest sum is read, so the sums read out are the same in every clock. At
+the end of a group the eight sums are captured, and the next eight clocks put
+them out in the order ``r`` = ``8g`` to ``8g + 7``.
 
 5.3 Budget
 ----------
