@@ -106,28 +106,30 @@ With ``PIPELINE`` at 1 every butterfly stage registers the FIFO head, the
 rotated operand masked by the butterfly select, and the negation of the
 operand when it pops, and forms the rounded and saturated sum in the next
 clock. The selects then no longer pass through the adder, whose inputs they
-fan out to in the same clock otherwise. The negation is held once for the
-lower and once for the upper half of the word. The difference still goes
-back into the FIFO in the clock of the butterfly, so the FIFO, its drain and
-its framing rules are unchanged, and every output point leaves one clock
-later. The sum takes the ``+1`` of the negation as a carry, so it needs one
-carry chain. A rotating stage holds its rotation flag four times, once for
-each half of each part, in registers that follow the top bit of the
-position, and forms the difference for the FIFO as ``head + ~operand + 1``
-with those copies. Each twiddle multiplier also holds each data part once for
-each twiddle part that multiplies it, and each twiddle part once for each of
-its four partial products. It forms the real high part one short, as
-``a + ~b``, and adds one unit of the rounding point to the real low part, so
-that the carry into the high part lies between 0 and 3 and has no sign bit to
-fan out over the high part's adder. These copies carry the ``keep``
-attribute, because synthesis would otherwise merge them.
+fan out to in the same clock otherwise. The negation is held once for each
+quarter of the word. The difference still goes back into the FIFO in the
+clock of the butterfly, so the FIFO, its drain and its framing rules are
+unchanged, and every output point leaves one clock later. The sum takes the
+``+1`` of the negation as a carry, so it needs one carry chain. A rotating
+stage holds its rotation flag eight times, once for each quarter of each
+part, in registers that follow the top bit of the position, and forms the
+difference for the FIFO as ``head + ~operand + 1`` with those copies. A
+stage whose FIFO is in RAM holds the select of the word's upper or lower
+entry four times, once for each quarter of the head. Each twiddle multiplier
+also holds each data part once for each twiddle part that multiplies it, and
+each twiddle part once for each of its four partial products. It forms the
+real high part one short, as ``a + ~b``, and adds one unit of the rounding
+point to the real low part, so that the carry into the high part lies
+between 0 and 3 and has no sign bit to fan out over the high part's adder.
+These copies carry the ``keep`` attribute, because synthesis would otherwise
+merge them.
 
-The register costs ``4W + 8`` flops in every stage and 4 more in a rotating
-stage, ``2W + 6 TWIDDLE_W`` more flops in every twiddle multiplier, and one
-clock of latency in every stage (section 5). The output values are the same
-as with ``PIPELINE`` at 0. The table gives the cost and the worst bare slack
-of the transmitter's 128-point and 1,024-point sets, each synthesized alone
-behind its wrapper.
+The register costs ``4W + 12`` flops in every stage, 8 more in a rotating
+stage and 4 more in a stage with its FIFO in RAM, ``2W + 6 TWIDDLE_W`` more
+flops in every twiddle multiplier, and one clock of latency in every stage
+(section 5). The output values are the same as with ``PIPELINE`` at 0. The
+table gives the cost and the worst bare slack of the transmitter's 128-point
+and 1,024-point sets, each synthesized alone behind its wrapper.
 
 ===========  ================  ================  ================  ==========================
 Set          Cells             Registers         Bare worst (ps)   Make target

@@ -3,9 +3,10 @@
 // =============================================================================
 
 module gdc_fft_ram_fifo #(
-  parameter int    DEPTH = 512,
-  parameter int    WIDTH = 52,
-  parameter string MACRO = "2048x39"
+  parameter int    DEPTH         = 512,
+  parameter int    WIDTH         = 52,
+  parameter string MACRO         = "2048x39",
+  parameter int    SELECT_COPIES = 1
 ) (
   input  logic             clk,
   input  logic             rst_n,
@@ -149,7 +150,6 @@ module gdc_fft_ram_fifo #(
 
   assign word_pop   = pop && upper_half;
   assign head_valid = word_valid;
-  assign head_data  = upper_half ? word_data[WORD_W-1:WIDTH] : word_data[WIDTH-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -157,6 +157,32 @@ module gdc_fft_ram_fifo #(
     end else if (pop) begin
       upper_half <= !upper_half;
     end
+  end
+
+  // With SELECT_COPIES above 1 the half select is held once for each part of
+  // the head, in kept registers that synthesis must not merge, because one
+  // select for the whole head missed the clock on its fan-out
+  if (SELECT_COPIES > 1) begin : g_select_copies
+    localparam int PART = (WIDTH + SELECT_COPIES - 1) / SELECT_COPIES;
+
+    (* keep *) logic upper_copy [SELECT_COPIES];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        upper_copy <= '{default: 1'b0};
+      end else if (pop) begin
+        upper_copy <= '{default: !upper_half};
+      end
+    end
+
+    always_comb begin
+      for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
+        head_data[bit_index] = upper_copy[bit_index / PART] ? word_data[WIDTH + bit_index]
+                                                            : word_data[bit_index];
+      end
+    end
+  end else begin : g_select
+    assign head_data = upper_half ? word_data[WORD_W-1:WIDTH] : word_data[WIDTH-1:0];
   end
 
 endmodule

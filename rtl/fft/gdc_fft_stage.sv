@@ -141,17 +141,16 @@ module gdc_fft_stage #(
   assign subtract_re = rotate && INVERSE;
   assign subtract_im = rotate && !INVERSE;
 
-  // With PIPELINE a rotating stage holds its rotation flag four times, for
-  // each half of each part, in kept registers that follow the top bit of the
-  // position. The flag alone drove the swap and the sign of every operand bit
-  // and missed the clock on that fan-out in synthesis.
+  // With PIPELINE a rotating stage holds its rotation flag eight times, for
+  // each quarter of each part, in kept registers that follow the top bit of
+  // the position. The flag alone, and later one copy for each half of a part,
+  // drove the swap and the sign of the operand bits and missed the clock on
+  // that fan-out in synthesis.
   if (PIPELINE && ROTATE) begin : g_rotate_copies
-    localparam int LOW_BITS = W / 2;
+    localparam int QUARTER = (RAW_W + 3) / 4;
 
-    (* keep *) logic rotate_copy [4];
+    (* keep *) logic rotate_copy [8];
 
-    logic             add_re   [2];
-    logic             add_im   [2];
     logic [RAW_W-1:0] flip_re;
     logic [RAW_W-1:0] flip_im;
 
@@ -163,22 +162,27 @@ module gdc_fft_stage #(
       end
     end
 
-    assign operand_re = {rotate_copy[1] ? in_im[W-1:LOW_BITS] : in_re[W-1:LOW_BITS],
-                         rotate_copy[0] ? in_im[LOW_BITS-1:0] : in_re[LOW_BITS-1:0]};
-    assign operand_im = {rotate_copy[3] ? in_re[W-1:LOW_BITS] : in_im[W-1:LOW_BITS],
-                         rotate_copy[2] ? in_re[LOW_BITS-1:0] : in_im[LOW_BITS-1:0]};
+    // Copies 0 to 3 serve the quarters of the real part, 4 to 7 those of the
+    // imaginary part. The difference is formed as head + ~operand + 1 unless
+    // the part adds.
+    always_comb begin
+      for (int bit_index = 0; bit_index < RAW_W; bit_index++) begin
+        logic swap_re;
+        logic swap_im;
 
-    // The difference is formed as head + ~operand + 1 unless the part adds
-    for (genvar half = 0; half < 2; half++) begin : g_half
-      assign add_re[half] = INVERSE && rotate_copy[half];
-      assign add_im[half] = !INVERSE && rotate_copy[2 + half];
+        swap_re = rotate_copy[bit_index / QUARTER];
+        swap_im = rotate_copy[4 + bit_index / QUARTER];
+        if (bit_index < W) begin
+          operand_re[bit_index] = swap_re ? in_im[bit_index] : in_re[bit_index];
+          operand_im[bit_index] = swap_im ? in_re[bit_index] : in_im[bit_index];
+        end
+        flip_re[bit_index] = !(INVERSE && swap_re);
+        flip_im[bit_index] = !(!INVERSE && swap_im);
+      end
     end
 
-    assign flip_re = {{(RAW_W - LOW_BITS){!add_re[1]}}, {LOW_BITS{!add_re[0]}}};
-    assign flip_im = {{(RAW_W - LOW_BITS){!add_im[1]}}, {LOW_BITS{!add_im[0]}}};
-
-    assign difference_re = head_re + $signed(RAW_W'(operand_re) ^ flip_re) + RAW_W'(!add_re[0]);
-    assign difference_im = head_im + $signed(RAW_W'(operand_im) ^ flip_im) + RAW_W'(!add_im[0]);
+    assign difference_re = head_re + $signed(RAW_W'(operand_re) ^ flip_re) + RAW_W'(flip_re[0]);
+    assign difference_im = head_im + $signed(RAW_W'(operand_im) ^ flip_im) + RAW_W'(flip_im[0]);
   end else begin : g_rotate_direct
     assign operand_re = rotate ? in_im : in_re;
     assign operand_im = rotate ? in_re : in_im;
@@ -192,9 +196,10 @@ module gdc_fft_stage #(
 
   if (USE_RAM) begin : g_ram
     gdc_fft_ram_fifo #(
-      .DEPTH (SPAN),
-      .WIDTH (ENTRY_W),
-      .MACRO (MACRO)
+      .DEPTH         (SPAN),
+      .WIDTH         (ENTRY_W),
+      .MACRO         (MACRO),
+      .SELECT_COPIES (PIPELINE ? 4 : 1)
     ) u_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -230,16 +235,16 @@ module gdc_fft_stage #(
   // With PIPELINE the FIFO head and the operand, masked by the butterfly, are
   // registered before the sum, so the selects of the butterfly and the
   // rotation stay off the adder. The stage then puts out each point one clock
-  // later. The negation of each part is held twice, for the lower and the
-  // upper half of the word, in kept registers that synthesis must not merge,
-  // because one select for the whole word missed the clock on its fan-out.
-  // The +1 of the negation enters the sum as a carry, so the sum takes one
-  // carry chain.
+  // later. The negation of each part is held four times, once for each
+  // quarter of the word, in kept registers that synthesis must not merge,
+  // because one select for the whole word, and later one for each half,
+  // missed the clock on its fan-out. The +1 of the negation enters the sum
+  // as a carry, so the sum takes one carry chain.
   if (PIPELINE) begin : g_late
-    localparam int LOW_BITS = SUM_W / 2;
+    localparam int QUARTER = (SUM_W + 3) / 4;
 
-    (* keep *) logic late_negate_re [2];
-    (* keep *) logic late_negate_im [2];
+    (* keep *) logic late_negate_re [4];
+    (* keep *) logic late_negate_im [4];
 
     logic signed [W-1:0]     late_operand_re;
     logic signed [W-1:0]     late_operand_im;
@@ -269,8 +274,12 @@ module gdc_fft_stage #(
       end
     end
 
-    assign flip_re = {{(SUM_W - LOW_BITS){late_negate_re[1]}}, {LOW_BITS{late_negate_re[0]}}};
-    assign flip_im = {{(SUM_W - LOW_BITS){late_negate_im[1]}}, {LOW_BITS{late_negate_im[0]}}};
+    always_comb begin
+      for (int bit_index = 0; bit_index < SUM_W; bit_index++) begin
+        flip_re[bit_index] = late_negate_re[bit_index / QUARTER];
+        flip_im[bit_index] = late_negate_im[bit_index / QUARTER];
+      end
+    end
 
     assign addend_re = SUM_W'(late_operand_re) ^ flip_re;
     assign addend_im = SUM_W'(late_operand_im) ^ flip_im;
