@@ -26,77 +26,84 @@ the figure to compare with a layout. The bare figure times the netlist as
 synthesized, with ideal clocks and unbuffered nets.
 
 The table gives the figures of the RTL before and after the changes of
-section 1.3, and after the per-plan slot counts of the scheduler (section
-1.5). The first two runs read the same text of every other unit.
+section 1.3, after the per-plan slot counts of the scheduler (section 1.6),
+after the scheduler's registered done report (section 2.3), and of the
+present RTL with the split slopes, sums and selects of section 1.4. The last
+two runs used ``SYNTH_THREADS=2``. The done report run was repeated on its
+RTL with the same netlist, and its CPU time is that of the repeat.
 
-==================================  ============  ============  ============  ============  ==================
-Figure                              Before        After         Slot counts   Present       Make target
-==================================  ============  ============  ============  ============  ==================
-Cells                               479,150       499,559       494,387       511,127       ``make synth-tx``
-Registers                           113,956       119,223       117,049       117,415       ``make synth-tx``
-Area (um\ :sup:`2`)                 1,507,351     1,510,282     865,253       866,629       ``make synth-tx``
-Worst slack, estimate (ps)          -636          -892.5        +1            +20           ``make synth-tx``
-Worst slack, bare netlist (ps)      -1,145.3      -1,223.8      -257.5        -257.7        ``make synth-tx``
-Total negative slack, bare (ps)     -280,981      -206,841      -11,024       -4,993        ``make synth-tx``
-Endpoints below 0 ps, bare          1,811         2,379         85            not counted   ``make synth-tx``
-==================================  ============  ============  ============  ============  ==================
+==================================  ============  ============  ============  ============  ============  ==================
+Figure                              Before        After         Slot counts   Done report   Present       Make target
+==================================  ============  ============  ============  ============  ============  ==================
+Cells                               479,150       499,559       494,387       511,127       508,399       ``make synth-tx``
+Registers                           113,956       119,223       117,049       117,415       118,028       ``make synth-tx``
+Area (um\ :sup:`2`)                 1,507,351     1,510,282     865,253       866,629       866,541       ``make synth-tx``
+Worst slack, estimate (ps)          -636          -892.5        +1            +20           +15           ``make synth-tx``
+Worst slack, bare netlist (ps)      -1,145.3      -1,223.8      -257.5        -257.7        -350.4        ``make synth-tx``
+Total negative slack, bare (ps)     -280,981      -206,841      -11,024       -4,993        -102,679      ``make synth-tx``
+Endpoints below 0 ps, bare          1,811         2,379         85            93            1,952         ``make synth-tx``
+CPU time of the run (s)             not recorded  not recorded  not recorded  240           209           ``make synth-tx``
+==================================  ============  ============  ============  ============  ============  ==================
 
-The last column is the present RTL, after the bank's and the transforms'
-pipelining (section 1.3) and the scheduler's registered done report. It
-meets the clock by the estimate with 20 ps to spare, on a profile product of
-the placement unit, and the bare netlist misses it by 257.7 ps on a slope
-product of the shaper's sine and cosine, with the bank's lane accumulation at
--193.4 ps and the 1,024-point transform at -69.6 ps. The first two runs miss
-the clock by the estimate on the same path of the scheduler, from the issue unit's ``slot_head`` to ``old_valid``, which no
-change of section 1.3 touches. The third run meets the clock by the
-estimate, with 1 ps to spare on the write-back of stage 9 of the 1,024-point
-transform into its FIFO. The last run that met the clock (477,594 cells, +48.4 ps
-by the estimate) was made before the scheduler took its present issue lead
-and plan handling.
-Where one path misses the clock by far, synthesis no longer aims at the
-clock for the rest of the design but at the period in reach, and builds
-every other path for that period. The figures of the other instances then
-move with that period, as the table below shows, and the effect of the
-changes is measured on each unit alone (section 1.2).
+The present RTL meets the clock by the estimate with 15 ps to spare, on the
+profile product of the placement unit. The modulator and the bank no longer
+miss on the bare netlist, and their worst endpoints lie at +34.0 ps and
++91.9 ps on paths that section 1.4 did not change. The bare netlist misses
+the clock by 350.4 ps on the profile product of the placement unit, whose
+RTL has not changed, and by 73.7 ps in the 1,024-point transform (section
+1.5). Synthesis builds every path just fast enough for the estimate (section
+1.4), so the bare slack of a path that no change touched moves from one run
+to the next. The placement unit's profile product stood at +5.5 ps in the
+done report run.
 
 The table gives the worst bare endpoint of each instance below +200 ps in
-the three runs, with the endpoint of the third. ``u_input`` is at +34.1 ps,
-+25.2 ps and +188.5 ps, ``u_subband`` is at +131.3 ps in the third run, and
-``u_regs`` has no endpoint below +200 ps.
+the last two runs, with the endpoint of the present run. ``u_subband`` is at
++152.2 ps in the done report run and above +200 ps in the present run.
 
-===============  ===========  ==========  ============  ==============================================
-Instance         Before (ps)  After (ps)  Counts (ps)   Endpoint of the third run
-===============  ===========  ==========  ============  ==============================================
-``u_scheduler``  -1,145.3     -1,223.8    above +200    None below +200 ps
-``u_pfb``        -474.4       -454.4      -81.7         ``scaled_high_re``, output scale
-``u_modulator``  -384.5       -349.3      -124.3        ``u_shaper.u_sincos.cosine_slope_3``
-``u_place``      -184.4       -344.1      +30.1         ``product_re``, profile product
-``u_fft1024``    -440.7       -278.7      -257.5        ``g_stage[7].g_twiddle.u_twiddle.out_re``
-``u_fft128``     -501.9       -245.5      -131.7        ``g_stage[5].g_twiddle.u_twiddle.out_re``
-===============  ===========  ==========  ============  ==============================================
+===============  ================  ============  ================================================================
+Instance         Done report (ps)  Present (ps)  Endpoint of the present run
+===============  ================  ============  ================================================================
+``u_place``      +5.5              -350.4        ``product_re``, profile product
+``u_fft1024``    -69.6             -73.7         ``g_stage[4].u_stage.g_flops.u_fifo.g_memory.memory``, FIFO write
+``u_input``      +76.0             +22.8         ``done_status``
+``u_modulator``  -257.7            +34.0         ``u_shaper.gain_low_im``, gain partial product
+``u_pfb``        -193.4            +91.9         ``scaled_high_re``, output scale
+``u_fft128``     +87.0             +94.4         ``g_stage[3].g_twiddle.u_twiddle.lower_ii``
+``u_scheduler``  +183.1            +168.7        ``u_issue.deferred_count``
+===============  ================  ============  ================================================================
+
+In the done report run the modulator's worst endpoint is
+``u_shaper.u_sincos.sine_slope_3`` (8 endpoints below 0 ps), the bank's is
+``g_lane[3].u_lane.recent_re`` from the lane's first flag (10 endpoints), and
+the 1,024-point transform has 75 endpoints below 0 ps, on the twiddle partial
+products of stages 1, 3, 5 and 7, the butterfly outputs of stages 3, 4, 5 and
+9 and the RAM FIFO of stage 1. The present run's 1,938 endpoints of the
+1,024-point transform below 0 ps are given in section 1.5.
 
 1.2 Units
 ---------
 
 Each changed unit is synthesized at full size behind its flat-port wrapper,
-with the transmitter's SDC, before and after the changes of section 1.3. The
-transform wrapper sets ``ROUND_EVEN`` and ``PIPELINE`` as the transmitter's
-instances do. Every unit run meets the clock by the estimate, so synthesis
-aims at the clock in each of them.
+with the transmitter's SDC. The transform wrapper sets ``ROUND_EVEN`` and
+``PIPELINE`` as the transmitter's instances do. The table gives the runs
+before and after the changes of section 1.3, and of the present RTL.
 
-=======================  ================  ================  ================  ==========================
-Unit                     Bare worst (ps)   Bare total (ps)   Cells             Make target
-                         before / after    before / after    before / after
-=======================  ================  ================  ================  ==========================
-Modulator                -174.8 / +218.3   -1,765 / 0        60,781 / 64,149   ``make synth-tx_modulator``
-Bank with its transform  -47.9 / +55.0     -263 / 0          76,030 / 78,238   ``make synth-tx_pfb``
-1,024-point transform    -260.9 / +21.0    -17,842 / 0       66,060 / 74,702   ``make synth-tx_fft1024``
-128-point transform      -180.9 / +139.5   -2,268 / 0        42,183 / 47,851   ``make synth-tx_fft128``
-=======================  ================  ================  ================  ==========================
+=======================  ==========================  ==========================  ==========================  ==========================
+Unit                     Bare worst (ps)             Bare total (ps)             Cells                       Make target
+                         before / after / present    before / after / present    before / after / present
+=======================  ==========================  ==========================  ==========================  ==========================
+Modulator                -174.8 / +218.3 / +162.0    -1,765 / 0 / 0              60,781 / 64,149 / 65,592    ``make synth-tx_modulator``
+Bank with its transform  -47.9 / +55.0 / +116.8      -263 / 0 / 0                76,030 / 78,238 / 78,698    ``make synth-tx_pfb``
+1,024-point transform    -260.9 / +21.0 / -20.0      -17,842 / 0 / -639          66,060 / 74,702 / 75,462    ``make synth-tx_fft1024``
+128-point transform      -180.9 / +139.5 / not run   -2,268 / 0 / not run        42,183 / 47,851 / not run   ``make synth-tx_fft128``
+=======================  ==========================  ==========================  ==========================  ==========================
 
-Every unit now meets the clock on the bare netlist. The estimate meets it
-with 73 ps to spare in the modulator, 7 ps in the bank, 9 ps in the 1,024-point
-transform and 122 ps in the 128-point transform.
+Every unit run meets the clock by the estimate, with 68 ps to spare in the
+present modulator, 143 ps in the present bank and 87 ps in the present
+1,024-point transform. The present 1,024-point transform alone misses on the
+bare netlist by 20.0 ps, on a write of the flop FIFO of stage 3 from a copy
+of the rotation flag. The 128-point transform was not synthesized again after
+the changes of section 1.4.
 
 1.3 Changes
 -----------
@@ -145,24 +152,75 @@ three transforms                         section 1.5), one clock more per stage.
 The copies carry the ``keep`` attribute, because synthesis otherwise merges
 equal registers and the merged register misses the clock on its fan-out.
 
-1.4 Open Misses
----------------
+1.4 Split Slopes, Sums and Selects
+----------------------------------
 
 Synthesis spends the slack of every path on area at this clock. It builds
-each path just fast enough for the estimate, with small cells and ripple
-adders, so the bare slack of a path moves from one run to the next and a
-net of large fan-out, which layout buffers, shows as a bare miss. The
-changes of section 1.3 therefore cut the fan-out of the operands as well as
-the depth of the products. In the unit runs of section 1.2 every changed
-unit meets the clock on the bare netlist.
+each path just fast enough for the estimate, with cells of the smallest size
+and ripple adders, and the estimate counts on layout to size and buffer
+them. A stage therefore keeps a margin on the bare netlist only where its
+carry chains are short and its operands drive few inputs even when it is
+built at least area. The paths that missed in the done report run were
+changed as the table shows. No value at any unit's ports changes in any
+clock.
 
-With the per-plan slot counts of section 1.5 the full-size run meets the
-clock by the estimate, so synthesis times every unit at the clock. The bare
-netlist misses it by up to 257.5 ps, on twiddle products of the two
-inverse-direction transforms, the shaper's sine and cosine slopes and the
-bank's output scale (``make synth-tx``).
+=======================================  ===================================================
+Path                                     Change
+=======================================  ===================================================
+Slope products of the shaper's sine and  The modulator has its own sine and cosine unit
+cosine (``u_sincos.sine_slope_3``,       (``gdc_tx_mod_sincos``). Each slope is formed from
+``cosine_slope_3``)                      four registered partial products of the halves of
+                                         the scaled offset and of the table value, two pair
+                                         sums and the rounding sum, one clock more than
+                                         the receiver's ``gdc_sincos``. The shaper takes
+                                         the carrier phase one stage earlier, so sine and
+                                         cosine still meet the level at stage 15.
+Bank lane accumulation (``recent_re``,   The sum is split into two halves with no carry
+``recent_im``)                           between them. The lower half's carry is kept with
+                                         the newest sum and added into the upper half as
+                                         the sum moves to the older register, and where the
+                                         newest sum is read. The first flag is held once
+                                         for each half of each sum.
+Butterfly outputs and FIFO heads of the  With ``PIPELINE`` the negation and the rotation
+transforms                               flag are held once for each quarter of a part,
+                                         and a RAM FIFO holds its half select once for each
+                                         quarter of the head (FFT Engine, section 1.5).
+=======================================  ===================================================
 
-1.5 Scheduler Slot Counts
+A split of each slope into two partial products with the halves of the
+table value alone, at the receiver's latency, still missed by 281.4 ps in a
+full-size run, because each partial product kept a final carry chain of
+about 40 bits. With the split slopes and sums alone the full-size run had no
+modulator endpoint below +147.2 ps and no bank endpoint below -12.2 ps, and
+the 1,024-point transform missed by 160.6 ps on a FIFO head of stage 5 and by
+139.5 ps on the RAM FIFO of stage 1, both from a select of large fan-out.
+The copies of the last row of the table took those paths above 0 ps.
+
+1.5 Open Misses
+---------------
+
+The present full-size run misses the clock on the bare netlist in two
+instances. The placement unit misses by up to 350.4 ps (14 endpoints) on its
+profile product, the path that also sets the estimate. The 1,024-point
+transform misses by up to 73.7 ps on 1,938 endpoints, listed below.
+
+=================================================  =========  =============
+Endpoints                                          Count      Worst (ps)
+=================================================  =========  =============
+Flop FIFO writes of stage 4, from the valid        1,856      -73.7
+output of the twiddle multiplier before it
+FIFO head and flop FIFO writes of stage 3          65         -51.9
+Twiddle partial products of stages 1, 3, 5, 7      7          -34.5
+Butterfly outputs of stage 3                       10         -4.3
+=================================================  =========  =============
+
+Neither the placement unit nor these paths of the transform were changed.
+The FIFO writes would need copies of the FIFO's write enable, and the
+twiddle partial products a further split, which would add a clock to every
+twiddle multiplier and change the latencies of the transmitter's three
+transforms.
+
+1.6 Scheduler Slot Counts
 -------------------------
 
 The scheduler released a plan buffer when no queued slot used it, and it

@@ -27,7 +27,8 @@ The unit has three parts, which work on different jobs at the same time.
   back and reports the job's end, its events and its underruns.
 * The shaper (``gdc_tx_mod_shaper``) makes the 64 samples of the job on the
   four MAC lanes, applies gain and NCO, keeps the samples in a block buffer and
-  puts out the 128-point block.
+  puts out the 128-point block. Its sine and cosine come from
+  ``gdc_tx_mod_sincos`` (section 4.1).
 * The pulse table (``gdc_tx_mod_pulse``) holds ``PULSE[0..511]``, reads the
   table words for the shaper and serves the access port.
 

@@ -303,21 +303,25 @@ make target that measured it.
 | Loopback into the receiver, all five modulations | every symbol returned after lock | 10 channels lock within 96 to 225 records and hold both flags from then on, 0 symbol errors over 260 to 606 symbols each after lock, every record equal to the models' | `make test` (`tx_loopback/loopback_all`, reduced builds) |
 | Accuracy of the model's chosen widths, -50 to -6 dBFS | 55 dB | 66.5 dB worst | `make model-tx-study` |
 | Sub-band buffer in macros of 2,048 x 39 bits | 85% of their bits used | 192 macros, 97% used (384 at 56% with 22-bit samples) | `make model-tx-study` |
-| Full-size synthesis at 384 MHz, slow corner | no negative slack | 511,127 cells, 866,629 um2, +20 ps estimated (a profile product of the placement unit), -257.7 ps on the bare netlist (a slope product of the shaper's sine and cosine) | `make synth-tx` |
+| Full-size synthesis at 384 MHz, slow corner | no negative slack | 508,399 cells, 866,541 um2, +15 ps estimated (a profile product of the placement unit), -350.4 ps on the bare netlist (the same profile product) | `make synth-tx` |
 
 The transmitter's own known issues are listed below, each with its best
 figure and the make target that measured it, or the reason it has none.
 
-- At full size the estimate meets the clock with 20 ps to spare, and the
-  bare netlist misses it by up to 257.7 ps (TNS -4,993 ps) on the slope
-  products of the shaper's sine and cosine, the bank's lane accumulation
-  (-193.4 ps) and a twiddle product of the 1,024-point transform (-69.6 ps)
-  (`make synth-tx`). The scheduler's worst endpoint is at +183.1 ps since its
-  counts of queued slots became registers. Synthesized alone, the modulator
-  (+218.3 ps), the bank (+55.0 ps), the 128-point transform (+139.5 ps) and
-  the 1,024-point transform (+21.0 ps) meet the clock on the bare netlist
-  (`make synth-tx_modulator`, `make synth-tx_pfb`, `make synth-tx_fft128`,
-  `make synth-tx_fft1024`).
+- At full size the estimate meets the clock with 15 ps to spare, and the
+  bare netlist misses it by up to 350.4 ps (TNS -102,679 ps, 1,952
+  endpoints) on the profile product of the placement unit, which no change
+  touched and which stood at +5.5 ps in the run before, and by up to 73.7 ps
+  in the 1,024-point transform, mostly on the writes of one flop FIFO from a
+  valid signal of large fan-out (`make synth-tx`). The modulator's slope
+  products and the bank's lane sums, which missed by 257.7 ps and 193.4 ps,
+  were split and have no endpoint below 0 ps. Synthesized alone, the
+  modulator (+162.0 ps) and the bank (+116.8 ps) meet the clock on the bare
+  netlist and the 1,024-point transform misses it by 20.0 ps on a FIFO write
+  (`make synth-tx_modulator`, `make synth-tx_pfb`, `make
+  synth-tx_fft1024`). The 128-point transform (+139.5 ps alone, `make
+  synth-tx_fft128`) was not synthesized again after its stage copies
+  (Transmitter Synthesis and Layout, sections 1.2 and 1.5).
 - Of the nine transmitter units of `make pnr`, every one passes every
   sign-off check, with the routed netlist proved equal to the RTL (figures
   in the layout table above). The scheduler passed at its third attempt,
