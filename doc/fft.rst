@@ -135,16 +135,16 @@ and 1,024-point sets, each synthesized alone behind its wrapper.
 Set          Cells             Registers         Bare worst (ps)   Make target
              off / on          off / on          off / on
 ===========  ================  ================  ================  ==========================
-128-point    42,183 / 47,851   9,431 / 10,681    -180.9 / +139.5   ``make synth-tx_fft128``
+128-point    42,183 / 48,082   9,431 / 10,721    -180.9 / +49.3    ``make synth-tx_fft128``
 1,024-point  66,060 / 75,462   14,362 / 16,347   -260.9 / -20.0    ``make synth-tx_fft1024``
 ===========  ================  ================  ================  ==========================
 
-The 1,024-point row was measured with the quarter copies above, and the
-128-point row before them. Without the quarter copies the 1,024-point set
-had 74,702 cells, 16,275 registers and +21.0 ps. Alone, it now misses on a
-flop FIFO write of stage 3, while the copies took the butterfly outputs and
-FIFO heads of the full transmitter above 0 ps (Transmitter Synthesis and
-Layout, section 1.4).
+Both rows were measured with the quarter copies above. Without them the
+128-point set had 47,851 cells, 10,681 registers and +139.5 ps, and the
+1,024-point set 74,702 cells, 16,275 registers and +21.0 ps. Alone, the
+1,024-point set now misses on a flop FIFO write of stage 3, while the copies
+took the butterfly outputs and FIFO heads of the full transmitter above 0 ps
+(Transmitter Synthesis and Layout, section 1.4).
 
 The receiver's instances keep ``PIPELINE`` at 0. Their latencies enter the
 receiver's admission constants (Channel Scheduler, section 4.4.4), the

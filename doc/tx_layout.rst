@@ -95,15 +95,14 @@ Unit                     Bare worst (ps)             Bare total (ps)            
 Modulator                -174.8 / +218.3 / +162.0    -1,765 / 0 / 0              60,781 / 64,149 / 65,592    ``make synth-tx_modulator``
 Bank with its transform  -47.9 / +55.0 / +116.8      -263 / 0 / 0                76,030 / 78,238 / 78,698    ``make synth-tx_pfb``
 1,024-point transform    -260.9 / +21.0 / -20.0      -17,842 / 0 / -639          66,060 / 74,702 / 75,462    ``make synth-tx_fft1024``
-128-point transform      -180.9 / +139.5 / not run   -2,268 / 0 / not run        42,183 / 47,851 / not run   ``make synth-tx_fft128``
+128-point transform      -180.9 / +139.5 / +49.3     -2,268 / 0 / 0              42,183 / 47,851 / 48,082    ``make synth-tx_fft128``
 =======================  ==========================  ==========================  ==========================  ==========================
 
 Every unit run meets the clock by the estimate, with 68 ps to spare in the
-present modulator, 143 ps in the present bank and 87 ps in the present
-1,024-point transform. The present 1,024-point transform alone misses on the
-bare netlist by 20.0 ps, on a write of the flop FIFO of stage 3 from a copy
-of the rotation flag. The 128-point transform was not synthesized again after
-the changes of section 1.4.
+present modulator, 143 ps in the present bank, 87 ps in the present
+1,024-point transform and 245 ps in the present 128-point transform. The
+present 1,024-point transform alone misses on the bare netlist by 20.0 ps, on
+a write of the flop FIFO of stage 3 from a copy of the rotation flag.
 
 1.3 Changes
 -----------
@@ -297,10 +296,10 @@ Unit              Cells    Macros  Area um2  Density  Setup WC  Hold WC  Setup B
 ``tx_place``      51,644   36      18,492    0.49     +412.2    +69.8    +667.5    +22.1    0       0    proved       ``make pnr-tx_place``
 ``tx_scheduler``  85,336   9       39,987    0.48     +296.3    +33.6    +979.1    +22.3    0       0    proved       ``make pnr-tx_scheduler``
 ``tx_subband``    26,106   24      83,246    0.46     +61.1     +70.4    +855.4    +23.1    0       0    proved       ``make pnr-tx_subband``
-``tx_modulator``  90,280   3       12,527    0.54     +558.0    +54.6    +1,098.7  +23.4    0       0    proved       ``make pnr-tx_modulator``
-``tx_fft128``     59,149   2       8,437     0.50     +761.5    +83.4    +1,172.7  +25.6    0       0    proved       ``make pnr-tx_fft128``
-``tx_pfb``        115,338  78      41,638    0.48     +98.8     +57.0    +566.3    +14.4    0       0    proved       ``make pnr-tx_pfb``
-``tx_fft1024``    90,560   8       14,698    0.49     +516.6    +75.3    +1,110.3  +23.3    0       0    proved       ``make pnr-tx_fft1024``
+``tx_modulator``  91,255   3       12,728    0.53     +599.0    +56.9    +1,119.9  +19.9    0       0    proved       ``make pnr-tx_modulator``
+``tx_fft128``     59,097   2       8,452     0.50     +727.3    +82.8    +1,163.8  +26.3    0       0    proved       ``make pnr-tx_fft128``
+``tx_pfb``        112,872  78      41,510    0.48     +251.6    +54.8    +599.2    +13.8    0       0    proved       ``make pnr-tx_pfb``
+``tx_fft1024``    92,628   8       14,871    0.49     +526.1    +77.3    +1,104.7  +25.0    0       0    proved       ``make pnr-tx_fft1024``
 ================  =======  ======  ========  =======  ========  =======  ========  =======  ======  ===  ===========  ==========================
 
 Slacks are in picoseconds. Every unit in the table reached GDS with every net
@@ -308,19 +307,26 @@ routed, no antenna violation and no global route overflow, and passes every
 sign-off check. The scheduler passed at its third attempt (section 2.3), and
 every other unit at its first, none of them needing a change of its RTL for
 layout. The symbol input's row was measured after its window state gained
-the late bits and its late queue.
+the late bits and its late queue. The rows of the modulator, the bank and the
+1,024-point transform were measured on the present RTL (section 1.4), each at
+its first attempt, and so was the 128-point transform's row, because its
+stages took the copies of section 1.4 as well.
 
 The least setup slacks at WC lie on port paths in the overlap-add buffer
 (``timeline_running`` to ``ready``), the modulator (``fetch_valid`` to the
-block buffer) and the bank (``run`` to ``stream_open``), on a partial product
-of a twiddle multiplier in the 128-point transform, and on a butterfly sum of
-stage 4 in the 1,024-point transform. The least hold slack at BC, +14.4 ps in
-the bank, lies on the history's write data into a macro. The overlap-add buffer was laid out again with its
-19-bit words, which halved its macros. Its earlier row, with 22-bit samples,
-had 59,732 cells, 48 macros and +24.8 ps of setup slack at WC. The
-modulator, the bank and the transforms were laid out after their products
-were split and their butterflies registered (section 1.3), and the transform
-units with the ``ROUND_EVEN`` and ``PIPELINE`` settings of their instances.
+block buffer) and the bank (``coef_index`` to a prototype RAM), on the twiddle
+table read of stage 1 in the 128-point transform, and on a butterfly output
+of stage 9 in the 1,024-point transform. The least hold slack at BC,
++13.8 ps in the bank, lies on the history's write data into a macro. The
+overlap-add buffer was laid out again with its 19-bit words, which halved its
+macros. Its earlier row, with 22-bit samples, had 59,732 cells, 48 macros and
++24.8 ps of setup slack at WC. The modulator, the bank and the transforms
+were laid out after their products were split and their butterflies
+registered (section 1.3), and the transform units with the ``ROUND_EVEN`` and
+``PIPELINE`` settings of their instances. Before the changes of section 1.4
+the modulator had +558.0 ps of setup at WC and +23.4 ps of hold at BC, the
+bank +98.8 ps and +14.4 ps, the 1,024-point transform +516.6 ps and
++23.3 ps, and the 128-point transform +761.5 ps and +25.6 ps.
 
 2.3 Scheduler Port Path
 -----------------------

@@ -117,10 +117,10 @@ figures are in the transmitter synthesis and layout section.
 | `tx_scheduler` | +296.3   | +22.3   | `make pnr-tx_scheduler`  |
 | `tx_place`     | +412.2   | +22.1   | `make pnr-tx_place`      |
 | `tx_subband`   | +61.1    | +23.1   | `make pnr-tx_subband`    |
-| `tx_modulator` | +558.0   | +23.4   | `make pnr-tx_modulator`  |
-| `tx_pfb`       | +98.8    | +14.4   | `make pnr-tx_pfb`        |
-| `tx_fft128`    | +761.5   | +25.6   | `make pnr-tx_fft128`     |
-| `tx_fft1024`   | +516.6   | +23.3   | `make pnr-tx_fft1024`    |
+| `tx_modulator` | +599.0   | +19.9   | `make pnr-tx_modulator`  |
+| `tx_pfb`       | +251.6   | +13.8   | `make pnr-tx_pfb`        |
+| `tx_fft128`    | +727.3   | +26.3   | `make pnr-tx_fft128`     |
+| `tx_fft1024`   | +526.1   | +25.0   | `make pnr-tx_fft1024`    |
 
 `make synth` synthesizes the full-size receiver. The estimate of the layout
 meets the clock with 0.02 ps to spare, on a half-band product of channel
@@ -317,11 +317,10 @@ figure and the make target that measured it, or the reason it has none.
   products and the bank's lane sums, which missed by 257.7 ps and 193.4 ps,
   were split and have no endpoint below 0 ps. Synthesized alone, the
   modulator (+162.0 ps) and the bank (+116.8 ps) meet the clock on the bare
-  netlist and the 1,024-point transform misses it by 20.0 ps on a FIFO write
-  (`make synth-tx_modulator`, `make synth-tx_pfb`, `make
-  synth-tx_fft1024`). The 128-point transform (+139.5 ps alone, `make
-  synth-tx_fft128`) was not synthesized again after its stage copies
-  (Transmitter Synthesis and Layout, sections 1.2 and 1.5).
+  netlist, as does the 128-point transform (+49.3 ps), and the 1,024-point
+  transform misses it by 20.0 ps on a FIFO write (`make synth-tx_modulator`,
+  `make synth-tx_pfb`, `make synth-tx_fft128`, `make synth-tx_fft1024`,
+  Transmitter Synthesis and Layout, sections 1.2 and 1.5).
 - Of the nine transmitter units of `make pnr`, every one passes every
   sign-off check, with the routed netlist proved equal to the RTL (figures
   in the layout table above). The scheduler passed at its third attempt,
