@@ -413,7 +413,9 @@ consumer underflows. The testbench asserts in every clock after reset that
 ``pslverr`` and ``irq`` are known, so a pass also shows that the transmitter
 leaves reset from X with every control output known.
 
-The reduced transmitter synthesizes to 364,123 cells (87,648 registers),
-with the scheduler of the third layout attempt of section 2.3.
+The reduced transmitter synthesizes to 373,165 cells (88,508 registers) on
+the present RTL, with the split slopes, sums and selects of section 1.4.
 ``registers`` passes on this netlist after 85,153 clocks with no error, so
 every control output was known in every clock after reset (``make gate``).
+Before those changes the netlist had 364,123 cells and 87,648 registers, and
+the test passed after the same number of clocks.
