@@ -108,7 +108,7 @@ Code                                        Stimulus that reaches it
                                             of 1 or more
 ``gdc_carrier.sv:74-77``, ``88-91``,        Saturation arms of the carrier loop
 ``105-106``, ``126-128``                    arithmetic
-``gdc_fft_ram_fifo.sv:67-68``               A new transform that starts while a RAM FIFO
+``gdc_fft_ram_fifo.sv:68-69``               A new transform that starts while a RAM FIFO
                                             holds half a pair, which a truncated
                                             1,024-point transform gives
 ``gdc_fft.sv:324-325``, ``340``             The same truncated transform after its output
