@@ -190,10 +190,13 @@ A split of each slope into two partial products with the halves of the
 table value alone, at the receiver's latency, still missed by 281.4 ps in a
 full-size run, because each partial product kept a final carry chain of
 about 40 bits. With the split slopes and sums alone the full-size run had no
-modulator endpoint below +147.2 ps and no bank endpoint below -12.2 ps, and
-the 1,024-point transform missed by 160.6 ps on a FIFO head of stage 5 and by
-139.5 ps on the RAM FIFO of stage 1, both from a select of large fan-out.
-The copies of the last row of the table took those paths above 0 ps.
+modulator endpoint below +147.2 ps, the bank's worst endpoint lay at -12.2 ps
+on a twiddle partial product of its 256-point transform, and the 1,024-point
+transform missed by 160.6 ps on a FIFO head of stage 5 and by 139.5 ps on the
+RAM FIFO of stage 1, both from a select of large fan-out. The copies of the
+last row of the table took those paths above 0 ps. In that run the placement
+unit already missed by 303.0 ps, on the pool sum of its read-modify-write,
+whose forwarding select drives every bit of the sum.
 
 1.5 Open Misses
 ---------------
@@ -201,22 +204,23 @@ The copies of the last row of the table took those paths above 0 ps.
 The present full-size run misses the clock on the bare netlist in two
 instances. The placement unit misses by up to 350.4 ps (14 endpoints) on its
 profile product, the path that also sets the estimate. The 1,024-point
-transform misses by up to 73.7 ps on 1,938 endpoints, listed below.
+transform misses by up to 73.7 ps on 1,938 endpoints, listed below. The
+writes of stage 4 start at the valid output of the twiddle multiplier before
+it, which enables 32 entries of 58 bits.
 
 =================================================  =========  =============
 Endpoints                                          Count      Worst (ps)
 =================================================  =========  =============
-Flop FIFO writes of stage 4, from the valid        1,856      -73.7
-output of the twiddle multiplier before it
+Flop FIFO writes of stage 4                        1,856      -73.7
 FIFO head and flop FIFO writes of stage 3          65         -51.9
 Twiddle partial products of stages 1, 3, 5, 7      7          -34.5
 Butterfly outputs of stage 3                       10         -4.3
 =================================================  =========  =============
 
-Neither the placement unit nor these paths of the transform were changed.
-The FIFO writes would need copies of the FIFO's write enable, and the
-twiddle partial products a further split, which would add a clock to every
-twiddle multiplier and change the latencies of the transmitter's three
+The placement unit, the FIFO writes and the twiddle partial products were
+not changed. The FIFO writes would need copies of the FIFO's write enable,
+and the twiddle partial products a further split, which would add a clock to
+every twiddle multiplier and change the latencies of the transmitter's three
 transforms.
 
 1.6 Scheduler Slot Counts
