@@ -27,7 +27,8 @@ The unit has three parts, which work on different jobs at the same time.
   back and reports the job's end, its events and its underruns.
 * The shaper (``gdc_tx_mod_shaper``) makes the 64 samples of the job on the
   four MAC lanes, applies gain and NCO, keeps the samples in a block buffer and
-  puts out the 128-point block.
+  puts out the 128-point block. Its sine and cosine come from
+  ``gdc_tx_mod_sincos`` (section 4.1).
 * The pulse table (``gdc_tx_mod_pulse``) holds ``PULSE[0..511]``, reads the
   table words for the shaper and serves the access port.
 
@@ -148,8 +149,9 @@ Stage    Work
 4        Pulse entries of the lane's term, difference, fraction copy
 5        Interpolation, as two partial products
 6        Pulse term ``p[j]``, constellation point ``a``
-7        Complex-by-real products, each as two partial products
-8        Partial-product pair sums, carrier phase into ``gdc_sincos``
+7        Complex-by-real products, each as two partial products, carrier phase
+         into ``gdc_tx_mod_sincos``
+8        Partial-product pair sums
 9        Four-lane sum
 10       First-clock sum kept, sample sum in the second clock
 11       Shaper requantization to ``TX_MOD_W``, gain copies
@@ -167,8 +169,12 @@ register for each product that reads it. These copies carry the ``keep``
 attribute, because synthesis would otherwise merge them and the merged
 register misses the clock on its fan-out.
 
-``gdc_sincos`` takes the phase at stage 8 and its outputs are copied at
-stage 14, ``SINCOS_LATENCY`` clocks later. Sample ``m`` is written into the
+``gdc_tx_mod_sincos`` takes the phase at stage 7 and its outputs are copied
+at stage 14, ``TX_SINCOS_LATENCY`` (7) clocks later. It gives the values of
+the receiver's ``gdc_sincos``, one clock later, because it forms each slope
+product from four registered partial products of the halves of the scaled
+offset and of the table value, and joins them over two clocks. The
+modulator's output timing is unchanged. Sample ``m`` is written into the
 block buffer at job clock ``2m + 19``, which still leaves the read of
 sample 63 three clocks after its write.
 
