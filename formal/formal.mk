@@ -25,7 +25,9 @@ FORMAL_RUNS ?= record_fifo:prove \
                tx_scheduler:scenario \
                tx_input:scenario \
                tx_input:records \
-               tx_place:prove
+               tx_place:prove \
+               tx_pfb:prove \
+               tx_pfb:prove_numbers
 
 # Deeper bounded runs, too slow for every merge and kept out of make formal
 FORMAL_DEEP_RUNS    ?= scheduler:admitted_deep \
@@ -35,8 +37,7 @@ FORMAL_DEEP_TIMEOUT ?= 3600
 
 # Unbounded proofs whose induction does not close yet, each a target of its
 # own that fails until its invariants are written
-FORMAL_OPEN_RUNS    ?= tx_subband:prove \
-                       tx_pfb:prove
+FORMAL_OPEN_RUNS    ?= tx_subband:prove
 
 FORMAL_TARGETS      := $(foreach run,$(FORMAL_RUNS),formal-$(subst :,-,$(run)))
 FORMAL_DEEP_TARGETS := $(foreach run,$(FORMAL_DEEP_RUNS),formal-$(subst :,-,$(run)))

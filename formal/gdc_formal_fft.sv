@@ -28,12 +28,10 @@ module gdc_fft #(
   localparam int LEVELS  = $clog2(POINTS);
   localparam int PENDING = 4;
 
-  // Left undriven in a proof, so the solver chooses it in every clock
+  // Output pacing, driven by the harness through a hierarchical assignment.
+  // An undriven variable would be tied to x by the front end and fold the
+  // output to zero.
   logic go;
-
-`ifdef GDC_FORMAL_SCENARIO
-  assign go = 1'b1;
-`endif
 
   logic [$clog2(PENDING + 1)-1:0] pending;
   logic                           sending;
