@@ -35,6 +35,8 @@ bind gdc_tx_pfb gdc_tx_pfb_checker #(
   .phase              (phase),
   .base_slot          (base_slot),
   .next_base_slot     (next_base_slot),
+  .read_slot          (read_slot),
+  .tap                (tap),
   .fifo_write         (sample_valid),
   .fifo_ram_count     (u_fifo.ram_count),
   .fifo_buf_count     (u_fifo.buf_count),

@@ -8,6 +8,7 @@ module gdc_tx_pfb_checker
   parameter  int SLOTS         = 26,
   parameter  int OUT_DEPTH     = 8,
   localparam int SLOT_W        = $clog2(SLOTS),
+  localparam int TAP_W         = $clog2(TX_BANK_PRODUCTS),
   localparam int LEVEL_W       = $clog2(TX_OUT_FIFO_DEPTH + 1),
   localparam int BUF_COUNT_W   = $clog2(OUT_DEPTH + 1),
   localparam int FRAME_W       = gdc_pkg::FRAME_NUMBER_W
@@ -44,6 +45,8 @@ module gdc_tx_pfb_checker
   input logic                      phase,
   input logic [SLOT_W-1:0]         base_slot,
   input logic [SLOT_W-1:0]         next_base_slot,
+  input logic [SLOT_W-1:0]         read_slot,
+  input logic [TAP_W-1:0]          tap,
 
   input logic                      fifo_write,
   input logic [LEVEL_W-1:0]        fifo_ram_count,
@@ -74,6 +77,8 @@ module gdc_tx_pfb_checker
   int                 issue_count;
   int                 tick_spacing;
   logic [SLOT_W-1:0]  slot_distance;
+  logic [SLOT_W-1:0]  pass_count;
+  logic               tap_exists;
 
   // ===========================================================================
   // Timeline
@@ -179,6 +184,31 @@ module gdc_tx_pfb_checker
     @(posedge clk) disable iff (!rst_n) frame_start |-> slot_valid[next_base_slot]
   );
 
+  // Passes since the rise of RUN, held at the top of the count, past the
+  // oldest tap
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      pass_count <= '0;
+    end else if (frame_start && (pass_count != '1)) begin
+      pass_count <= pass_count + 1'b1;
+    end
+  end
+
+  assign tap_exists = (pass_count > SLOT_W'(TX_BANK_HISTORY)) || (SLOT_W'(tap) < pass_count);
+
+  // Tap t of a pass reads the slot t frames back from the pass's newest, and
+  // that slot is valid exactly when its transform was made after the rise of
+  // RUN
+  a_read_slot : assert property (
+    @(posedge clk) disable iff (!rst_n)
+    issuing |-> read_slot == ((base_slot >= SLOT_W'(tap)) ? base_slot - SLOT_W'(tap)
+                                                          : base_slot + SLOT_W'(SLOTS) - SLOT_W'(tap))
+  );
+
+  a_read_valid_age : assert property (
+    @(posedge clk) disable iff (!rst_n) issuing |-> slot_valid[read_slot] == tap_exists
+  );
+
   // MAC budget
   always_ff @(posedge clk) begin
     if (!rst_n || frame_start) begin
@@ -267,6 +297,14 @@ module gdc_tx_pfb_checker
   c_hold_waits : cover property (
     @(posedge clk) disable iff (!rst_n)
     write_valid && issuing && (phase == write_bank[2])
+  );
+
+  c_zero_tap : cover property (
+    @(posedge clk) disable iff (!rst_n) issuing && !tap_exists
+  );
+
+  c_history_wrap : cover property (
+    @(posedge clk) disable iff (!rst_n) issuing && (read_slot > base_slot) && slot_valid[read_slot]
   );
 
   c_three_open : cover property (
