@@ -353,9 +353,13 @@ so.
        re-enables a sub-band's only channel, and ``overrun`` forces a drop
        with a consumer 15% faster than the bound and checks the next block
        bit-exact with no tail. The bank checker asserts that a MAC pass
-       starts only on a written transform (``a_frame_written``). The history
-       proof (``make formal-tx_pfb-prove``) does not close its induction yet
-       and stays outside ``make formal``.
+       starts only on a written transform (``a_frame_written``) and that the
+       valid bit of every slot read matches its age since the rise of RUN
+       (``a_read_valid_age``). The history run of ``make formal``
+       (tx_pfb-prove and tx_pfb-prove_numbers) proves without a depth limit
+       that every tap of a MAC pass reads a whole transform of its own age
+       and that a tap older than the rise of RUN reads as zero. Its cover
+       trace sets RUN again over valid slots.
    * - T4
      - 64-bit records left 4 bits of sequence, so a late host or a restart
        aliased old records into the new window.

@@ -396,7 +396,9 @@ The placement unit, the overlap-add buffer and the synthesis bank keep their
 full block sizes in the formal build (128 bins a job, 1,024 bins a spectrum,
 256 branches and 24 history frames), so a spectrum is read in 1,024 clocks
 and a MAC pass takes 768. Their proofs are unbounded for that reason, and
-their cover traces are the only runs that follow a block to its end.
+their cover traces are the only runs that follow a block to its end. The
+history proof needs no scaled pass, because its invariants state the pass
+position exactly.
 
 7.2 Environment
 ---------------
@@ -479,13 +481,20 @@ started (``TX_LEAD`` slots ahead of its first read) and at most 64 frames
 after it, and RUN rises only when no block is on its way in. In the history
 set the transform stand-in gives one output transform in natural order for
 each input transform, at any time after its last input point and with any
-gaps, in input order, with up to four waiting.
+gaps, in input order, with up to four waiting. The harness drives the
+stand-in's output pacing through a hierarchical assignment from a free input,
+because the front end ties an undriven variable to x and folds it away. The
+history script sets RUN at reset, clears it at the first tick and sets it
+again once the bank has stopped.
 
 Each harness asserts reset in the first clock itself rather than assuming it
 on an input, so that the engine folds it into constants, and the scripted
-runs leave no input free. Memories start with any content in every run, and
-the three datapath sets read only addresses, valid bits and tags, so the
-solver drops the memories' contents and the arithmetic from the model.
+runs leave no input free. The history harness holds reset for two clocks,
+because the stand-in's output registers have no reset of their own. Memories
+start with any content in every run, and the three datapath sets read only
+addresses, valid bits and tags, so the solver drops the memories' contents
+and the arithmetic from the model. The history set also clears the keep
+attributes of the bank's lanes before synthesis for the same reason.
 
 7.3 Properties
 --------------
@@ -536,11 +545,13 @@ before it is written or written      ``a_half_read_whole``,               (``gdc
 while it is still being read         ``a_half_write_after_read``,
                                      ``a_half_in_time``, ``a_inv_*``
 The bank's history reads only        ``a_history_valid_whole``,           ``a_frame_written``,
-valid frames                         ``a_history_valid_age``,             ``a_write_clear_of_reads``
-                                     ``a_history_number``,                (``gdc_tx_pfb_checker``)
-                                     ``a_history_slot_range``,
-                                     ``a_history_start_whole``,
-                                     ``a_history_write_clear``
+valid frames                         ``a_history_valid_age``,             ``a_write_clear_of_reads``,
+                                     ``a_history_number``,                ``a_hold_free``,
+                                     ``a_history_slot_range``,            ``a_read_slot``,
+                                     ``a_history_start_whole``,           ``a_read_valid_age``
+                                     ``a_history_write_clear``,           (``gdc_tx_pfb_checker``)
+                                     ``a_history_hold_free``,
+                                     ``a_inv_*``
 ===================================  ===================================  ===============================
 
 The scheduler harness keeps its own shadow table, the committed, active and
@@ -580,12 +591,64 @@ start, so the checker's ``a_pool_write_owned`` stands in for
 The half-block harness keeps, for each half, the block written in time and
 lets it go one PFB frame after the walk has begun the next block, so that no
 kept frame number falls behind the wrap. It expects the walk to read a half
-exactly when it holds the block of the walk's frame. The history harness
-numbers the transforms and the MAC passes from the rise of RUN and expects
-tap t of pass k to read transform k - t, and a tap older than the rise to
-read as zero. Both sets have invariants on the input register, the bank
-position, the walk and the FIFO order, and on the ready flags and slot
-states, but not yet enough for their induction to close (section 7.6).
+exactly when it holds the block of the walk's frame. The set has invariants
+on the input register, the bank position, the walk and the FIFO order, but
+not yet enough for its induction to close (section 7.6).
+
+The history harness numbers the transforms and the MAC passes from the rise
+of RUN and expects tap t of pass k to read transform k - t, and a tap older
+than the rise to read as zero. It keeps a state for each slot (none since
+the rise, filling, full) and the number of the transform in it. A slot is
+full once its last bin has been taken and no hold keeps a bin of it, and
+``a_history_hold_free`` states that no hold is loaded over a bin that it
+still keeps, so a full slot has all 256 bins in its banks. Its ``a_inv_*``
+assertions are listed in the next table. Each one is proved like the
+properties.
+
+=========================  ==================================================
+Invariant group            States
+=========================  ==================================================
+``a_inv_open``,            The open frame count is the pass in progress plus
+``a_inv_stopped``,         the transforms ready, landing or in the stand-in
+``a_inv_made``             plus the stream open, and it is zero when the
+                           bank has stopped. The transforms made less the
+                           passes started equal those ahead of the passes.
+``a_inv_fft_*``,           The stand-in's output index, first and last marks
+``a_inv_landing_*``,       follow its point counter, the last bin of a
+``a_inv_reset``            transform and its two landing clocks are apart,
+                           and the point is cleared in reset.
+``a_inv_slot_range``,      Every slot pointer is below 26, the write slot is
+``a_inv_write_slot``,      the next base slot plus the transforms ahead, the
+``a_inv_last_slot``,       landing slot is the one before the write slot,
+``a_inv_base_*``           and the next base slot is the pass count until
+                           the history wraps.
+``a_inv_issue``,           In a pass the read slot is the base slot less the
+``a_inv_idle``             tap, and the tap is below 24. Between passes the
+                           tap, group and phase are zero.
+``a_inv_hold_*``           A hold loaded in the clock before belongs to the
+                           bank of the bin before the present one, an older
+                           hold is written now, and a hold keeps a bin of the
+                           write slot or of the landing slot.
+``a_inv_filling``,         The slot being written is filling, a filling slot
+``a_inv_partial``,         is the write slot or the landing slot, and no hold
+``a_inv_none``,            keeps a bin of a slot that is empty or full.
+``a_inv_full``,
+``a_inv_state``
+``a_inv_valid``,           Slot s is valid exactly when s is below the passes
+``a_inv_begun``            started plus the transforms written and not yet
+                           passed, and has a state exactly when s is below
+                           the transforms begun.
+``a_inv_number*``          Each slot holds the transform after that of the
+                           slot before it, except across the write position,
+                           the landing and filling slots hold the newest
+                           numbers, and the base slot holds the pass's own.
+=========================  ==================================================
+
+The invariants are proved with the properties in two tasks (section 7.4).
+The concurrent twins in the bank checker assert the read slot of each tap,
+that its valid bit matches its age since the rise of RUN
+(``a_read_valid_age``), and the write and hold timing, in every test that
+binds the checker.
 
 7.4 Runs and Results
 --------------------
@@ -611,13 +674,28 @@ Target                            Engine    Depth  Result                       
                                   yices            ``a_inv_*`` proved unbounded,   32 s
                                                    covers met by clock 1,301 of
                                                    1,320
+``formal-tx_pfb-prove``           smtbmc    2      History properties and          16 s and
+                                  bitwuzla         ``a_inv_*`` proved unbounded,   60 s
+                                                   covers met by clock 2,603 of
+                                                   2,800
+``formal-tx_pfb-prove_numbers``   smtbmc    2      ``a_inv_number*`` and           34 s
+                                  bitwuzla         ``a_history_number`` proved
+                                                   unbounded
 ================================  ========  =====  ==============================  ========
 
-The eight processes take about 280 s of CPU time together, against the
-transmitter's share of about 400 s in the CI's budget. Two further targets
-run the same way outside ``make formal``, because their induction does not
-close yet. Each fails, and each is listed with the transmitter's known
-issues.
+These runs take about 390 s of CPU time together, against the
+transmitter's share of about 400 s in the CI's budget. The two history tasks
+each assume the other's assertions one clock late (``chformal -delay 1``
+before ``-assert2assume``), so an assertion that fails first at some clock
+would fail in its own task with every assumption met. Together they prove
+every history assertion over every trace. The split is needed because a
+single induction over every assertion gave no result after five minutes
+with yices and after a minute with bitwuzla or boolector, while each task
+takes less than a minute. abc pdr on the whole set, without the split, had
+proved 77 of the 256 assertions when it was stopped after 15 minutes.
+One further target runs the same way outside ``make formal``, because its
+induction does not close yet. It fails and is listed with the transmitter's
+known issues.
 
 ============================  ========  =====  =====================================
 Target                        Engine    Depth  Result
@@ -625,9 +703,6 @@ Target                        Engine    Depth  Result
 ``formal-tx_subband-prove``   smtbmc    16     No failure from reset to clock 16,
                               yices            induction step fails on
                                                ``a_inv_written``
-``formal-tx_pfb-prove``       smtbmc    16     No failure from reset to clock 16,
-                              yices            induction step fails on
-                                               ``a_history_valid_age``
 ============================  ========  =====  =====================================
 
 7.5 Covers
@@ -664,21 +739,29 @@ Cover                        Run                 Clock  Event
 ``c_pool_reused``            tx_place            1,298  A job claims a spectrum that has been read and
                                                         released
 ``c_pool_empty_taken``       tx_place            1,301  The unit takes an empty inverse job
+``c_history_zero_tap``       tx_pfb              524    The first pass after reset reads the taps
+                                                        older than the rise of RUN as zero
+``c_history_rerun``          tx_pfb              1,313  RUN is set again over valid slots, once the
+                                                        bank has drained and stopped
+``c_history_rerun_zero``     tx_pfb              1,835  A tap reads as zero in the first pass after
+                                                        RUN is set again
+``c_history_older_read``     tx_pfb              2,603  A tap reads an older valid transform
 ===========================  ==================  =====  ================================================
 
 The first commit of the scheduler script is applied at clock 126 with RUN at
 0, and the second is requested at clock 133 and applied at the boundary of
-issue frame 2. The cover task of the history set, which ``make
-formal-tx_pfb-prove`` runs after its proof, meets a read of an older valid
-transform and a tap that reads as zero by clock 1,291 of 2,000, in 140 s of
-CPU time. The cover task of the half-block set meets not every one of its
-covers within 6,000 clocks.
+issue frame 2. The history script ticks one PFB frame before RUN is cleared,
+so the history does not wrap within its trace, which would take 26 passes or
+about 20,000 clocks. The wrap is met in simulation by the bank checker's
+``c_history_wrap``. The cover task of the half-block set meets not every one
+of its covers within 6,000 clocks.
 
 7.6 Limits
 ----------
 
-That no channel has two jobs in flight, and the pool properties, are proved
-unbounded over every trace of their sets' environments. The scheduler's
+That no channel has two jobs in flight, the pool properties and the history
+properties are proved unbounded over every trace of their sets'
+environments. The scheduler's
 order, frame, boundary and restart properties are checked along the
 scripted trace only, and the input's properties along its scripted trace and
 over every record trace of its job script to 36 clocks. These runs reach
@@ -698,9 +781,15 @@ done report carries the drops counted since the restart.
 The pool proof covers the placement unit under the scheduler's pool rule.
 That the scheduler gives a block only a spectrum that no earlier block still
 holds (``a_pool_claim_free``) is checked along the scheduler's scripted trace
-only. The half-block and history properties are checked by the concurrent assertions in simulation, and by
-their harnesses only to clock 16, which is no block. The half-block
-induction still needs invariants that bound how far a block in progress may
-lag the bank position, and the history induction needs invariants that tie
-the pass and transform counts to the base, read and write slots and to the
-slot states.
+only. The half-block properties are checked by the concurrent assertions in
+simulation, and by their harness only to clock 16, which is no block. The
+half-block induction still needs invariants that bound how far a block in
+progress may lag the bank position.
+
+The history proof stands on the transform stand-in, which gives each input
+transform one output transform in natural order, and on the MAC control.
+It reads no sample or coefficient, so the datapath of the lanes and of the
+output is outside it. Its cover trace holds one PFB frame before RUN is
+cleared, so no slot that was valid before RUN is set again is read as zero
+after it within the trace, and the wrap of the history is met only in
+simulation.

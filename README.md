@@ -144,7 +144,9 @@ checked by bounded runs whose cover tasks must reach a job, a restart, a
 retry and a plan switch within their depth (see the known issues). For the
 transmitter it proves the same for the in-flight marks of its scheduler,
 proves without a depth limit that no spectrum of the pool is added to or
-freed before its inverse job has read it, and checks its job issue, plan
+freed before its inverse job has read it and that the synthesis bank reads
+only whole transforms of their own age from its history, with taps older
+than the rise of RUN read as zero, and checks its job issue, plan
 boundary and symbol input along scripted traces, and the symbol input also
 over every record trace of a short job script (Transmitter Design, section
 7). `make formal-deep` runs three deeper
@@ -335,10 +337,13 @@ figure and the make target that measured it, or the reason it has none.
   (sby task `free` with its depth raised, outside `make formal`). The
   spectrum pool is proved unbounded under the scheduler's pool rule (`make
   formal-tx_place-prove`), a rule that the scheduler's harness checks along
-  its scripted trace only. The proofs of the sub-band buffer's half-blocks and
-  the bank's history do not close their induction (`make
-  formal-tx_subband-prove`, `make formal-tx_pfb-prove`, outside `make
-  formal`), so those two are checked by the bound assertions in simulation.
+  its scripted trace only. The bank's history is proved unbounded in two
+  tasks that each assume the other's assertions a clock late (`make
+  formal-tx_pfb-prove`, `make formal-tx_pfb-prove_numbers`), but its cover
+  trace ends before the history wraps, which is met in simulation only. The
+  proof of the sub-band buffer's half-blocks does not close its induction
+  (`make formal-tx_subband-prove`, outside `make formal`), so it is checked
+  by the bound assertions in simulation.
 - The shared scheduler event module's cover `c_two_waiting`, a commit
   result waiting in the same clock as an overrun event, can occur only in the
   receiver, whose scheduler posts the overrun, and no test places the two in
