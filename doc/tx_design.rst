@@ -691,8 +691,8 @@ would fail in its own task with every assumption met. Together they prove
 every history assertion over every trace. The split is needed because a
 single induction over every assertion gave no result after five minutes
 with yices and after a minute with bitwuzla or boolector, while each task
-takes less than a minute. abc pdr on the whole set, without the split, had
-proved 77 of the 256 assertions when it was stopped after 15 minutes.
+takes less than a minute. With abc pdr the whole set, without the split,
+had proved 77 of its 256 assertions when it was stopped after 15 minutes.
 One further target runs the same way outside ``make formal``, because its
 induction does not close yet. It fails and is listed with the transmitter's
 known issues.
