@@ -32,7 +32,8 @@ FORMAL_RUNS ?= record_fifo:prove \
 # Deeper bounded runs, too slow for every merge and kept out of make formal
 FORMAL_DEEP_RUNS    ?= scheduler:admitted_deep \
                        scheduler:scenario \
-                       scheduler:progress
+                       scheduler:progress \
+                       tx_pfb:wrap
 FORMAL_DEEP_TIMEOUT ?= 3600
 
 # Unbounded proofs whose induction does not close yet, each a target of its

@@ -463,6 +463,7 @@ module gdc_formal_tx_pfb
   logic       zero_tap;
   logic       rerun;
   logic       rerun_zero;
+  logic       wrap_read;
 
   always_ff @(posedge clk) begin
     if (!reset_n) begin
@@ -476,6 +477,7 @@ module gdc_formal_tx_pfb
   assign zero_tap   = u_pfb.issuing && !read_valid;
   assign rerun      = restart && (u_pfb.u_history.slot_valid != '0);
   assign rerun_zero = zero_tap && (run_rises == 2'd2);
+  assign wrap_read  = u_pfb.issuing && read_valid && (read_slot > base_slot);
 
   always_ff @(posedge clk) begin
     if (reset_n) begin
@@ -483,13 +485,23 @@ module gdc_formal_tx_pfb
       c_history_zero_tap : cover (zero_tap);
       c_history_rerun : cover (rerun);
       c_history_rerun_zero : cover (rerun_zero);
+      c_history_wrap : cover (wrap_read);
     end
   end
 
-  logic [3:0] hits;
-  logic [3:0] covered;
+  // The wrap script keeps RUN set, so it meets the wrap and not the rerun
+`ifdef GDC_FORMAL_WRAP
+  localparam bit         KEEP_RUN = 1'b1;
+  localparam logic [4:0] REACHED  = 5'b10011;
+`else
+  localparam bit         KEEP_RUN = 1'b0;
+  localparam logic [4:0] REACHED  = 5'b01111;
+`endif
 
-  assign hits = {rerun_zero, rerun, older_read, zero_tap};
+  logic [4:0] hits;
+  logic [4:0] covered;
+
+  assign hits = {wrap_read, rerun_zero, rerun, older_read, zero_tap};
 
   always_ff @(posedge clk) begin
     if (!reset_n) begin
@@ -502,21 +514,22 @@ module gdc_formal_tx_pfb
 `ifdef GDC_FORMAL_REACH
   always_ff @(posedge clk) begin
     if (reset_n) begin
-      a_reach_covers : assert ((covered | hits) != '1);
+      a_reach_covers : assert (((covered | hits) & REACHED) != REACHED);
     end
   end
 `endif
 
 `ifdef GDC_FORMAL_SCENARIO
   // RUN is set from the start, cleared at the first tick and set again once
-  // the bank has stopped. The consumer is always ready and each PFB frame's
-  // samples and transform come without a gap.
+  // the bank has stopped, or kept set in the wrap script. The consumer is
+  // always ready and each PFB frame's samples and transform come without a
+  // gap.
   logic run_script;
 
   always_ff @(posedge clk) begin
     if (!reset_n) begin
       run_script <= 1'b1;
-    end else if (timeline.tick && (run_rises == 2'd1)) begin
+    end else if (timeline.tick && (run_rises == 2'd1) && !KEEP_RUN) begin
       run_script <= 1'b0;
     end else if (u_pfb.stopped) begin
       run_script <= 1'b1;
