@@ -693,9 +693,13 @@ single induction over every assertion gave no result after five minutes
 with yices and after a minute with bitwuzla or boolector, while each task
 takes less than a minute. With abc pdr the whole set, without the split,
 had proved 77 of its 256 assertions when it was stopped after 15 minutes.
-One further target runs the same way outside ``make formal``, because its
-induction does not close yet. It fails and is listed with the transmitter's
-known issues.
+``make formal-deep`` runs the history set's wrap script, which keeps RUN
+set (``formal-tx_pfb-wrap``). abc bmc3 finds no failure of any history
+assertion along its 20,600 clocks in 30 s of CPU time, and its cover task
+meets a read across the wrap of the history at clock 20,492 in 403 s, most
+of which is spent writing the trace. One further target runs the same way
+outside ``make formal``, because its induction does not close yet. It fails
+and is listed with the transmitter's known issues.
 
 ============================  ========  =====  =====================================
 Target                        Engine    Depth  Result
@@ -714,47 +718,49 @@ that not every cover has been met (``a_reach_covers``), as in the receiver's
 Formal Proofs, section 5. The covers and the clock at which the scripted
 trace meets each are listed below.
 
-===========================  ==================  =====  ================================================
-Cover                        Run                 Clock  Event
-===========================  ==================  =====  ================================================
-``c_restart_taken``          tx_scheduler        180    A job carries a restart, the first after the
-                                                        rise of RUN
-``c_second_boundary``        tx_scheduler        324    The second plan boundary with a plan active
-``c_moved_applied``          tx_scheduler        324    A commit that moves a channel between
-                                                        sub-bands is applied at that boundary
-``c_retried``                tx_scheduler        367    A channel passed over while in flight is
-                                                        retried after a higher channel of its block
-``c_moved_paid``             tx_scheduler        367    The moved channel gets its job of the new plan
-``c_mark_fetched``           tx_input            31     The marked block leaves in a fetch
-``c_mark_passed``            tx_input            36     A job end moves the window past it
-``c_late_counted``           tx_input            44     A block written after its job was fetched is
-                                                        dropped at the job end
-``c_restart_fetch``          tx_input            59     A restarting job is fetched after that
-``c_generation_drop``        tx_input            65     A record of the old generation is dropped
-``c_restart_flush``          tx_input records    14     A restart empties a queue that holds blocks
-``c_generation_drop``        tx_input records    25     A record of the old generation is dropped
-``c_mark_late``              tx_input records    29     A job end passes the marked block, which its
-                                                        job did not see
-``c_pool_read_beside_fill``  tx_place            270    One spectrum is read while another is added to
-``c_pool_reused``            tx_place            1,298  A job claims a spectrum that has been read and
-                                                        released
-``c_pool_empty_taken``       tx_place            1,301  The unit takes an empty inverse job
-``c_history_zero_tap``       tx_pfb              524    The first pass after reset reads the taps
-                                                        older than the rise of RUN as zero
-``c_history_rerun``          tx_pfb              1,313  RUN is set again over valid slots, once the
-                                                        bank has drained and stopped
-``c_history_rerun_zero``     tx_pfb              1,835  A tap reads as zero in the first pass after
-                                                        RUN is set again
-``c_history_older_read``     tx_pfb              2,603  A tap reads an older valid transform
-===========================  ==================  =====  ================================================
+===========================  ==================  ======  ================================================
+Cover                        Run                 Clock   Event
+===========================  ==================  ======  ================================================
+``c_restart_taken``          tx_scheduler        180     A job carries a restart, the first after the
+                                                         rise of RUN
+``c_second_boundary``        tx_scheduler        324     The second plan boundary with a plan active
+``c_moved_applied``          tx_scheduler        324     A commit that moves a channel between
+                                                         sub-bands is applied at that boundary
+``c_retried``                tx_scheduler        367     A channel passed over while in flight is
+                                                         retried after a higher channel of its block
+``c_moved_paid``             tx_scheduler        367     The moved channel gets its job of the new plan
+``c_mark_fetched``           tx_input            31      The marked block leaves in a fetch
+``c_mark_passed``            tx_input            36      A job end moves the window past it
+``c_late_counted``           tx_input            44      A block written after its job was fetched is
+                                                         dropped at the job end
+``c_restart_fetch``          tx_input            59      A restarting job is fetched after that
+``c_generation_drop``        tx_input            65      A record of the old generation is dropped
+``c_restart_flush``          tx_input records    14      A restart empties a queue that holds blocks
+``c_generation_drop``        tx_input records    25      A record of the old generation is dropped
+``c_mark_late``              tx_input records    29      A job end passes the marked block, which its
+                                                         job did not see
+``c_pool_read_beside_fill``  tx_place            270     One spectrum is read while another is added to
+``c_pool_reused``            tx_place            1,298   A job claims a spectrum that has been read and
+                                                         released
+``c_pool_empty_taken``       tx_place            1,301   The unit takes an empty inverse job
+``c_history_zero_tap``       tx_pfb              524     The first pass after reset reads the taps
+                                                         older than the rise of RUN as zero
+``c_history_rerun``          tx_pfb              1,313   RUN is set again over valid slots, once the
+                                                         bank has drained and stopped
+``c_history_rerun_zero``     tx_pfb              1,835   A tap reads as zero in the first pass after
+                                                         RUN is set again
+``c_history_older_read``     tx_pfb              2,603   A tap reads an older valid transform
+``c_history_wrap``           tx_pfb wrap         20,492  A tap reads a valid slot across the wrap
+                                                         of the history
+===========================  ==================  ======  ================================================
 
 The first commit of the scheduler script is applied at clock 126 with RUN at
 0, and the second is requested at clock 133 and applied at the boundary of
 issue frame 2. The history script ticks one PFB frame before RUN is cleared,
-so the history does not wrap within its trace, which would take 26 passes or
-about 20,000 clocks. The wrap is met in simulation by the bank checker's
-``c_history_wrap``. The cover task of the half-block set meets not every one
-of its covers within 6,000 clocks.
+so the history does not wrap within its trace, which takes 26 passes. The
+wrap script meets only the covers that need no second rise of RUN, which are
+the wrap, the zero tap and the older read. The cover task of the half-block
+set meets not every one of its covers within 6,000 clocks.
 
 7.6 Limits
 ----------
@@ -791,5 +797,5 @@ transform one output transform in natural order, and on the MAC control.
 It reads no sample or coefficient, so the datapath of the lanes and of the
 output is outside it. Its cover trace holds one PFB frame before RUN is
 cleared, so no slot that was valid before RUN is set again is read as zero
-after it within the trace, and the wrap of the history is met only in
-simulation.
+after it within the trace, and the wrap of the history is met only by the
+wrap script of ``make formal-deep``.

@@ -149,8 +149,8 @@ only whole transforms of their own age from its history, with taps older
 than the rise of RUN read as zero, and checks its job issue, plan
 boundary and symbol input along scripted traces, and the symbol input also
 over every record trace of a short job script (Transmitter Design, section
-7). `make formal-deep` runs three deeper
-bounded runs. `make mutants` runs 45 planted faults, 30 in the receiver (21
+7). `make formal-deep` runs four deeper
+bounded runs, one of them the synthesis bank's history through its wrap. `make mutants` runs 45 planted faults, 30 in the receiver (21
 killed by their tests, 8 proved equivalent, 1 waived) and 15 in the
 transmitter (11 killed, 3 proved equivalent, 1 surviving, see the
 transmitter's known issues). These are deliberate test bugs, each applied to
@@ -340,7 +340,9 @@ figure and the make target that measured it, or the reason it has none.
   its scripted trace only. The bank's history is proved unbounded in two
   tasks that each assume the other's assertions a clock late (`make
   formal-tx_pfb-prove`, `make formal-tx_pfb-prove_numbers`), but its cover
-  trace ends before the history wraps, which is met in simulation only. The
+  trace ends before the history wraps, which only the wrap script of `make
+  formal-deep` meets (`make formal-tx_pfb-wrap`, clock 20,492), and no formal
+  trace reads as zero a slot that was valid before RUN was set again. The
   proof of the sub-band buffer's half-blocks does not close its induction
   (`make formal-tx_subband-prove`, outside `make formal`), so it is checked
   by the bound assertions in simulation.
