@@ -359,7 +359,8 @@ so.
        (tx_pfb-prove and tx_pfb-prove_numbers) proves without a depth limit
        that every tap of a MAC pass reads a whole transform of its own age
        and that a tap older than the rise of RUN reads as zero. Its cover
-       trace sets RUN again over valid slots.
+       trace sets RUN again over valid slots, and the wrap run of ``make
+       formal-deep`` (tx_pfb-wrap) reads across the wrap of the history.
    * - T4
      - 64-bit records left 4 bits of sequence, so a late host or a restart
        aliased old records into the new window.
