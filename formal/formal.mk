@@ -26,18 +26,21 @@ FORMAL_RUNS ?= record_fifo:prove \
                tx_input:prove \
                tx_place:prove \
                tx_subband:prove \
-               tx_subband:tail
+               tx_subband:tail \
+               tx_pfb:prove \
+               tx_pfb:prove_numbers
 
 # Deeper bounded runs, too slow for every merge and kept out of make formal
 FORMAL_DEEP_RUNS    ?= scheduler:admitted_deep \
                        scheduler:scenario \
                        scheduler:progress \
-                       tx_input:prove_four
+                       tx_input:prove_four \
+                       tx_pfb:wrap
 FORMAL_DEEP_TIMEOUT ?= 3600
 
-# Runs that fail until their invariants are written or the fault that they
-# show is fixed, each a target of its own
-FORMAL_OPEN_RUNS    ?= tx_pfb:prove
+# Unbounded proofs whose induction does not close yet, each a target of its
+# own that fails until its invariants are written
+FORMAL_OPEN_RUNS    ?=
 
 FORMAL_TARGETS      := $(foreach run,$(FORMAL_RUNS),formal-$(subst :,-,$(run)))
 FORMAL_DEEP_TARGETS := $(foreach run,$(FORMAL_DEEP_RUNS),formal-$(subst :,-,$(run)))

@@ -148,11 +148,14 @@ It also proves without a depth limit that every accepted record's block is
 fetched by the job whose end passes it, emptied by a restart or counted as
 dropped with its reason, and never fetched after it has left, that no
 spectrum of the pool is added to or freed before its inverse job has read
-it, and that no completed half-block of the sub-band buffer is read before
-it is written or written while it is still being read. The transmitter's job
-issue and plan boundary are checked along a scripted trace (Transmitter
-Design, section 7). `make formal-deep` runs three deeper bounded runs and
-the symbol input's proof with jobs to four channels. `make mutants` runs 45 planted faults, 30 in the receiver (21
+it, that no completed half-block of the sub-band buffer is read before it is
+written or written while it is still being read, and that the synthesis
+bank reads only whole transforms of their own age from its history, with
+taps older than the rise of RUN read as zero. The transmitter's job issue
+and plan boundary are checked along a scripted trace (Transmitter Design,
+section 7). `make formal-deep` runs the receiver's three deeper bounded
+runs, the symbol input's proof with jobs to four channels and the synthesis
+bank's history through its wrap. `make mutants` runs 45 planted faults, 30 in the receiver (21
 killed by their tests, 8 proved equivalent, 1 waived) and 15 in the
 transmitter (12 killed, 3 proved equivalent). The kill of M44 rests on how the
 simulator writes past a packed field, so that mutant is also proved
@@ -347,9 +350,12 @@ figure and the make target that measured it, or the reason it has none.
   its scripted trace only. The sub-band buffer's half-blocks are proved
   unbounded (`make formal`, target `formal-tx_subband-prove`) under the
   scheduler's issue order and lead, a bound of 64 frames on a late block and
-  the drain before a rise of RUN. The proof of the bank's history does not
-  close its induction (`make formal-tx_pfb-prove`, outside `make formal`),
-  so it is checked by the bound assertions in simulation.
+  the drain before a rise of RUN. The bank's history is proved unbounded in two
+  tasks that each assume the other's assertions a clock late (`make
+  formal-tx_pfb-prove`, `make formal-tx_pfb-prove_numbers`), but its cover
+  trace ends before the history wraps, which only the wrap script of `make
+  formal-deep` meets (`make formal-tx_pfb-wrap`, clock 20,492), and no formal
+  trace reads as zero a slot that was valid before RUN was set again.
 - Of the transmitter's top-level tests only `reset_x` runs on the RTL in the
   four-state simulator, from X and from three random states
   (`make test4-top`), and `registers` on the reduced netlist (`make gate`).
