@@ -179,6 +179,20 @@ module tb_tx_top;
 
   backlog_t    backlog_requests[$];
 
+  typedef struct {
+    int              channel;
+    int              generation;
+    int              sequence_number;
+    longint unsigned due;
+    int              release_sample;
+    int              late_frame;
+    bit              stale;
+  } pending_t;
+
+  // Records of an old generation that answer no request, each sent once at
+  // its sample with symbols of another seed
+  pending_t        stale_records[$];
+
   task automatic read_phase(int phase);
     int          fd;
     int unsigned word;
@@ -292,6 +306,21 @@ module tb_tx_top;
         late_frame_of[channel][sequence_number] = frame;
     end
     $fclose(fd);
+
+    stale_records.delete();
+    fd = open_vector($sformatf("stale_%0d.txt", phase));
+    begin
+      pending_t record;
+      record = '{default: 0};
+      record.late_frame = -1;
+      record.stale      = 1'b1;
+      while ($fscanf(fd, "%d %d %d %d", record.channel, record.generation, record.sequence_number,
+                     record.release_sample) == 4) stale_records.push_back(record);
+    end
+    $fclose(fd);
+    if (stale_records.size() != cfg($sformatf("stale_%0d", phase)))
+      $fatal(1, "stale_%0d.txt holds %0d records", phase, stale_records.size());
+
     backlog_requests.delete();
     fd = open_vector($sformatf("backlog_%0d.txt", phase));
     begin
@@ -315,15 +344,6 @@ module tb_tx_top;
   // ===========================================================================
   // Host model: requests in, records out
   // ===========================================================================
-
-  typedef struct {
-    int              channel;
-    int              generation;
-    int              sequence_number;
-    longint unsigned due;
-    int              release_sample;
-    int              late_frame;
-  } pending_t;
 
   int              samples_received = 0;
   bit              host_on = 0;
@@ -402,6 +422,7 @@ module tb_tx_top;
     entry.due             = cycles + 64'($urandom_range(host_delay));
     entry.release_sample  = 0;
     entry.late_frame      = -1;
+    entry.stale           = 1'b0;
 
     // A second copy of the record follows at its sample
     if (duplicate_release.exists(channel) && duplicate_release[channel].exists(entry.sequence_number)) begin
@@ -475,7 +496,8 @@ module tb_tx_top;
           s_axis_tvalid <= 1'b1;
           s_axis_tdata  <= record_word(pending[pick].channel, pending[pick].generation,
                                        pending[pick].sequence_number,
-                                       block_symbols(symbol_seed, pending[pick].channel,
+                                       block_symbols(pending[pick].stale ? ~symbol_seed : symbol_seed,
+                                                     pending[pick].channel,
                                                      pending[pick].sequence_number),
                                        record_end(pending[pick].channel, pending[pick].sequence_number));
           held_offered = pending[pick].release_sample > 0;
@@ -822,6 +844,7 @@ module tb_tx_top;
     backlog_size     = backlog_requests.size();
     backlog_longest_run = 0;
     request_generation_of.delete();
+    foreach (stale_records[i]) pending.push_back(stale_records[i]);
     dac_fast_first   = cfg($sformatf("fast_first_%0d", phase));
     dac_fast_last    = cfg($sformatf("fast_last_%0d", phase));
     requests_allowed = 1'b1;
@@ -1020,8 +1043,8 @@ module tb_tx_top;
     if (backlog_size != 0)
       $display("backlog of %0d requests taken in %0d clocks from clock %0d, longest run %0d", backlog_size,
                backlog_last_clock - backlog_first_clock + 1, backlog_first_clock, backlog_longest_run);
-    $display("requests %0d, records offered %0d, taken %0d, held %0d", requests_taken, records_offered,
-             records_taken, records_held);
+    $display("requests %0d, records offered %0d, taken %0d, held %0d, stale %0d", requests_taken,
+             records_offered, records_taken, records_held, stale_records.size());
     if (records_held != cfg($sformatf("holds_%0d", phase)))
       fail($sformatf("%0d records held, expected %0d", records_held, cfg($sformatf("holds_%0d", phase))));
     if (records_duplicated != duplicates_expected)

@@ -159,6 +159,8 @@ class Phase:
     fast: tuple = ()                               # consumer PFB frames of the fast pace
     duplicates: dict = field(default_factory=dict) # (channel, sequence): PFB frame of a second copy
     late: list = field(default_factory=list)       # (channel, issue frame, offset from its base)
+    stale: list = field(default_factory=list)      # (channel, restart frame, offset, PFB frame)
+    hold_window: list = field(default_factory=list)  # (channel, restart frame, offset, release)
 
 
 @dataclass
@@ -230,6 +232,7 @@ def tests(p):
         Test("reset_full", [reset_full_phase(p),
                             Phase(late_slot_plan(p, 30), seed=0x800B, blocks_after_start=1)]),
         Test("late_record", [late_record_phase(p)]),
+        Test("late_restart", [late_restart_phase(p)]),
         Test("backlog", [backlog_phase(p)], host_delay=HOST_DELAY // 4),
         Test("burst_end", [burst_end_phase(p)], host_delay=HOST_DELAY // 4),
         random_test(p, "random", 0xA11CE),
@@ -340,6 +343,26 @@ def late_record_phase(p):
     late = [(20, 1, 2), (20, 2, 0), (21, 1, 3), (21, 2, 1), (22, 2, 0), (22, 2, 3),
             (23, 2, 1), (90, 1, 1)]
     return Phase(items, seed=0x9009, blocks_after_start=1, late=late)
+
+
+# Channel 20 changes its modulation and channel 22 its rate step in a commit
+# that applies from frame 3, while the records answering their jobs of
+# frames 1 and 2 are held until after the restart jobs. Four records of
+# channel 20's old generation whose sequence numbers lie in the new window
+# come before the new generation's first block. Channel 21's host answers
+# blocks 0 to 3 and then nothing until after its job of frame 5, so its
+# burst runs dry, and then sends what it owes in the order asked, the oldest
+# blocks behind the window.
+def late_restart_phase(p):
+    items = late_slot_plan(p, 20)
+    change = [replace(items[0], mod=MOD_8PSK), replace(items[2], rate_step=rate_step(18750, p))]
+    hold_jobs = [(20, 1, 1570), (20, 2, 1570), (22, 1, 1575), (22, 2, 1575)]
+    hold_jobs += [(21, frame, 2760) for frame in range(1, 6)]
+    stalled = {(21, sequence): 2760 for sequence in range(4, 8)}
+    stale = [(20, 3, offset, 1560) for offset in range(4)]
+    return Phase(items, seed=0x900E, commits=[Commit(1100, change)], hold=stalled,
+                 hold_jobs=hold_jobs, stale=stale, hold_window=[(20, 3, 0, 1620)],
+                 end=6 * p.TX_FRAME_PFB_FRAMES + 140)
 
 
 # A commit under traffic that a reset cancels while it builds
@@ -522,6 +545,7 @@ class Run:
     duplicates: list = field(default_factory=list)
     lates: list = field(default_factory=list)
     late_drops: int = 0
+    stale: list = field(default_factory=list)
 
 
 def first_frame(subband, p):
@@ -638,9 +662,29 @@ def held_records(phase, result, p):
         for request in result.requests:
             if request.channel == channel and request.frame == frame:
                 holds[(channel, request.sequence)] = release
+    for channel, frame, offset, release in phase.hold_window:
+        job = restart_job(result.jobs, channel, frame)
+        holds[(channel, (job.base + offset) % (1 << p.TX_SEQUENCE_W))] = release
     generation = {(r.channel, r.sequence): r.generation for r in result.requests}
     return [(channel, generation.get((channel, sequence), -1), sequence, release)
             for (channel, sequence), release in sorted(holds.items())]
+
+
+def restart_job(jobs, channel, frame):
+    job = next(j for j in jobs if j.channel == channel and j.frame == frame)
+    assert job.restart, f"the job of channel {channel} in frame {frame} does not restart"
+    return job
+
+
+def stale_records(phase, jobs, p):
+    """(channel, generation, sequence, PFB frame) of every record of the
+    generation before a restart with a sequence number in the new window."""
+    records = []
+    for channel, frame, offset, pfb in phase.stale:
+        job = restart_job(jobs, channel, frame)
+        generation = (job.generation - 1) % (1 << p.TX_GENERATION_W)
+        records.append((channel, generation, (job.base + offset) % (1 << p.TX_SEQUENCE_W), pfb))
+    return records
 
 
 def late_records(phase, result, p):
@@ -810,6 +854,17 @@ def transmit(phase, pulse, profiles, prototype, scale, frames, p, bank=True):
             drops.append((pfb + BANK_AHEAD, channel, reason))
             events.append((pfb + BANK_AHEAD, event_word("record_drop", channel | reason << 12, 0)))
 
+    # Old-generation records in the new window, dropped for the generation
+    stale = stale_records(phase, result.jobs, p)
+    for channel, generation, sequence, pfb in stale:
+        near = [job.pfb_frame for job in result.jobs if job.channel == channel and
+                pfb + RELEASE_GUARD[0] <= job.pfb_frame <= pfb + RELEASE_GUARD[1]]
+        assert not near, f"a job of channel {channel} issues near the stale record at {pfb}"
+        reason = drop_reason(channel, generation, sequence, pfb + BANK_AHEAD, result.jobs, p)
+        assert reason == 1, f"stale record {sequence} of channel {channel} dropped with reason {reason}"
+        drops.append((pfb + BANK_AHEAD, channel, reason))
+        events.append((pfb + BANK_AHEAD, event_word("record_drop", channel | reason << 12, 0)))
+
     # Second copies of queued blocks, dropped as duplicates
     duplicates = []
     for (channel, sequence), pfb in sorted(phase.duplicates.items()):
@@ -835,7 +890,7 @@ def transmit(phase, pulse, profiles, prototype, scale, frames, p, bank=True):
                    if tx_top.issue_pfb_frame(frame, rev(subband, p), p) < frames)
     return Run(samples, np.asarray(result.clip, dtype=bool), requests, events, result.jobs,
                underruns, drops, commits, holds, changes, final_plan, overruns, duplicates,
-               lates, late_drops)
+               lates, late_drops, stale)
 
 
 # -----------------------------------------------------------------------------
@@ -900,6 +955,7 @@ def write_test(test, folder, tables, p):
         busy += [pfb for pfb, _, _, _, _ in run.commits]
         busy += [pfb for _, _, _, pfb in run.holds if pfb is not None]
         busy += [pfb for _, _, pfb in run.duplicates]
+        busy += [pfb for _, _, _, pfb in run.stale]
         probe = probe_frame(busy, frames, p) if phase.reset_sample < 0 and phase.probe else -1
         config[f"probe_{number}"] = probe
 
@@ -922,6 +978,10 @@ def write_test(test, folder, tables, p):
         with open(folder / f"holds_{number}.txt", "w") as handle:
             for channel, _, sequence, pfb in run.holds:
                 handle.write(f"{channel} {sequence} {-1 if pfb is None else pfb * p.TX_PFB_FRAME}\n")
+        config[f"stale_{number}"] = len(run.stale)
+        with open(folder / f"stale_{number}.txt", "w") as handle:
+            for channel, generation, sequence, pfb in run.stale:
+                handle.write(f"{channel} {generation} {sequence} {pfb * p.TX_PFB_FRAME}\n")
         with open(folder / f"duplicates_{number}.txt", "w") as handle:
             for channel, sequence, pfb in run.duplicates:
                 handle.write(f"{channel} {sequence} {pfb * p.TX_PFB_FRAME}\n")
