@@ -407,8 +407,14 @@ so.
        8, and with jobs of four channels in ``make formal-deep``), and its
        cover trace reaches a restart, a stale record, a late block with its
        drop posted, a second job of a channel and a late queue holding two
-       job ends. No top-level test of late records across a restart is
-       written yet.
+       job ends. The top-level ``late_restart`` test holds the records of
+       the old generation across restarts by a modulation and a rate change,
+       sends old-generation records whose sequence numbers lie in the new
+       window ahead of the new first block, and stalls one channel's host
+       for more than its window before it sends the blocks it owes. Every
+       old record is dropped and counted with its reason, the counters,
+       events and STATUS are checked against the model, and the output
+       matches it bit for bit.
    * - T5
      - On single-port macros, placement needed 256 clocks per job, a clearing
        pass cost as much as the inverse job, and the overlap-add buffer needed

@@ -823,6 +823,12 @@ Testbench                Cases
                          full. Records sent as the symbol input fetches the job that
                          reads their block, dropped and counted when the job's end
                          passes them and sent by the next job otherwise.
+                         Records of the old generation arriving after restarts by a
+                         modulation and a rate change, some with sequence numbers in
+                         the new window, and a host that stalls on one channel for
+                         more than its 8-block window and then sends the blocks it
+                         owes, with the stale ones dropped for the window and the
+                         burst resumed by the fresh ones (``late_restart``).
                          A full request FIFO drained in the order of posting,
                          a burst that starts and ends in one job with its burst-end
                          event read, and a reset with the data inputs unknown, which

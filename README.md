@@ -300,7 +300,7 @@ make target that measured it.
 
 | Target                                   | Required                 | Measured                                             | Make target |
 |------------------------------------------|--------------------------|------------------------------------------------------|-------------|
-| Output bit-exact against the model, all five modulations, 6.25 to 25 kbaud, odd sub-bands and bin offsets, wrap past bin 0, nominal and jittered consumer, reset in mid-traffic, bursts, held and stale records, a full request FIFO drained in the order of posting, a burst that ends in its first job, records that arrive in their job's flight, commits under traffic, clipping, a block dropped late under a consumer 15% faster than its bound, reset with a commit pending and with the request FIFO full, a random plan with random commits, burst ends, held records, host delay and consumer jitter | every sample | every sample of 0.6 to 3.1 million clocks per test bit-exact | `make test` (`tx_top/mixed`, `tx_top/jitter`, `tx_top/reset_mid`, `tx_top/random_ram`, `tx_top/bursts`, `tx_top/commits`, `tx_top/clip`, `tx_top/pool_wait`, `tx_top/overrun`, `tx_top/reset_commit`, `tx_top/reset_full`, `tx_top/backlog`, `tx_top/burst_end`, `tx_top/late_record`, `tx_top/random`) |
+| Output bit-exact against the model, all five modulations, 6.25 to 25 kbaud, odd sub-bands and bin offsets, wrap past bin 0, nominal and jittered consumer, reset in mid-traffic, bursts, held and stale records, a full request FIFO drained in the order of posting, a burst that ends in its first job, records that arrive in their job's flight, old-generation records after a restart and a host stalled past its window, commits under traffic, clipping, a block dropped late under a consumer 15% faster than its bound, reset with a commit pending and with the request FIFO full, a random plan with random commits, burst ends, held records, host delay and consumer jitter | every sample | every sample of 0.6 to 3.1 million clocks per test bit-exact | `make test` (`tx_top/mixed`, `tx_top/jitter`, `tx_top/reset_mid`, `tx_top/random_ram`, `tx_top/bursts`, `tx_top/commits`, `tx_top/clip`, `tx_top/pool_wait`, `tx_top/overrun`, `tx_top/reset_commit`, `tx_top/reset_full`, `tx_top/backlog`, `tx_top/burst_end`, `tx_top/late_record`, `tx_top/late_restart`, `tx_top/random`) |
 | Throughput, 2,048 channels at 25 kbaud, host answering within one frame, nominal and jittered consumer, four frames after fill | no underrun, drop, overrun or underflow, symbols within one | 0 underruns, 0 dropped records, 0 overruns, 0 underflows, every channel 128 symbols of 128, every sample bit-exact | `make test` (`tx_top_load/throughput`, `tx_top_load/throughput_jitter`) |
 | 6.25 kHz raster, 2,048 channels at 6.25 kbaud in sub-bands 64 to 127, two frames after fill | admitted, no underrun, drop, overrun or underflow | admitted, 0 underruns, 0 dropped records, 0 overruns, 0 underflows, every channel 16 symbols of 16, every sample bit-exact | `make test` (`tx_top_load/raster`) |
 | Spectral purity, one channel at each of 64 positions, windows 12.5 kHz or more beyond the band edge | 75 dB | 80.1 dB worst (sub-band 192, bin offset 255, at unity gain and scale) | `make test` (`tx_top_load/purity`) |
