@@ -255,11 +255,13 @@ takes one 128-bit record of 16 symbols per transfer for any of 2,048 channels
 in answer to its own block requests, and delivers 51.2 Msample/s of complex
 baseband on an AXI4-Stream output that the DAC transport pulls at its own
 rate. It runs on the same 384 MHz clock, has its own APB4 register file and
-interrupt, and reuses the receiver's FFT engine, RAM wrappers, sine and cosine
-module, event queue, register access, prototype memory, run control and
-profile port, and the scheduler's shadow table, plan builder, plan buffers,
-commit control, restart marks and events (Transmitter Design, section 6).
-The receiver keeps its behaviour, clock for clock.
+interrupt, and reuses the receiver's FFT engine, RAM wrappers, event queue,
+register access, prototype memory, run control and profile port, and the
+scheduler's shadow table, plan builder, plan buffers, commit control,
+restart marks and events (Transmitter Design, section 6). The modulator's
+carrier sine and cosine come from a module of its own that gives the
+receiver's values one clock later, with its slope products split to meet
+the clock at full size. The receiver keeps its behaviour, clock for clock.
 
 ```
  AXI4-S records ──> symbol queues ──> modulator ──> FFT 128 forward ──> placement and pool
