@@ -7,7 +7,8 @@ module gdc_tx_scheduler
   import gdc_tx_pkg::*;
 #(
   parameter int ADMIT_POOL   = TX_POOL,
-  parameter int ADMIT_MARGIN = 6
+  parameter int ADMIT_MARGIN = 6,
+  parameter int DRAIN_CLOCKS = 8192
 ) (
   input  logic                       clk,
   input  logic                       rst_n,
@@ -233,9 +234,9 @@ module gdc_tx_scheduler
   // A rise of run reaches the transmitter only when the previous run has
   // drained, and DRAIN_CLOCKS more for inverse jobs still in the transform
   // and the sub-band buffer's writes, so that no late write lands after the
-  // tails are cleared and the first walk finds every spectrum free.
-  localparam int DRAIN_CLOCKS = 8192;
-  localparam int DRAIN_W      = $clog2(DRAIN_CLOCKS + 1);
+  // tails are cleared and the first walk finds every spectrum free. Only the
+  // proof harness, which has no transform or buffer behind it, shortens it.
+  localparam int DRAIN_W = $clog2(DRAIN_CLOCKS + 1);
 
   logic               issue_idle;
   logic [DRAIN_W-1:0] drain_count;
