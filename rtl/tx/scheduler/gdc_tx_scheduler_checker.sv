@@ -158,78 +158,91 @@ module gdc_tx_scheduler_checker
   // Jobs
   // ===========================================================================
 
+  // Each property is one expression, a step over $past in place of |=>, so
+  // that the formal set can bind the checker as well as the simulators. The
+  // $past of rst_n keeps a property from reading the clock before reset.
+  logic [FRAME_NUMBER_W-1:0] issue_last_frame;
+
+  assign issue_last_frame = last_frame[issue_channel];
+
   // One job per channel per issue frame
   a_one_job_per_frame : assert property (@(posedge clk) disable iff (!rst_n)
-    issue_load && issued_in_run[issue_channel] |-> (last_frame[issue_channel] != issue_frame));
+    !(issue_load && issued_in_run[issue_channel]) || (issue_last_frame != issue_frame));
 
   a_no_two_in_flight : assert property (@(posedge clk) disable iff (!rst_n)
-    issue_load |-> !in_flight[issue_channel]);
+    !issue_load || !in_flight[issue_channel]);
 
   a_done_of_in_flight : assert property (@(posedge clk) disable iff (!rst_n)
-    done_valid |-> in_flight[done_channel]);
+    !done_valid || in_flight[done_channel]);
 
   // A retry pass takes only channels passed over by the first pass
   a_retry_after_rest : assert property (@(posedge clk) disable iff (!rst_n)
-    entry_read && retry_pass |-> channel_deferred);
+    !(entry_read && retry_pass) || channel_deferred);
 
   // The first pass of a block loads its list in channel order
   a_list_order : assert property (@(posedge clk) disable iff (!rst_n)
-    issue_load && !retry_pass && block_started |-> (issue_channel > block_last));
+    !(issue_load && !retry_pass && block_started) || (issue_channel > block_last));
 
   // A channel enabled throughout gets a job in every frame, also across a
   // move between sub-bands
   a_frame_in_turn : assert property (@(posedge clk) disable iff (!rst_n)
-    issue_load && issued_in_run[issue_channel] && enabled_since_job[issue_channel]
-    && active_enabled[issue_channel]
-    |-> (issue_frame == last_frame[issue_channel] + 1'b1));
+    !(issue_load && issued_in_run[issue_channel] && enabled_since_job[issue_channel]
+      && active_enabled[issue_channel])
+    || (issue_frame == issue_last_frame + 1'b1));
 
   a_job_stable : assert property (@(posedge clk) disable iff (!rst_n)
-    job_valid && !job_ready |=> job_valid && $stable(job_desc));
+    !$past(rst_n && job_valid && !job_ready) || (job_valid && (job_desc == $past(job_desc))));
 
   a_job_under_run : assert property (@(posedge clk) disable iff (!rst_n)
-    issue_load |-> run);
+    !issue_load || run);
 
   // ===========================================================================
   // Inverse jobs and pool
   // ===========================================================================
 
   a_inverse_after_jobs : assert property (@(posedge clk) disable iff (!rst_n)
-    inverse_push |-> !job_valid);
+    !inverse_push || !job_valid);
 
   a_inverse_count : assert property (@(posedge clk) disable iff (!rst_n)
-    inverse_push && !inverse_empty |-> (inverse_count == jobs_since_inverse)
-                                       && (inverse_count == walk_issued)
-                                       && (inverse_count != '0));
+    !(inverse_push && !inverse_empty) || ((inverse_count == jobs_since_inverse)
+                                          && (inverse_count == walk_issued)
+                                          && (inverse_count != '0)));
 
   a_inverse_full_block : assert property (@(posedge clk) disable iff (!rst_n)
-    inverse_push && !inverse_empty && run |-> (inverse_count == walk_length));
+    !(inverse_push && !inverse_empty && run) || (inverse_count == walk_length));
 
   a_inverse_empty : assert property (@(posedge clk) disable iff (!rst_n)
-    inverse_push && inverse_empty |-> (jobs_since_inverse == '0) && (inverse_count == '0));
+    !(inverse_push && inverse_empty) || ((jobs_since_inverse == '0) && (inverse_count == '0)));
 
   a_inverse_stable : assert property (@(posedge clk) disable iff (!rst_n)
-    inverse_valid && !inverse_ready |=> inverse_valid && $stable(inverse_desc)
-                                        && $stable(inverse_jobs));
+    !$past(rst_n && inverse_valid && !inverse_ready)
+    || (inverse_valid && (inverse_desc == $past(inverse_desc)) && (inverse_jobs == $past(inverse_jobs))));
 
   a_claim_free : assert property (@(posedge clk) disable iff (!rst_n)
-    pool_claim |-> !pool_held[pool_pick]);
+    !pool_claim || !pool_held[pool_pick]);
 
   a_release_held : assert property (@(posedge clk) disable iff (!rst_n)
-    release_valid |-> pool_held[release_spectrum]);
+    !release_valid || pool_held[release_spectrum]);
 
   a_job_spectrum_held : assert property (@(posedge clk) disable iff (!rst_n)
-    job_valid |-> pool_held[job_desc.spectrum]);
+    !job_valid || pool_held[job_desc.spectrum]);
 
-  // Queued slots of each plan, counted over the queue from its head. The plan
-  // is the top bit of a queue entry.
-  logic [$clog2(SLOT_QUEUE_DEPTH):0] queue_plan_count [2];
+  // Queued slots of each plan, counted over the queue entries that lie within
+  // slot_count of its head. The plan is the top bit of a queue entry. Each
+  // entry is counted at its own place, so that a push or a pop changes one
+  // term, which keeps the count within reach of an induction step.
+  localparam int SLOT_PTR_W = $clog2(SLOT_QUEUE_DEPTH);
+
+  logic [SLOT_PTR_W:0] queue_plan_count [2];
 
   always_comb begin
+    logic [SLOT_PTR_W-1:0] offset;
     queue_plan_count[0] = '0;
     queue_plan_count[1] = '0;
     for (int index = 0; index < SLOT_QUEUE_DEPTH; index++) begin
-      if (($clog2(SLOT_QUEUE_DEPTH) + 1)'(index) < slot_count) begin
-        if (slot_queue[$clog2(SLOT_QUEUE_DEPTH)'(slot_head + $clog2(SLOT_QUEUE_DEPTH)'(index))][SLOT_ENTRY_W-1]) begin
+      offset = SLOT_PTR_W'(index) - slot_head;
+      if ((SLOT_PTR_W + 1)'(offset) < slot_count) begin
+        if (slot_queue[index][SLOT_ENTRY_W-1]) begin
           queue_plan_count[1] = queue_plan_count[1] + 1'b1;
         end else begin
           queue_plan_count[0] = queue_plan_count[0] + 1'b1;
@@ -242,44 +255,45 @@ module gdc_tx_scheduler_checker
     (queued_plan[0] == queue_plan_count[0]) && (queued_plan[1] == queue_plan_count[1]));
 
   a_slot_queue_room : assert property (@(posedge clk) disable iff (!rst_n)
-    slot_push |-> (slot_count < ($clog2(SLOT_QUEUE_DEPTH) + 1)'(SLOT_QUEUE_DEPTH)));
+    !slot_push || (slot_count < (SLOT_PTR_W + 1)'(SLOT_QUEUE_DEPTH)));
 
   // Job pacing counts up from 1 to its limit and holds there
   a_pace_range : assert property (@(posedge clk) disable iff (!rst_n)
     (32'(pace) >= 1) && (32'(pace) <= TX_CHANNEL_JOB_CLOCKS));
 
   a_pace_step : assert property (@(posedge clk) disable iff (!rst_n)
-    !issue_load && (32'(pace) < TX_CHANNEL_JOB_CLOCKS) |=> 32'(pace) == 32'($past(pace)) + 1);
+    !$past(rst_n && !issue_load && (32'(pace) < TX_CHANNEL_JOB_CLOCKS))
+    || (32'(pace) == 32'($past(pace)) + 1));
 
   // ===========================================================================
   // Plans and restarts
   // ===========================================================================
 
   a_activation_boundary : assert property (@(posedge clk) disable iff (!rst_n)
-    activate |-> (issue_start && run && (issue_slot == '0)) || (!run && issue_idle));
+    !activate || (issue_start && run && (issue_slot == '0)) || (!run && issue_idle));
 
   // Jobs of the activation frame and later read the new plan, earlier ones the old
   a_epoch_of_job : assert property (@(posedge clk) disable iff (!rst_n)
-    issue_load && old_valid |-> (issue_active == (frame_offset >= 0)));
+    !(issue_load && old_valid) || (issue_active == (frame_offset >= 0)));
 
   a_active_plan_only : assert property (@(posedge clk) disable iff (!rst_n)
-    issue_load && !old_valid |-> issue_active);
+    !(issue_load && !old_valid) || issue_active);
 
   a_restart_once : assert property (@(posedge clk) disable iff (!rst_n)
-    issue_load && issue_restart |-> !restart_taken[issue_channel]);
+    !(issue_load && issue_restart) || !restart_taken[issue_channel]);
 
   a_restart_of_change : assert property (@(posedge clk) disable iff (!rst_n)
-    issue_load && issue_active && change_owed[issue_channel] |-> issue_restart);
+    !(issue_load && issue_active && change_owed[issue_channel]) || issue_restart);
 
   // A job restarts only for a restarting change or a RUN rise, so a gain,
   // frequency, offset, profile or sub-band change keeps the burst
   a_restart_owed : assert property (@(posedge clk) disable iff (!rst_n)
-    issue_load && issue_restart |-> change_owed[issue_channel] || run_owed[issue_channel]);
+    !(issue_load && issue_restart) || (change_owed[issue_channel] || run_owed[issue_channel]));
 
   a_build_buffer_free : assert property (@(posedge clk) disable iff (!rst_n)
-    build_busy |-> !plan_busy[build_buffer]);
+    !build_busy || !plan_busy[build_buffer]);
 
   a_enabled_stable : assert property (@(posedge clk) disable iff (!rst_n)
-    !activate |=> $stable(active_enabled));
+    !$past(rst_n && !activate) || (active_enabled == $past(active_enabled)));
 
 endmodule
