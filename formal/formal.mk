@@ -22,6 +22,7 @@ FORMAL_RUNS ?= record_fifo:prove \
                scheduler:admitted \
                scheduler:restart \
                tx_scheduler:flight \
+               tx_scheduler:checker \
                tx_scheduler:scenario \
                tx_input:scenario \
                tx_input:records \
@@ -33,6 +34,11 @@ FORMAL_DEEP_RUNS    ?= scheduler:admitted_deep \
                        scheduler:progress
 FORMAL_DEEP_TIMEOUT ?= 3600
 
+# Bounded run of the transmit scheduler over every trace of its register
+# script, whose depth takes longer than the CI can give
+FORMAL_LONG_RUNS    ?= tx_scheduler:timed
+FORMAL_LONG_TIMEOUT ?= 7200
+
 # Unbounded proofs whose induction does not close yet, each a target of its
 # own that fails until its invariants are written
 FORMAL_OPEN_RUNS    ?= tx_subband:prove \
@@ -41,11 +47,14 @@ FORMAL_OPEN_RUNS    ?= tx_subband:prove \
 FORMAL_TARGETS      := $(foreach run,$(FORMAL_RUNS),formal-$(subst :,-,$(run)))
 FORMAL_DEEP_TARGETS := $(foreach run,$(FORMAL_DEEP_RUNS),formal-$(subst :,-,$(run)))
 FORMAL_OPEN_TARGETS := $(foreach run,$(FORMAL_OPEN_RUNS),formal-$(subst :,-,$(run)))
+FORMAL_LONG_TARGETS := $(foreach run,$(FORMAL_LONG_RUNS),formal-$(subst :,-,$(run)))
 FORMAL_RUN           = $(PYTHON) dv/timing.py --step formal --kind proof --cpu-limit $(FORMAL_TIMEOUT) --name
 
-.PHONY: formal formal-deep $(FORMAL_TARGETS) $(FORMAL_DEEP_TARGETS) $(FORMAL_OPEN_TARGETS)
+.PHONY: formal formal-deep $(FORMAL_TARGETS) $(FORMAL_DEEP_TARGETS) $(FORMAL_OPEN_TARGETS) \
+        $(FORMAL_LONG_TARGETS)
 
 $(FORMAL_DEEP_TARGETS): FORMAL_TIMEOUT = $(FORMAL_DEEP_TIMEOUT)
+$(FORMAL_LONG_TARGETS): FORMAL_TIMEOUT = $(FORMAL_LONG_TIMEOUT)
 
 # A run passes when the tool reports its expected result, so a timeout fails
 # it. A run whose set has a <task>_cover task passes only when that task
@@ -53,7 +62,7 @@ $(FORMAL_DEEP_TARGETS): FORMAL_TIMEOUT = $(FORMAL_DEEP_TIMEOUT)
 # a bounded run and at the cover task's own depth for an unbounded proof.
 # The clocked assertion of a cover task fails one step after the clock that
 # meets its last cover, so that clock is reported.
-$(FORMAL_TARGETS) $(FORMAL_DEEP_TARGETS) $(FORMAL_OPEN_TARGETS): formal-%:
+$(FORMAL_TARGETS) $(FORMAL_DEEP_TARGETS) $(FORMAL_OPEN_TARGETS) $(FORMAL_LONG_TARGETS): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
 	@set=$(word 1,$(subst -, ,$*)); task=$(word 2,$(subst -, ,$*)); \
 	 verdict=pass; note=""; \

@@ -6,8 +6,12 @@ module gdc_formal_tx_scheduler
   import gdc_pkg::*;
   import gdc_tx_pkg::*;
 #(
-  parameter int TICK_GAP       = 16,
+  parameter int TICK_GAP       = 8,
   parameter int DONE_LIMIT     = 64,
+  parameter int READY_LIMIT    = 8,
+  parameter int INVERSE_LIMIT  = 16,
+  parameter int RELEASE_LIMIT  = 16,
+  parameter int DRAIN_CLOCKS   = 8,
   parameter int EXPECTED_DEPTH = 8
 ) (
   input logic                     clk,
@@ -110,7 +114,9 @@ module gdc_formal_tx_scheduler
   logic                       running;
   logic                       reset_n;
 
-  gdc_tx_scheduler u_scheduler (
+  gdc_tx_scheduler #(
+    .DRAIN_CLOCKS (DRAIN_CLOCKS)
+  ) u_scheduler (
     .clk             (clk),
     .rst_n           (reset_n),
     .run             (run),
@@ -338,6 +344,13 @@ module gdc_formal_tx_scheduler
     end else begin
       pending_seen <= commit_pending;
 
+      // A rise of RUN follows a drain, in which the unit releases the
+      // previous plan, and the bank restarts its frame numbers, so every job
+      // after it reads the active plan
+      if (run_rise) begin
+        previous_valid <= 1'b0;
+      end
+
       if (chan_access.req && chan_access.done && !chan_access.error) begin
         case (access_word)
           2'd0: begin
@@ -468,6 +481,39 @@ module gdc_formal_tx_scheduler
     end
   end
 
+`ifdef GDC_FORMAL_PACED
+  // ===========================================================================
+  // Response limits
+  // ===========================================================================
+
+  // The runs over every trace keep the engines' answers within these limits,
+  // so that the slot backlog stays within the reference queue
+  logic [AGE_W-1:0] job_wait;
+  logic [AGE_W-1:0] inverse_wait;
+
+  always_ff @(posedge clk) begin
+    if (!reset_n) begin
+      job_wait     <= '0;
+      inverse_wait <= '0;
+    end else begin
+      job_wait     <= (job.valid && !job.ready) ? job_wait + 1'b1 : '0;
+      inverse_wait <= (inverse.valid && !inverse.ready) ? inverse_wait + 1'b1 : '0;
+    end
+  end
+
+  always_comb begin
+    if (job.valid && (job_wait >= AGE_W'(READY_LIMIT - 1))) begin
+      assume (job.ready);
+    end
+    if (inverse.valid && (inverse_wait >= AGE_W'(INVERSE_LIMIT - 1))) begin
+      assume (inverse.ready);
+    end
+    for (int buffer = 0; buffer < TX_POOL; buffer++) begin
+      assume (!(spectrum_read[buffer] && (spectrum_age[buffer] >= AGE_W'(RELEASE_LIMIT))));
+    end
+  end
+`endif
+
   // A spectrum that a block's jobs have used stays held until its release
   logic [TX_POOL-1:0] spectrum_held;
 
@@ -492,12 +538,16 @@ module gdc_formal_tx_scheduler
   // Channel 0 starts in the sub-band of issue slot 3 and channel 1 in that of
   // slot 0. The second commit moves channel 0 to slot 0 and changes a field
   // of channel 1, so that channel 0 is still in flight from slot 3 when the
-  // walk of slot 0 reaches it, and it is retried after channel 1.
+  // walk of slot 0 reaches it, and it is retried after channel 1. RUN rises
+  // with the second commit, so that its load check runs on a moving timeline
+  // and it is applied at a plan boundary. RUN falls for one clock at the moved
+  // channel's first job of the new plan and restarts every channel.
   localparam int FIRST_WRITES  = 5;
   localparam int SECOND_WRITES = 7;
 
   logic [2:0] write_count;
   logic [1:0] commits_sent;
+  logic       run_pause;
 
   always_ff @(posedge clk) begin
     if (!reset_n) begin
@@ -532,7 +582,7 @@ module gdc_formal_tx_scheduler
     endcase
   end
 
-  assign run            = (applied_count != '0);
+  assign run            = (commits_sent == 2'd2) && !run_pause;
   assign chan_start     = !chan_access.req && !commit_pending
                        && (((commits_sent == 2'd0) && (write_count < 3'(FIRST_WRITES)))
                            || ((commits_sent == 2'd1) && (applied_count != '0)
@@ -561,7 +611,7 @@ module gdc_formal_tx_scheduler
   // The bank stub ticks every TICK_GAP clocks, done reports come SCRIPT_DONE
   // clocks after the job and a spectrum is released SCRIPT_RELEASE clocks
   // after its inverse job is taken
-  localparam int SCRIPT_DONE    = 48;
+  localparam int SCRIPT_DONE    = 24;
   localparam int SCRIPT_RELEASE = 8;
 
   assign tick_choice          = 1'b1;
@@ -847,6 +897,88 @@ module gdc_formal_tx_scheduler
     end
   end
 
+  // The slot queue holds slot_count entries from its head to its tail
+  localparam int SLOT_PTR_W = $clog2(TX_SLOT_QUEUE_DEPTH);
+
+  always_ff @(posedge clk) begin
+    if (reset_n && started) begin
+      a_inv_slot_queue : assert ((u_scheduler.u_issue.slot_count <= (SLOT_PTR_W + 1)'(TX_SLOT_QUEUE_DEPTH))
+                                 && (u_scheduler.u_issue.slot_tail
+                                     == u_scheduler.u_issue.slot_head
+                                        + u_scheduler.u_issue.slot_count[SLOT_PTR_W-1:0]));
+    end
+  end
+
+  // ===========================================================================
+  // Pool ownership
+  // ===========================================================================
+
+  // Every held spectrum of the unit has exactly one owner: the walk that
+  // claimed it, an entry of the inverse queue, the offered inverse job or the
+  // placement unit reading it. No job has used the walk's spectrum before the
+  // block's first job is taken.
+  localparam logic [3:0] WALK_LIST    = 4'd3;
+  localparam logic [3:0] WALK_CLOSE   = 4'd7;
+  localparam logic [3:0] WALK_INVERSE = 4'd8;
+  localparam int INVERSE_PTR_W = $clog2(TX_INVERSE_QUEUE_DEPTH);
+  localparam int OWNER_W       = $clog2(TX_INVERSE_QUEUE_DEPTH + 4);
+
+  logic [3:0]               walk_state;
+  logic                     walk_claimed;
+  logic [TX_POOL_BUF_W-1:0] walk_spectrum;
+  logic [OWNER_W-1:0]       owners [TX_POOL];
+
+  assign walk_state    = 4'(u_scheduler.u_issue.walk_state);
+  assign walk_spectrum = u_scheduler.u_issue.spectrum;
+  assign walk_claimed  = ((walk_state >= WALK_LIST) && (walk_state <= WALK_CLOSE))
+                      || ((walk_state == WALK_INVERSE) && !u_scheduler.u_issue.inverse_entry.desc.empty);
+
+  always_comb begin
+    for (int buffer = 0; buffer < TX_POOL; buffer++) begin
+      owners[buffer] = OWNER_W'(walk_claimed && (walk_spectrum == TX_POOL_BUF_W'(buffer)))
+                     + OWNER_W'(inverse.valid && !inverse.desc.empty
+                                && (inverse.desc.spectrum == TX_POOL_BUF_W'(buffer)))
+                     + OWNER_W'(spectrum_read[buffer]);
+      for (int index = 0; index < TX_INVERSE_QUEUE_DEPTH; index++) begin
+        if (((INVERSE_PTR_W + 1)'(index) < u_scheduler.u_issue.inverse_count)
+            && !u_scheduler.u_issue.inverse_queue[INVERSE_PTR_W'(u_scheduler.u_issue.inverse_head
+                                                               + INVERSE_PTR_W'(index))].desc.empty
+            && (u_scheduler.u_issue.inverse_queue[INVERSE_PTR_W'(u_scheduler.u_issue.inverse_head
+                                                                + INVERSE_PTR_W'(index))].desc.spectrum
+                == TX_POOL_BUF_W'(buffer))) begin
+          owners[buffer] = owners[buffer] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar buffer = 0; buffer < TX_POOL; buffer++) begin : g_pool
+    always_ff @(posedge clk) begin
+      if (reset_n && started) begin
+        a_pool_owner : assert (owners[buffer] == OWNER_W'(u_scheduler.u_issue.pool_held[buffer]));
+        a_pool_used : assert (!spectrum_held[buffer]
+                              || (u_scheduler.u_issue.pool_held[buffer]
+                                  && !(walk_claimed && !block_open
+                                       && (walk_spectrum == TX_POOL_BUF_W'(buffer)))));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reset_n && started) begin
+      a_pool_job : assert (!job.valid || (walk_claimed && (job.desc.spectrum == walk_spectrum)
+                                          && (u_scheduler.u_issue.issued != '0)));
+      a_pool_block : assert (!block_open || (walk_claimed && (block_spectrum == walk_spectrum)
+                                             && (u_scheduler.u_issue.issued != '0)));
+      a_pool_entry : assert (!((walk_state == WALK_INVERSE) && !u_scheduler.u_issue.inverse_entry.desc.empty)
+                             || (u_scheduler.u_issue.inverse_entry.desc.spectrum == walk_spectrum));
+      a_inverse_queue : assert ((u_scheduler.u_issue.inverse_count <= (INVERSE_PTR_W + 1)'(TX_INVERSE_QUEUE_DEPTH))
+                                && (u_scheduler.u_issue.inverse_tail
+                                    == u_scheduler.u_issue.inverse_head
+                                       + u_scheduler.u_issue.inverse_count[INVERSE_PTR_W-1:0]));
+    end
+  end
+
   // ===========================================================================
   // Properties
   // ===========================================================================
@@ -878,7 +1010,7 @@ module gdc_formal_tx_scheduler
                                      && (push_desc.frame == block_frame)
                                      && (push_desc.spectrum == block_spectrum)
                                      && (COUNT_W'(push_jobs) == block_jobs));
-        if (running && !run_fell) begin
+        if (running) begin
           a_block_in_order : assert (block_found
                                      && (expected[block_index].subband == push_desc.subband)
                                      && (expected[block_index].frame == push_desc.frame));
@@ -907,6 +1039,9 @@ module gdc_formal_tx_scheduler
       if (applied_now) begin
         a_activation_boundary : assert (applied_boundary || !running_seen);
       end
+      if (run_rise) begin
+        a_rise_plan_released : assert (!u_scheduler.u_commit.old_valid);
+      end
 
       // A restarting change or a RUN rise restarts the channel exactly once
       if (handshake) begin
@@ -925,6 +1060,7 @@ module gdc_formal_tx_scheduler
   logic                 second_boundary;
   logic                 restart_taken;
   logic                 retried;
+  logic                 run_restart;
 
   always_comb begin
     moved_applied = 1'b0;
@@ -953,6 +1089,7 @@ module gdc_formal_tx_scheduler
   assign second_boundary = applied_boundary && (boundary_count == 2'd1);
   assign restart_taken   = handshake && job.desc.restart;
   assign retried         = handshake && job_retried;
+  assign run_restart     = handshake && job.desc.restart && run_fell;
 
   always_ff @(posedge clk) begin
     if (reset_n && started) begin
@@ -961,14 +1098,15 @@ module gdc_formal_tx_scheduler
       c_restart_taken : cover (restart_taken);
       c_retried : cover (retried);
       c_moved_paid : cover (moved_paid);
+      c_run_restart : cover (run_restart);
     end
   end
 
   // A reach run passes when every cover has been met on one trace
-  logic [4:0] hits;
-  logic [4:0] covered;
+  logic [5:0] hits;
+  logic [5:0] covered;
 
-  assign hits = {second_boundary, moved_applied, restart_taken, retried, moved_paid};
+  assign hits = {second_boundary, moved_applied, restart_taken, retried, moved_paid, run_restart};
 
   always_ff @(posedge clk) begin
     if (!reset_n) begin
@@ -977,6 +1115,42 @@ module gdc_formal_tx_scheduler
       covered <= covered | hits;
     end
   end
+
+`ifdef GDC_FORMAL_CUT
+  // ===========================================================================
+  // Load check answer
+  // ===========================================================================
+
+  // The runs over every trace cut the load check out of the model, since no
+  // property reads it. Its answer, admit or reject, is left free and comes in
+  // the second clock of the builder's wait in place of its 67 clocks of steps.
+  localparam logic [2:0] BUILD_ADMIT = 3'd3;
+
+  always_comb begin
+    assume (u_scheduler.u_admit.done == ((3'(u_scheduler.u_builder.state) == BUILD_ADMIT)
+                                         && !u_scheduler.u_builder.admit_start));
+`ifdef GDC_FORMAL_REACH
+    assume (!u_scheduler.u_admit.rejected);
+`endif
+  end
+`endif
+
+`ifdef GDC_FORMAL_SCRIPT
+  // RUN pause of the register script
+  logic paused;
+
+  always_ff @(posedge clk) begin
+    if (!reset_n) begin
+      paused    <= 1'b0;
+      run_pause <= 1'b0;
+    end else begin
+      run_pause <= moved_paid && !paused;
+      if (moved_paid) begin
+        paused <= 1'b1;
+      end
+    end
+  end
+`endif
 
 `ifdef GDC_FORMAL_REACH
   always_ff @(posedge clk) begin
