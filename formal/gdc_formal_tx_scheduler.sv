@@ -1130,6 +1130,7 @@ module gdc_formal_tx_scheduler
     assume (u_scheduler.u_admit.done == ((3'(u_scheduler.u_builder.state) == BUILD_ADMIT)
                                          && !u_scheduler.u_builder.admit_start));
 `ifdef GDC_FORMAL_REACH
+    // Cover traces admit every plan
     assume (!u_scheduler.u_admit.rejected);
 `endif
   end
