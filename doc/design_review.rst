@@ -332,10 +332,15 @@ so.
        are set at that point.
      - Scheduler test ``move_t2`` (moves both ways, with the commit ending in
        and just before the last lead slots) and the checker's
-       ``a_activation_boundary``. The scripted trace of ``make formal``
-       (tx_scheduler-scenario) moves a channel in flight between sub-bands and
-       checks one job in every frame for it. No run over every trace reaches
-       the move, and no top-level test of these moves is written yet.
+       ``a_activation_boundary`` and ``a_frame_in_turn``. The scripted trace
+       of ``make formal`` (tx_scheduler-scenario, with the checker bound)
+       moves a channel in flight between sub-bands at a plan boundary and
+       checks one job in every frame for it. Over every job timing of the
+       same register script, ``make formal-tx_scheduler-timed`` (outside
+       ``make formal``) checks them to clock 166, past the move's activation
+       at the first boundary and the moved channel's first job of the new
+       plan.
+       No top-level test of these moves is written yet.
    * - T3
      - Reset clears no RAM, so the first inverse job added an unwritten tail
        and the bank summed unwritten history. A sub-band's last channel

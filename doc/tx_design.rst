@@ -381,16 +381,23 @@ Constant                   Formal  Full    Use
 ``TX_LEAD``                2       16      Issue lead in slots
 ``TX_CHANNEL_JOB_CLOCKS``  2       128     Issue pacing of channel jobs
 ``TX_INVERSE_JOB_CLOCKS``  12      1,024   Inverse job input
+``DRAIN_CLOCKS``           8       8,192   Wait after the issue drains before a rise of
+                                           RUN is granted, set by the scheduler harness
 =========================  ======  ======  ==============================================
 
 A slot of the formal build is 128 clocks and a frame 512 clocks at the
 bank's fastest. The load check takes its slot of 128 clocks and its deadline
 of 224 clocks from these values (Transmit Scheduler and Context Manager,
 section 4.3.3). The properties of the scheduler set do not depend on the pace
-of the bank, so its harness lets the bank tick at any spacing of at least 16
-clocks. That spacing takes in the bank's 64 clocks and every slower pace, and
-the scripted trace ticks every 16 clocks so that two plan boundaries fall
-within its depth. No property of these sets depends on a deadline.
+of the bank, so its harness lets the bank tick at any spacing of at least 8
+clocks. That spacing takes in the bank's 64 clocks and every slower pace. The
+scripted traces tick every 8 clocks, so a slot takes 16 clocks and a frame 64,
+and the walk may fall behind the bank by some slots, as it does under a slow
+engine. ``DRAIN_CLOCKS`` is a parameter of ``gdc_tx_scheduler`` that keeps its
+value of 8,192 in every build. The scheduler harness, which has no transform
+or sub-band buffer behind the unit, sets it to 8 so that a fall and rise of
+RUN fits within the depth of a run. No property of these sets depends on a
+deadline.
 
 The placement unit, the overlap-add buffer and the synthesis bank keep their
 full block sizes in the formal build (128 bins a job, 1,024 bins a spectrum,
@@ -429,16 +436,30 @@ inverse job has been taken. CHAN writes are made one at a time and never meet
 a COMMIT. They set ``ENABLE``, ``MOD`` (0 to 7), ``SUBBAND`` (0 to 7), the two
 low bits of ``FINE_FREQ`` and a ``RATE_STEP`` of 0, the lowest, the highest or
 the lowest plus one, so that a commit can fail each range check. STATUS reads
-and the event output are tied off.
+and the event output are tied off. The runs over every trace bound the other
+answers as well. Job ready comes within 8 clocks of a job, inverse ready within
+16 clocks of an inverse job, and a spectrum is released within 16 clocks of
+its inverse job being taken, so that the backlog of slots stays within the
+harness's reference queue of 8 slots. These runs also cut the load check out
+of the model. Its answer, admit or reject, is left to the solver and comes in
+the second clock of the builder's wait, in place of the 67 clocks of its
+steps, so that a commit is applied about 67 clocks sooner. No property reads
+the load check, and the scripted scenario keeps it.
 
 The scheduler script writes channel 0 into the sub-band of issue slot 3 and
 channel 1 into that of slot 0, both with the lowest rate step, and commits
-with RUN at 0. RUN is set once the plan is applied. The second commit moves
-channel 0 to the sub-band of slot 0 and changes the ``FINE_FREQ`` bits of
-channel 1. In the scenario run the bank ticks every 16 clocks, ready is held
-high, every done report comes 48 clocks after its job and every spectrum is
-released 8 clocks after its inverse job is taken, so channel 0 is still in
-flight from slot 3 when the walk of slot 0 reaches it.
+with RUN at 0, so the plan is applied at once. The second commit moves channel
+0 to the sub-band of slot 0 and changes the ``FINE_FREQ`` bits of channel 1.
+RUN is set with that commit, so that its load check runs on a moving timeline
+and it is applied at a plan boundary. RUN is cleared for one clock when the
+moved channel takes its first job of the new plan, and the unit grants the
+next rise once the issue has drained, which restarts every enabled channel.
+In the scripted runs the bank ticks every 8 clocks, ready is held high, every
+done report comes 24 clocks after its job and every spectrum is released 8
+clocks after its inverse job is taken, so channel 0 is still in flight from
+slot 3 when the walk of slot 0 reaches it. The timed run keeps the script's
+registers and ticks and leaves job ready, done reports, inverse ready and
+releases free within their limits.
 
 In the input set the enabled channels are chosen at reset, records go to
 channels 0, 1 and 8 (out of range) with sequence numbers below 16, and jobs go
@@ -492,7 +513,11 @@ solver drops the memories' contents and the arithmetic from the model.
 
 The properties are immediate assertions in the harnesses and concurrent
 assertions in the bound checkers, which run in every unit and top-level test
-that binds them. The table maps each property onto both.
+that binds them. The scheduler set binds its checker too, so the concurrent
+assertions of ``gdc_tx_scheduler_checker`` are checked in its runs beside the
+harness. They are written as one expression each, with ``$past`` in place of
+an implication, because the formal front end takes no implication. The table
+maps each property onto both.
 
 ===================================  ===================================  ===============================
 Property                             Harness assertions                   Concurrent assertions
@@ -505,12 +530,16 @@ then its inverse job                 ``a_job_once``, ``a_list_order``,    ``a_re
                                      ``a_block_in_order``,                ``a_inverse_empty``
                                      ``a_block_complete``,                (``gdc_tx_scheduler_checker``)
                                      ``a_inverse_empty``
-No channel has two jobs in flight    ``a_one_in_flight``, ``a_inv_*``     ``a_no_two_in_flight``
+No channel has two jobs in flight    ``a_one_in_flight``, ``a_inv_*``     ``a_no_two_in_flight``,
+                                                                          ``a_done_of_in_flight``
+Each plan's count of queued slots    ``a_inv_slot_queue``                 ``a_queued_plan``
+equals its slots in the slot queue
 A commit changes every affected      ``a_activation_boundary``,           ``a_activation_boundary``,
 channel at one plan boundary, and a  ``a_job_fields``,                    ``a_epoch_of_job``,
 moved channel gets one job in every  ``a_frame_after_last``,              ``a_active_plan_only``,
 frame                                ``a_frame_no_gap``,                  ``a_frame_in_turn``,
-                                     ``a_restart_exact``                  ``a_restart_*``
+                                     ``a_restart_exact``,                 ``a_restart_*``
+                                     ``a_rise_plan_released``
 Every accepted record's block is     ``a_mark_decided``,                  ``a_record_decided``,
 fetched while it is in the window,   ``a_mark_drop_counted``,             ``a_drop_counted``,
 or dropped and counted with its      ``a_mark_drop_reason``,              ``a_record_in_window``,
@@ -552,10 +581,26 @@ may pass a lower channel of its list only if that channel has been in flight
 since the previous block closed. The restart reference follows the restart
 rule (Transmit Scheduler and Context Manager, section 7).
 
+At a rise of RUN the reference drops the previous plan, because the bank
+numbers its frames from 0 again, and ``a_rise_plan_released`` checks that the
+unit has released that plan in its drain.
+
 The ``a_inv_*`` assertions tie the unit's in-flight marks to the jobs that the
 harness holds in flight and to the descriptor waiting on ``job``, and state
 that the walk loads only a channel that it found free. They make
-``a_one_in_flight`` inductive.
+``a_one_in_flight`` and the checker's ``a_no_two_in_flight`` and
+``a_done_of_in_flight`` inductive. ``a_inv_slot_queue`` states that the slot
+queue holds ``slot_count`` entries from its head to its tail. The checker
+counts each queue entry at its own place for ``a_queued_plan``, so that a push
+or a pop changes one term of the count.
+
+For the pool rule the harness also states that every spectrum the unit holds
+has exactly one owner (the walk that claimed it, an entry of the inverse
+queue, the offered inverse job or the placement unit reading it), and that no
+job has used the walk's spectrum before its block's first job is taken
+(``a_pool_owner``, ``a_pool_used``, ``a_pool_job``, ``a_pool_block``,
+``a_pool_entry``, ``a_inverse_queue``). These are checked in the bounded runs.
+They do not yet make ``a_pool_claim_free`` inductive (section 7.6).
 
 The pool harness keeps the scheduler's view of each spectrum (free, filling,
 queued for its inverse job, read) with the jobs started, owed and declared
@@ -598,10 +643,20 @@ The depth of an unbounded proof is that of its induction.
 ================================  ========  =====  ==============================  ========
 Target                            Engine    Depth  Result                          CPU
 ================================  ========  =====  ==============================  ========
-``formal-tx_scheduler-flight``    smtbmc    8      ``a_one_in_flight`` and         18 s
-                                  bitwuzla         ``a_inv_*`` proved, unbounded
-``formal-tx_scheduler-scenario``  abc bmc3  372    No failure along the scripted   30 s and
-                                                   trace, covers met by clock 367  134 s
+``formal-tx_scheduler-flight``    smtbmc    8      ``a_one_in_flight``, the        15 s
+                                  bitwuzla         checker's
+                                                   ``a_no_two_in_flight`` and
+                                                   ``a_done_of_in_flight`` and
+                                                   ``a_inv_*`` proved, unbounded
+``formal-tx_scheduler-checker``   smtbmc    2      Ten checker assertions on       15 s
+                                  bitwuzla         pacing, pool claims,
+                                                   activation, held handshakes
+                                                   and retries, and
+                                                   ``a_inv_slot_queue``, proved
+                                                   unbounded
+``formal-tx_scheduler-scenario``  abc bmc3  424    No failure along the scripted   35 s and
+                                                   trace with the checker bound,   85 s
+                                                   covers met by clock 420
 ``formal-tx_input-scenario``      abc bmc3  72     No failure along the scripted   10 s and
                                                    trace, covers met by clock 65   10 s
 ``formal-tx_input-records``       abc bmc3  36     No failure over every record    12 s and
@@ -613,22 +668,28 @@ Target                            Engine    Depth  Result                       
                                                    1,320
 ================================  ========  =====  ==============================  ========
 
-The eight processes take about 280 s of CPU time together, against the
-transmitter's share of about 400 s in the CI's budget. Two further targets
-run the same way outside ``make formal``, because their induction does not
-close yet. Each fails, and each is listed with the transmitter's known
-issues.
+The nine processes take about 250 s of CPU time together, against the
+transmitter's share of about 400 s in the CI's budget. Three further targets
+run the same way outside ``make formal``, and each fails. Two do not close
+their induction yet. The third checks the scheduler over every trace of its
+register script with a limit of 7,200 s of CPU time (``FORMAL_LONG_TIMEOUT``),
+because its depth takes far longer than the CI can give, and it has not
+reached its depth. Each is listed with the transmitter's known issues.
 
-============================  ========  =====  =====================================
-Target                        Engine    Depth  Result
-============================  ========  =====  =====================================
-``formal-tx_subband-prove``   smtbmc    16     No failure from reset to clock 16,
-                              yices            induction step fails on
-                                               ``a_inv_written``
-``formal-tx_pfb-prove``       smtbmc    16     No failure from reset to clock 16,
-                              yices            induction step fails on
-                                               ``a_history_valid_age``
-============================  ========  =====  =====================================
+=============================  ========  =====  =====================================
+Target                         Engine    Depth  Result
+=============================  ========  =====  =====================================
+``formal-tx_scheduler-timed``  abc bmc3  228    No failure over every trace to clock
+                                                166 in 2,756 s of CPU time, where
+                                                it was stopped, covers met by
+                                                clock 225 in the cut model
+``formal-tx_subband-prove``    smtbmc    16     No failure from reset to clock 16,
+                               yices            induction step fails on
+                                                ``a_inv_written``
+``formal-tx_pfb-prove``        smtbmc    16     No failure from reset to clock 16,
+                               yices            induction step fails on
+                                                ``a_history_valid_age``
+=============================  ========  =====  =====================================
 
 7.5 Covers
 ----------
@@ -642,14 +703,16 @@ trace meets each are listed below.
 ===========================  ==================  =====  ================================================
 Cover                        Run                 Clock  Event
 ===========================  ==================  =====  ================================================
-``c_restart_taken``          tx_scheduler        180    A job carries a restart, the first after the
+``c_restart_taken``          tx_scheduler        171    A job carries a restart, the first after the
                                                         rise of RUN
-``c_second_boundary``        tx_scheduler        324    The second plan boundary with a plan active
-``c_moved_applied``          tx_scheduler        324    A commit that moves a channel between
-                                                        sub-bands is applied at that boundary
-``c_retried``                tx_scheduler        367    A channel passed over while in flight is
+``c_second_boundary``        tx_scheduler        235    The second plan boundary with a plan active
+``c_moved_applied``          tx_scheduler        299    A commit that moves a channel between
+                                                        sub-bands is applied at a plan boundary
+``c_retried``                tx_scheduler        333    A channel passed over while in flight is
                                                         retried after a higher channel of its block
-``c_moved_paid``             tx_scheduler        367    The moved channel gets its job of the new plan
+``c_moved_paid``             tx_scheduler        333    The moved channel gets its job of the new plan
+``c_run_restart``            tx_scheduler        420    A job carries the restart of a rise of RUN
+                                                        that followed a fall
 ``c_mark_fetched``           tx_input            31     The marked block leaves in a fetch
 ``c_mark_passed``            tx_input            36     A job end moves the window past it
 ``c_late_counted``           tx_input            44     A block written after its job was fetched is
@@ -666,10 +729,15 @@ Cover                        Run                 Clock  Event
 ``c_pool_empty_taken``       tx_place            1,301  The unit takes an empty inverse job
 ===========================  ==================  =====  ================================================
 
-The first commit of the scheduler script is applied at clock 126 with RUN at
-0, and the second is requested at clock 133 and applied at the boundary of
-issue frame 2. The cover task of the history set, which ``make
-formal-tx_pfb-prove`` runs after its proof, meets a read of an older valid
+The first commit of the scheduler script is applied at clock 125 with RUN at
+0. The second is requested with the rise of RUN at clock 134 and applied at
+the third plan boundary, at clock 299, because its build ends just after the
+second. RUN falls for one clock at clock 334, and the unit grants its rise at
+clock 368, once the issue has drained. In the cut model of the timed run the
+same covers are met at clocks 104 (restart), 103 (the move, at the first
+boundary), 138 (retry and the moved channel's job), 209 (second boundary) and
+225 (restart after RUN falls and rises). The cover task of the history set,
+which ``make formal-tx_pfb-prove`` runs after its proof, meets a read of an older valid
 transform and a tap that reads as zero by clock 1,291 of 2,000, in 140 s of
 CPU time. The cover task of the half-block set meets not every one of its
 covers within 6,000 clocks.
@@ -677,16 +745,34 @@ covers within 6,000 clocks.
 7.6 Limits
 ----------
 
-That no channel has two jobs in flight, and the pool properties, are proved
-unbounded over every trace of their sets' environments. The scheduler's
-order, frame, boundary and restart properties are checked along the
-scripted trace only, and the input's properties along its scripted trace and
-over every record trace of its job script to 36 clocks. These runs reach
-every cover above. Three tasks of the ``.sby`` files go further over every trace
-but stay outside ``make formal``: ``timed`` keeps the scheduler script's
-registers and ticks and leaves job ready, done reports and releases free,
-``driven`` frees the ticks as well, and ``free`` leaves the whole environment
-of a set free. The known issues give the depth that each reached.
+That no channel has two jobs in flight, ten of the scheduler checker's
+assertions and the pool properties are proved unbounded over every trace of
+their sets' environments. The scheduler's block, order, frame, boundary,
+restart and pool-claim properties, with the rest of its checker, are checked
+in ``make formal`` along the scripted trace only. Over every job, done and
+release timing of the register script they are checked by the timed run,
+which reaches clock 166. That takes in the first restarts, the move at the
+first plan boundary, the retry and the moved channel's first job of the new
+plan in the cut model, but not the second boundary or the restart after RUN
+falls and rises, which its covers meet by clocks 209 and 225.
+The input's properties are checked along its scripted trace and over every
+record trace of its job script to 36 clocks. The scripted runs reach every
+cover above. Two more tasks of the scheduler's ``.sby`` file stay outside
+the make targets. ``driven`` frees the ticks of the timed run as well, and
+``free`` leaves the whole environment free. Neither has been run to its depth.
+
+An unbounded proof of the scheduler's block and frame properties was not
+reached. The timed run takes about 9 s a clock near clock 90, 25 s near clock
+105 and a minute or more past clock 145. Runs without the checker, or with
+the harness's block assertions apart from the others, were as slow up to
+clock 115. Merging equivalent registers before the unrolling cuts the time by
+about two thirds, and narrower response limits or a job ready held high do
+not change it. On the
+model of the earlier script, with the load check in place, ``abc pdr`` gave
+no result in 6 minutes. ``a_queued_plan`` holds along the scripted trace and
+in the timed run, but its induction step, a comparison of two counts over the
+32 entries of the slot queue, gave no answer within one to four minutes from
+yices or bitwuzla at depths 2 and 8.
 
 The input harness
 keeps every written block of channels 0 and 1 until a job end passes it or a
@@ -698,7 +784,15 @@ done report carries the drops counted since the restart.
 The pool proof covers the placement unit under the scheduler's pool rule.
 That the scheduler gives a block only a spectrum that no earlier block still
 holds (``a_pool_claim_free``) is checked along the scheduler's scripted trace
-only. The half-block and history properties are checked by the concurrent assertions in simulation, and by
+and by the timed run to clock 166, and that a walk claims only a spectrum the
+unit does not hold (``a_claim_free``) is proved unbounded. The ownership
+assertions of section 7.3 do not yet make ``a_pool_claim_free`` inductive. A
+state that the induction starts in can have a walk whose count of issued jobs
+has wrapped past the length of its list, and bounding it needs invariants on
+the plan buffers' index entries, which are not written.
+
+The half-block and history properties are checked by the concurrent
+assertions in simulation, and by
 their harnesses only to clock 16, which is no block. The half-block
 induction still needs invariants that bound how far a block in progress may
 lag the bank position, and the history induction needs invariants that tie

@@ -142,13 +142,15 @@ duplicated from the symbol engine's record port to the output stream, and
 that no channel has two jobs in flight. The other scheduler properties are
 checked by bounded runs whose cover tasks must reach a job, a restart, a
 retry and a plan switch within their depth (see the known issues). For the
-transmitter it proves the same for the in-flight marks of its scheduler,
-proves without a depth limit that no spectrum of the pool is added to or
-freed before its inverse job has read it, and checks its job issue, plan
-boundary and symbol input along scripted traces, and the symbol input also
+transmitter it proves the same for the in-flight marks of its scheduler and
+ten of its scheduler checker's assertions, proves without a depth limit that
+no spectrum of the pool is added to or freed before its inverse job has read
+it, and checks its job issue, plan boundary, restarts and symbol input along
+scripted traces, and the symbol input also
 over every record trace of a short job script (Transmitter Design, section
 7). `make formal-deep` runs three deeper
-bounded runs. `make mutants` runs 45 planted faults, 30 in the receiver (21
+bounded runs, and `make formal-tx_scheduler-timed` checks the transmit
+scheduler over every job timing of its register script. `make mutants` runs 45 planted faults, 30 in the receiver (21
 killed by their tests, 8 proved equivalent, 1 waived) and 15 in the
 transmitter (11 killed, 3 proved equivalent, 1 surviving, see the
 transmitter's known issues). These are deliberate test bugs, each applied to
@@ -323,19 +325,23 @@ figure and the make target that measured it, or the reason it has none.
   in the layout table above). The scheduler passed at its third attempt,
   after its in-flight counts took the done report from a register
   (`make pnr-tx_scheduler`, Transmitter Synthesis and Layout, section 2.3).
-- The transmit scheduler's job, order, frame and commit-boundary assertions
-  and the symbol input's queued-block and marked-record assertions are
-  checked along one scripted trace each, to 372 and 72 clocks (`make
-  formal`). Over every trace of the scheduler's register script with free
-  job timing they hold to 237 clocks (sby task `timed`, outside `make
-  formal`). The input's assertions are not proved over every trace. Over
+- The transmit scheduler's job, order, frame, commit-boundary and pool-claim
+  assertions, with its bound checker, and the symbol input's queued-block and
+  marked-record assertions are checked along one scripted trace each, to 424
+  and 72 clocks (`make formal`). Over every job timing of the scheduler's
+  register script, with its load check cut out, they hold to 166 clocks
+  (`make formal-tx_scheduler-timed`, outside `make formal`, 2,756 s of CPU
+  time), past the first restarts, a move at a plan boundary and a retry but
+  short of the second boundary and the restart after a fall and rise of RUN,
+  which its covers meet by clocks 209 and 225. The input's assertions are not proved over every trace. Over
   every record trace of a job script with one restarting job they hold to
   36 clocks, past a restart, a stale record and a late block
   (`make formal-tx_input-records`), and with free jobs as well to 25 clocks
   (sby task `free` with its depth raised, outside `make formal`). The
   spectrum pool is proved unbounded under the scheduler's pool rule (`make
   formal-tx_place-prove`), a rule that the scheduler's harness checks along
-  its scripted trace only. The proofs of the sub-band buffer's half-blocks and
+  its scripted trace and over every trace of its register script to 166
+  clocks. The proofs of the sub-band buffer's half-blocks and
   the bank's history do not close their induction (`make
   formal-tx_subband-prove`, `make formal-tx_pfb-prove`, outside `make
   formal`), so those two are checked by the bound assertions in simulation.
