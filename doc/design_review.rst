@@ -346,10 +346,14 @@ so.
        counts of queued slots and of jobs in flight for each plan buffer.
      - Scheduler test ``move_t2`` (moves both ways, with the commit ending in
        and just before the last lead slots) and the checker's
-       ``a_activation_boundary``. The scripted trace of ``make formal``
-       (tx_scheduler-scenario) moves a channel in flight between sub-bands and
-       checks one job in every frame for it. No run over every trace reaches
-       the move. At the top level ``tx_top`` ``commits`` swaps two channels
+       ``a_activation_boundary`` and ``a_frame_in_turn``. The scripted trace
+       of ``make formal`` (tx_scheduler-scenario, with the checker bound)
+       moves a channel in flight between sub-bands at a plan boundary and
+       checks one job in every frame for it. Over every job timing of the
+       same register script, ``make formal-tx_scheduler-timed`` (outside
+       ``make formal``) checks them to clock 166, past the move's activation
+       at the first boundary and the moved channel's first job of the new
+       plan. At the top level ``tx_top`` ``commits`` swaps two channels
        between slots 250 and 1 with the commit ending in the last ``TX_LEAD``
        slots of the frame, and moves a channel of slot 255 whose job is in
        flight to slot 0, and ``random`` moves channels between sub-bands

@@ -143,17 +143,18 @@ duplicated from the symbol engine's record port to the output stream, and
 that no channel has two jobs in flight. The other scheduler properties are
 checked by bounded runs whose cover tasks must reach a job, a restart, a
 retry and a plan switch within their depth (see the known issues). For the
-transmitter it proves the same for the in-flight marks of its scheduler.
-It also proves without a depth limit that every accepted record's block is
+transmitter it proves the same for the in-flight marks of its scheduler
+and ten of its scheduler checker's assertions. It also proves without a depth limit that every accepted record's block is
 fetched by the job whose end passes it, emptied by a restart or counted as
 dropped with its reason, and never fetched after it has left, that no
 spectrum of the pool is added to or freed before its inverse job has read
 it, that no completed half-block of the sub-band buffer is read before it is
 written or written while it is still being read, and that the synthesis
 bank reads only whole transforms of their own age from its history, with
-taps older than the rise of RUN read as zero. The transmitter's job issue
-and plan boundary are checked along a scripted trace (Transmitter Design,
-section 7). `make formal-deep` runs the receiver's three deeper bounded
+taps older than the rise of RUN read as zero. The transmitter's job issue,
+plan boundary and restarts are checked along a scripted trace (Transmitter
+Design, section 7), and `make formal-tx_scheduler-timed` checks the
+transmit scheduler over every job timing of its register script. `make formal-deep` runs the receiver's three deeper bounded
 runs, the symbol input's proof with jobs to four channels and the synthesis
 bank's history through its wrap. `make mutants` runs 45 planted faults, 30 in the receiver (21
 killed by their tests, 8 proved equivalent, 1 waived) and 15 in the
@@ -338,10 +339,14 @@ figure and the make target that measured it, or the reason it has none.
   in the layout table above). The scheduler passed at its third attempt,
   after its in-flight counts took the done report from a register
   (`make pnr-tx_scheduler`, Transmitter Synthesis and Layout, section 2.3).
-- The transmit scheduler's job, order, frame and commit-boundary assertions
-  are checked along one scripted trace, to 372 clocks (`make formal`). Over
-  every trace of the scheduler's register script with free job timing they
-  hold to 237 clocks (sby task `timed`, outside `make formal`). The symbol
+- The transmit scheduler's job, order, frame, commit-boundary and pool-claim
+  assertions, with its bound checker, are checked along one scripted trace,
+  to 424 clocks (`make formal`). Over every job timing of the scheduler's
+  register script, with its load check cut out, they hold to 166 clocks
+  (`make formal-tx_scheduler-timed`, outside `make formal`, 2,756 s of CPU
+  time), past the first restarts, a move at a plan boundary and a retry but
+  short of the second boundary and the restart after a fall and rise of RUN,
+  which its covers meet by clocks 209 and 225. The symbol
   input's proof gives jobs to two channels, so the retire buffer never holds
   more than two job ends (`make formal-tx_input-prove`). With jobs to four
   channels the buffer fills (`make formal-tx_input-prove_four`, in `make
@@ -349,7 +354,8 @@ figure and the make target that measured it, or the reason it has none.
   buffer, and both read only the tag bit of each block. The
   spectrum pool is proved unbounded under the scheduler's pool rule (`make
   formal-tx_place-prove`), a rule that the scheduler's harness checks along
-  its scripted trace only. The sub-band buffer's half-blocks are proved
+  its scripted trace and over every trace of its register script to 166
+  clocks. The sub-band buffer's half-blocks are proved
   unbounded (`make formal`, target `formal-tx_subband-prove`) under the
   scheduler's issue order and lead, a bound of 64 frames on a late block and
   the drain before a rise of RUN. The bank's history is proved unbounded in two
