@@ -1,12 +1,12 @@
 # Geelong-DDC
 
-Release 1.0. Geelong-DDC is a 2,048-channel wideband channelizing PSK
+Release 1.1. Geelong-DDC is a 2,048-channel wideband channelizing PSK
 receiver block for base-station ASICs. It takes 51.2 Msample/s of complex baseband on an
 AXI4-Stream input and delivers carrier- and timing-locked soft symbols for
 every configured channel of 6.25 to 25 kbaud as 64-bit records on an
 AXI4-Stream output. It runs on one 384 MHz clock and is configured over APB4.
-A companion transmitter for the same channel plan is described under
-Transmitter below.
+Release 1.1 adds a companion transmitter for the same channel plan,
+described under Transmitter below.
 
 ```
  AXI4-S in ──> polyphase front end ──> FFT 256 ──> sub-band frame buffer ──> FFT 1024
@@ -251,7 +251,8 @@ not fail CI.
 
 ## Transmitter
 
-The companion transmitter `gdc_tx_top` synthesizes the same channel plan. It
+The companion transmitter `gdc_tx_top`, released in 1.1, synthesizes the
+same channel plan. It
 takes one 128-bit record of 16 symbols per transfer for any of 2,048 channels
 in answer to its own block requests, and delivers 51.2 Msample/s of complex
 baseband on an AXI4-Stream output that the DAC transport pulls at its own
