@@ -415,8 +415,11 @@ leaves the restart and progress assertions to scheduler-restart and
 scheduler-progress, and still slows to over a minute per clock past clock
 190. It is listed in the known issues with the clock that it reached.
 ``make formal-deep`` also runs the transmitter's symbol input proof with jobs
-to four channels (tx_input-prove_four), which the Transmitter Design, section
-7.4, describes.
+to four channels (tx_input-prove_four) and the synthesis bank's history
+through its wrap (tx_pfb-wrap), which the Transmitter Design, section 7.4,
+describes. ``make formal-tx_scheduler-timed`` checks the transmit scheduler
+over every job timing of its register script with a limit of 7,200 s of CPU
+time (``FORMAL_LONG_TIMEOUT``), outside both targets.
 
 4.3 Tries Without a Result
 --------------------------

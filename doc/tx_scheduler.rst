@@ -492,8 +492,10 @@ The scheduler grants each rise of ``run`` to the whole transmitter through
 the scheduler itself in place of ``CTRL.RUN``. ``running`` falls with ``run``,
 and it rises with ``run`` only once the work of the previous run has drained:
 no slot queued, no walk, no channel job in flight, no inverse job queued or
-offered, every spectrum released, and then 8,192 clocks more for inverse jobs
-still in the transform and the sub-band buffer's writes. A rise that comes
+offered, every spectrum released, and then ``DRAIN_CLOCKS`` (8,192) clocks
+more for inverse jobs still in the transform and the sub-band buffer's
+writes. Only the proof harness, which has no transform or buffer behind the
+unit, sets the parameter lower. A rise that comes
 later than that, and the first one after reset, is granted in the next clock.
 A rise that comes sooner is held, at most about 16,000 clocks after the fall,
 so that nothing from the earlier run reaches the sub-band buffer after it has
