@@ -616,6 +616,23 @@ time in the run, about 1,000 s more, the estimate is 6,822 s on 2 cores and
 1,880 s on 8, where the proofs then end last. With one proof job on 2 cores
 it would be 7,156 s.
 
+The run of ``.ci/run`` from a clean clone with an empty HOME after those
+changes, with the new top-level tests (``top/two_waiting``,
+``tx_top/random``, ``tx_top/late_restart``, ``tx_place/late_behind``) and
+the new transmitter proofs, on an idle 8-core machine, took 1,832 s of wall
+time and 13,260 s of CPU time and counted 861 checks passed and none
+failed, with 10 known issues. Its steps took 7,471 s of CPU time for the
+top-level builds, vectors and tests, 2,143 s for the proofs, 1,607 s for
+the unit testbenches, 1,431 s for the mutants and 486 s for the unit runs in
+the four-state simulator. The largest pieces were ``tx_loopback/loopback_all``
+(813 s), the ``top`` build (713 s), the ``tx_top`` build (394 s) and the
+proof ``scheduler-admitted`` (321 s). Replayed, it takes 6,638 s
+(111 minutes) on 2 cores and 1,683 s on 8 (``python3 dv/timing.py
+--estimate``). The 8-core run misses its target by 32 s, the 2-core replay
+by 21 minutes, and the 2-core run stands 9 minutes inside the CI's limit of
+120 minutes. The savings of section 9.6 were taken up by the new tests and
+proofs, so the CPU time must still fall by about 2,500 s.
+
 9.5 Build Options
 -----------------
 

@@ -76,7 +76,7 @@ target that measured it.
 | 8PSK lock, 16 dB, 200 ppm, 300 Hz        | 300 symbols              | 292 symbols worst                                    | `make test` (`loops/lock_8psk_16`), `make model-loops` |
 | 8PSK lock, 10 dB, 200 ppm, 300 Hz        | 300 symbols              | not met, none of the 12 cases locks within 300 symbols; 7 of 12 lock within 5,000 (symbols 2,073 to 3,296) | `make test` (`loops/lock_8psk_10`, `loops/lock_8psk_10_long`), `make model-loops` |
 | QPSK BER at 1e-3                         | within 0.5 dB of theory  | 0.26 dB                                              | `make test` (`loops/ber_curve`), `make model-loops` |
-| Line and branch coverage of the RTL      | 90%                      | 99.2% of lines and 99.1% of branches overall with the transmitter in the last CI run, `gdc_carrier.sv` alone below 90% of its branches (81.0%), every cover point hit | `make coverage` |
+| Line and branch coverage of the RTL      | 90%                      | 99.2% of lines and 99.2% of branches overall with the transmitter in the last CI run, `gdc_carrier.sv` alone below 90% of its branches (81.0%), every cover point hit | `make coverage` |
 | Full-size synthesis at 384 MHz, slow corner | no negative slack     | 475,363 cells, 807,579 um2, +0.02 ps estimated, -291.8 ps on the bare netlist (Gardner term of the timing loop) | `make synth` |
 
 BPSK locks within 174 symbols at 10 dB in all 12 cases. pi/4-QPSK and DQPSK,
@@ -230,7 +230,7 @@ not fail CI.
 - Branch coverage of the carrier loop is 81.0% (34 of 42 arms), because its
   saturation arms are reached by no test, and the three package files get no
   coverage points (`make coverage`). The whole design, with the transmitter,
-  was at 99.2% of lines and 99.1% of branches in the last CI run.
+  was at 99.2% of lines and 99.2% of branches in the last CI run.
 - At full size the bare netlist misses the clock by up to 291.8 ps, on the
   Gardner term of the timing loop, and in six other instances on datapath
   operands with large fan-out, while the estimate of the layout meets it with
@@ -240,14 +240,13 @@ not fail CI.
   check can never reject a plan of 256 channels.
 - Only `reset_x` and `registers` run on the synthesized netlist. The other
   top-level tests run millions of clocks (`make gate`).
-- `make ci` took 32 minutes on 8 cores against its 30, and 109 minutes held
-  to 2 cores against its 90, with 13,626 s and 12,858 s of CPU time. With the
-  changes measured since on single tests and builds, the pieces of the 8-core
-  run are estimated at 6,320 s (105 minutes) on 2 cores and 1,640 s on 8,
-  with 12,626 s of CPU time (`python3 dv/timing.py --estimate`). The CPU
-  time must fall to about 10,800 s to meet the 2-core target. The largest
-  remaining pieces are the top-level tests with coverage, the proofs and the
-  builds (test plan, section 9.4).
+- `make ci` took 1,832 s on 8 idle cores against its 30 minutes, with
+  13,260 s of CPU time, and replays at 111 minutes on 2 cores against its
+  90 (`python3 dv/timing.py --estimate 2`), 9 minutes inside the CI's limit
+  of 120 minutes. An earlier run held to 2 cores took 109 minutes. The CPU
+  time must fall by about 2,500 s to meet the 2-core target. The largest
+  pieces are the top-level tests with coverage, the proofs and the builds
+  (test plan, section 9.4).
 
 ## Transmitter
 
