@@ -57,30 +57,38 @@ File                                    Contents
 2 Results
 =========
 
-The figures below were measured by the CI run of ``make test`` with coverage
-and ``make coverage`` over every testbench in ``dv/``, with the waivers of
-section 5 applied. Every unit and the total reach the goal for lines and
+The figures below were measured by the last CI run of ``make test`` with
+coverage and ``make coverage`` over every testbench in ``dv/``, the
+transmitter's included, with the waivers of section 5 applied. The FFT
+and RAM rows hold the transmitter's instances of the shared modules. Every unit and the total reach the goal for lines and
 branches.
 
-==========  ==================  ==================
-Unit        Lines               Branches
-==========  ==================  ==================
-condition   100.0% (807/807)    100.0% (573/573)
-fft         99.7% (983/986)     99.8% (833/835)
-output      100.0% (130/130)    100.0% (54/54)
-pfb         99.1% (315/318)     98.1% (106/108)
-ram         100.0% (14/14)      100.0% (8/8)
-regs        100.0% (251/251)    99.0% (102/103)
-scheduler   99.1% (761/768)     99.6% (251/252)
-spectrum    100.0% (162/162)    98.4% (62/63)
-subband     100.0% (134/134)    100.0% (56/56)
-symbol      97.5% (869/891)     95.3% (225/236)
-Total       99.2% (4426/4461)   99.2% (2270/2288)
-==========  ==================  ==================
+==============  ======================  ======================
+Unit            Lines                   Branches
+==============  ======================  ======================
+condition       100.0% (807/807)        100.0% (573/573)
+fft             99.8% (1,645/1,649)     99.9% (1,446/1,448)
+output          100.0% (130/130)        100.0% (54/54)
+pfb             99.1% (315/318)         98.2% (108/110)
+ram             100.0% (92/92)          100.0% (36/36)
+regs            100.0% (234/234)        99.0% (98/99)
+scheduler       98.6% (780/791)         99.6% (260/261)
+spectrum        100.0% (160/160)        98.4% (62/63)
+subband         100.0% (134/134)        100.0% (56/56)
+symbol          97.3% (951/977)         94.8% (237/250)
+tx/input        100.0% (342/342)        97.2% (105/108)
+tx/modulator    99.8% (492/493)         98.7% (151/153)
+tx/pfb          100.0% (313/313)        100.0% (106/106)
+tx/place        100.0% (230/230)        100.0% (80/80)
+tx/regs         98.8% (169/171)         100.0% (68/68)
+tx/scheduler    96.6% (395/409)         98.0% (144/147)
+tx/subband      100.0% (205/205)        96.2% (77/80)
+Total           99.2% (7,394/7,455)     99.2% (3,661/3,692)
+==============  ======================  ======================
 
 One file misses the goal on its own. The branch figure of
-``rtl/symbol/gdc_carrier.sv`` is 81.2% (26/32) and its line figure 92.5%
-(124/134), because the saturation arms of its loop arithmetic are reached by
+``rtl/symbol/gdc_carrier.sv`` is 80.0% (32/40) and its line figure 92.6%
+(175/189), because the saturation arms of its loop arithmetic are reached by
 no test. It is listed as a known issue. The saturation functions of
 ``gdc_requantize.sv`` and ``gdc_farrow.sv`` were rewritten with one return at
 the end, because Verilator counted no hit on an arm that returned early, and
