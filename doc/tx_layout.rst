@@ -298,7 +298,7 @@ Unit              Cells    Macros  Area um2  Density  Setup WC  Hold WC  Setup B
 ``tx_regs``       18,323   0       2,366     0.51     +328.9    +70.3    +732.3    +29.6    0       0    proved       ``make pnr-tx_regs``
 ``tx_input``      20,551   8       10,502    0.48     +550.8    +72.5    +734.9    +22.7    0       0    proved       ``make pnr-tx_input``
 ``tx_place``      51,644   36      18,492    0.49     +412.2    +69.8    +667.5    +22.1    0       0    proved       ``make pnr-tx_place``
-``tx_scheduler``  85,336   9       39,987    0.48     +296.3    +33.6    +979.1    +22.3    0       0    proved       ``make pnr-tx_scheduler``
+``tx_scheduler``  78,549   9       39,457    0.47     +473.4    +59.6    +1,051.5  +14.9    0       0    proved       ``make pnr-tx_scheduler``
 ``tx_subband``    26,630   24      83,203    0.46     +310.5    +66.5    +950.0    +19.6    0       0    proved       ``make pnr-tx_subband``
 ``tx_modulator``  91,255   3       12,728    0.53     +599.0    +56.9    +1,119.9  +19.9    0       0    proved       ``make pnr-tx_modulator``
 ``tx_fft128``     59,097   2       8,452     0.50     +727.3    +82.8    +1,163.8  +26.3    0       0    proved       ``make pnr-tx_fft128``
@@ -308,8 +308,8 @@ Unit              Cells    Macros  Area um2  Density  Setup WC  Hold WC  Setup B
 
 Slacks are in picoseconds. Every unit in the table reached GDS with every net
 routed, no antenna violation and no global route overflow, and passes every
-sign-off check. The scheduler passed at its third attempt (section 2.3), and
-every other unit at its first, none of them needing a change of its RTL for
+sign-off check. The scheduler first passed at its third attempt (section
+2.3), and every other unit at its first, none of them needing a change of its RTL for
 layout. The symbol input's row was measured after its window state gained
 the late bits and its late queue, and the overlap-add buffer's after a
 block's end began to set the tail-valid bit of a later block of its sub-band
@@ -402,6 +402,11 @@ synthesis step. In the third attempt the worst setup path at WC runs from
 the input port ``inverse_ready`` to ``u_issue.inverse_count``, and the
 estimate's worst path from ``u_plans.walk_list_channel`` to
 ``u_issue.deferred_count``.
+
+The scheduler's row in section 2.1 comes from a later run of ``make
+pnr-tx_scheduler``, made after the drain before a rise of RUN became the
+parameter ``DRAIN_CLOCKS`` with the same default, which passed at its first
+attempt. Its synthesis step met the estimate with 20 ps to spare.
 
 3 Gate-Level Test
 =================

@@ -114,7 +114,7 @@ figures are in the transmitter synthesis and layout section.
 |----------------|----------|---------|--------------------------|
 | `tx_regs`      | +328.9   | +29.6   | `make pnr-tx_regs`       |
 | `tx_input`     | +550.8   | +22.7   | `make pnr-tx_input`      |
-| `tx_scheduler` | +296.3   | +22.3   | `make pnr-tx_scheduler`  |
+| `tx_scheduler` | +473.4   | +14.9   | `make pnr-tx_scheduler`  |
 | `tx_place`     | +412.2   | +22.1   | `make pnr-tx_place`      |
 | `tx_subband`   | +310.5   | +19.6   | `make pnr-tx_subband`    |
 | `tx_modulator` | +599.0   | +19.9   | `make pnr-tx_modulator`  |
@@ -336,8 +336,9 @@ figure and the make target that measured it, or the reason it has none.
   Transmitter Synthesis and Layout, sections 1.2 and 1.5).
 - Of the nine transmitter units of `make pnr`, every one passes every
   sign-off check, with the routed netlist proved equal to the RTL (figures
-  in the layout table above). The scheduler passed at its third attempt,
-  after its in-flight counts took the done report from a register
+  in the layout table above). The scheduler first passed at its third attempt,
+  after its in-flight counts took the done report from a register, and was
+  laid out again at its first attempt after its drain became a parameter
   (`make pnr-tx_scheduler`, Transmitter Synthesis and Layout, section 2.3).
 - The transmit scheduler's job, order, frame, commit-boundary and pool-claim
   assertions, with its bound checker, are checked along one scripted trace,
