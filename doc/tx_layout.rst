@@ -423,7 +423,7 @@ consumer underflows. The testbench asserts in every clock after reset that
 ``pslverr`` and ``irq`` are known, so a pass also shows that the transmitter
 leaves reset from X with every control output known.
 
-The reduced transmitter synthesizes to 373,165 cells (88,508 registers) on
+The reduced transmitter synthesizes to 373,057 cells (88,508 registers) on
 the present RTL, with the split slopes, sums and selects of section 1.4.
 ``registers`` passes on this netlist after 85,153 clocks with no error, so
 every control output was known in every clock after reset (``make gate``).

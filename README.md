@@ -135,8 +135,7 @@ unknown state. Every control output is known after reset, and the register
 test passes (87,819 clocks, about 5 minutes). It does the same for the
 reduced transmitter with its `registers` test, which checks in every clock
 after reset that every control output is known, and passes (85,153 clocks,
-on a netlist of 365,074 cells with the symbol input's late queue and the
-pipelined transforms).
+on a netlist of 373,057 cells of the present RTL).
 
 `make formal` proves without a depth limit that records are neither lost nor
 duplicated from the symbol engine's record port to the output stream, and
