@@ -630,8 +630,12 @@ proof ``scheduler-admitted`` (321 s). Replayed, it takes 6,638 s
 (111 minutes) on 2 cores and 1,683 s on 8 (``python3 dv/timing.py
 --estimate``). The 8-core run misses its target by 32 s, the 2-core replay
 by 21 minutes, and the 2-core run stands 9 minutes inside the CI's limit of
-120 minutes. The savings of section 9.6 were taken up by the new tests and
-proofs, so the CPU time must still fall by about 2,500 s.
+120 minutes. A proof of the equivalence checker ran beside the first
+minutes of that run. The run of the next commit, which changed only
+documents, on the same machine with nothing else running, took 1,638 s of
+wall time and 12,235 s of CPU time and counted 861 checks passed and none
+failed. It meets the 8-core target and replays at 6,125 s (102 minutes) on
+2 cores, so the CPU time must still fall by about 1,500 s for 2 cores.
 
 9.5 Build Options
 -----------------

@@ -239,11 +239,11 @@ not fail CI.
   check can never reject a plan of 256 channels.
 - Only `reset_x` and `registers` run on the synthesized netlist. The other
   top-level tests run millions of clocks (`make gate`).
-- `make ci` took 1,832 s on 8 idle cores against its 30 minutes, with
-  13,260 s of CPU time, and replays at 111 minutes on 2 cores against its
-  90 (`python3 dv/timing.py --estimate 2`), 9 minutes inside the CI's limit
-  of 120 minutes. An earlier run held to 2 cores took 109 minutes. The CPU
-  time must fall by about 2,500 s to meet the 2-core target. The largest
+- `make ci` took 1,638 s on 8 idle cores, within its 30 minutes, with
+  12,235 s of CPU time, and replays at 102 minutes on 2 cores against its
+  90 (`python3 dv/timing.py --estimate 2`). A run of an earlier commit held
+  to 2 cores took 109 minutes. The CPU time must fall by about 1,500 s to
+  meet the 2-core target. The largest
   pieces are the top-level tests with coverage, the proofs and the builds
   (test plan, section 9.4).
 
@@ -447,12 +447,12 @@ count follows `nproc`, and the limits of tests and proofs are on CPU time.
 of the test plan gives the schedule, the limits and the CPU time of each
 piece.
 
-The CI aims at 30 minutes on 8 cores and 90 minutes on 2, and misses both.
-The last run of `.ci/run` from a clean clone with an empty HOME, on an
-8-core machine with nothing else running, took 1,832 s and 13,260 s of CPU
-time, and counted 861 checks passed and 0 failed, with 10 known issues
+The CI aims at 30 minutes on 8 cores and 90 minutes on 2, and misses the
+second. The last run of `.ci/run` from a clean clone with an empty HOME, on
+an 8-core machine with nothing else running, took 1,638 s and 12,235 s of
+CPU time, and counted 861 checks passed and 0 failed, with 10 known issues
 marked known and coverage at 99.2% of lines and 99.2% of branches. Replayed
-on 2 cores it takes 6,638 s (111 minutes, `python3 dv/timing.py
+on 2 cores it takes 6,125 s (102 minutes, `python3 dv/timing.py
 --estimate 2`). An earlier run held to 2 cores took 6,521 s (109 minutes).
 The test plan (sections 9.4 to 9.7) gives the pieces that were cut and by
 how much.
