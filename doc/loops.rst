@@ -487,7 +487,8 @@ Command                                            Result
 
 The loop tests are ``lock_qpsk_10``, ``lock_qpsk_16``, ``lock_8psk_10``,
 ``lock_8psk_10_long``, ``lock_8psk_16``, ``lock_bpsk``, ``lock_pi4qpsk``,
-``lock_dqpsk``, ``no_lock_noise``, ``no_lock_8psk_as_qpsk``,
+``lock_dqpsk``, ``sweep_8psk_16``, ``sweep_qpsk_10``, ``sweep_qpsk_16``,
+``no_lock_noise``, ``no_lock_8psk_as_qpsk``,
 ``no_lock_qpsk_as_8psk``, ``burst_after_silence``, ``relock_step``,
 ``relock_fade``, ``ber`` and ``ber_curve``, as described in the Test
 Plan, Loop Tests. Other

@@ -343,7 +343,10 @@ The tests are listed below. The rate columns are 25 kbaud with no half-band,
 12.5 kbaud with one and 6.25 kbaud with two, and the offsets take the four
 sign pairs of +/-200 ppm and +/-300 Hz. Every lock case runs for 800 symbols
 and every negative case for 2,000, except ``lock_8psk_10_long``, whose late
-lock limit is 5,000 symbols (``+lock_target=5000``).
+lock limit is 5,000 symbols (``+lock_target=5000``), and the sweep cases,
+which run for 480 symbols. The first sample of a case falls at a random
+timing phase of a symbol, except in the sweep tests, which place it at each
+of 16 phases (0, 1/16 to 15/16 of a symbol after a symbol centre).
 
 ========================  ====================================================
 Test                      Cases
@@ -357,6 +360,11 @@ Test                      Cases
 ``lock_bpsk``             BPSK at 10 dB, 12 cases
 ``lock_pi4qpsk``          pi/4-QPSK at 10 dB, 12 cases
 ``lock_dqpsk``            DQPSK at 10 dB, 12 cases
+``sweep_8psk_16``         8PSK at 16 dB, 25 kbaud with no half-band, 16
+                          timing phases by 4 offsets by 3 noise seeds,
+                          192 cases
+``sweep_qpsk_10``         QPSK at 10 dB, 16 phases by 4 offsets by 3 seeds
+``sweep_qpsk_16``         QPSK at 16 dB, 16 phases by 4 offsets by 3 seeds
 ``no_lock_noise``         Noise alone at the signal level, every modulation
                           setting in every rate column, 15 channels
 ``no_lock_8psk_as_qpsk``  8PSK signal with QPSK configured, 10 and 16 dB,
@@ -376,6 +384,12 @@ Test                      Cases
 ``ber_curve``             QPSK at 8.8 to 11.8 dB, 4 channels of 20,000 symbols
                           per level, loss at 1e-3 at most 0.5 dB
 ========================  ====================================================
+
+The sweep tests apply the miss rules of the lock tests. Their 480 symbols
+leave at least one block of 128 records after a lock at record 300, and
+each case has a noise seed of its own. They use channels 1,000 to 1,191,
+1,200 to 1,391 and 1,400 to 1,591, above the channels of every other loop
+test.
 
 A relock case misses when no record before the event carries both flags, or
 when the last record of the run lacks either flag. Drops, slips and false

@@ -41,6 +41,9 @@ EVENT_AT    = 3700
 FADE_SPAN   = 256
 RELOCK_SPAN = 5000
 SILENCE     = 64
+PHASES      = 16
+PHASE_SEEDS = 3
+PHASE_SPAN  = 480
 QPSK_BITS   = np.array([0b00, 0b01, 0b11, 0b10])
 QUADRANT    = np.array([0, 1, 3, 2])
 
@@ -123,6 +126,7 @@ class Case:
     event:      str = ""
     event_at:   int = 0
     fade:       int = 0
+    start:      float = -1.0
 
     @property
     def signal_mod(self):
@@ -185,8 +189,11 @@ def stimulus(case, start=None):
     The samples are those after the matched filter, so the signal carries the
     raised-cosine pulse and the noise is white noise through the root pulse.
     Symbol k is centred at time k symbols, and Es/N0 holds at that instant.
-    A given start puts sample 0 at time SPAN + start instead of a random one.
+    A given start puts sample 0 at time SPAN + start instead of a random one,
+    and so does a case's own start when it is not negative.
     """
+    if start is None and case.start >= 0:
+        start = case.start
     rng = np.random.default_rng(case.seed)
     sample_rate = BASE_RATE / (1 << case.halfbands)
     per_job = 64 >> case.halfbands
@@ -474,6 +481,23 @@ def sweep_cases(carrier_hz, symbols=SWEEP_SPAN, seed=900):
             name = case_name(symbol.MOD_8PSK, rate_name, halfbands, 10.0, ppm, carrier)
             cases.append(Case(name, symbol.MOD_8PSK, baud, halfbands, 10.0, ppm, carrier,
                               symbols, seed + carrier_hz + len(cases), channel=800 + len(cases)))
+    return cases
+
+
+def phase_cases(mod, esn0, seed, channel, symbols=PHASE_SPAN, seeds=PHASE_SEEDS):
+    """25 kbaud with no half-band, the first sample at each of 16 timing phases of a symbol.
+
+    Every phase runs with every sign pair of the rate and carrier offsets and
+    with several noise seeds, a seed of its own for each case.
+    """
+    cases = []
+    for phase in range(PHASES):
+        for repeat in range(seeds):
+            for ppm, carrier in OFFSETS:
+                name = case_name(mod, "25k", 0, esn0, ppm, carrier) + f"_t{phase:02d}_{repeat}"
+                cases.append(Case(name, mod, 25000.0, 0, esn0, ppm, carrier, symbols,
+                                  seed + len(cases), channel=channel + len(cases),
+                                  start=phase / PHASES))
     return cases
 
 

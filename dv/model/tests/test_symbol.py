@@ -2,7 +2,9 @@
 # test_symbol.py : detectors, lock flags and loops of the symbol model
 # =============================================================================
 
+import dataclasses
 import re
+import sys
 from pathlib import Path
 
 import numpy as np
@@ -10,7 +12,8 @@ import numpy as np
 import loops
 from gdc_model import symbol
 
-DOC = Path(__file__).resolve().parents[3] / "doc" / "symbol_engine.rst"
+ROOT = Path(__file__).resolve().parents[3]
+DOC = ROOT / "doc" / "symbol_engine.rst"
 
 
 # -----------------------------------------------------------------------------
@@ -313,6 +316,27 @@ def test_bpsk_decisions_and_labels():
     assert list(loops.decisions(symbol.MOD_BPSK, [5, -5, 0], [9, 9, -9])) == [0, 1, 0]
     assert list(loops.labels(symbol.MOD_BPSK, np.array([0, 1]))) == [0, 1]
     assert loops.order(symbol.MOD_BPSK) == 2 and loops.rotations(symbol.MOD_DQPSK) == 1
+
+
+def test_phase_cases_set_the_first_sample():
+    cases = loops.phase_cases(symbol.MOD_QPSK, 10.0, 5400, 1200)
+    assert len(cases) == loops.PHASES * loops.PHASE_SEEDS * len(loops.OFFSETS)
+    assert len({case.seed for case in cases}) == len(cases)
+    assert sorted({case.start for case in cases}) == [k / loops.PHASES for k in range(loops.PHASES)]
+    case = dataclasses.replace(cases[-1], symbols=64)
+    assert loops.stimulus(case)[0] == loops.stimulus(case, start=case.start)[0]
+    assert loops.stimulus(case)[0] != loops.stimulus(dataclasses.replace(case, start=-1.0))[0]
+
+
+def test_sweep_channels_are_their_own():
+    sys.path.insert(0, str(ROOT / "dv" / "loops"))
+    import vectors
+    channels = {name: {case.channel for case in build()} for name, build in vectors.TESTS.items()}
+    for name in ("sweep_8psk_16", "sweep_qpsk_10", "sweep_qpsk_16"):
+        assert len(channels[name]) == loops.PHASES * loops.PHASE_SEEDS * len(loops.OFFSETS)
+        assert max(channels[name]) < 2048
+        for other, used in channels.items():
+            assert other == name or not channels[name] & used
 
 
 def test_theory_ser_at_10_db():
