@@ -80,17 +80,19 @@ can lose samples, and which ones depends on the fold timing. The transaction
 model does not predict the records of a run after a drop.
 
 The scheduler's load check admits a plan against slots 0.2% shorter than
-nominal, which covers a mean sample period of 7.485 clocks or more (Channel
-Scheduler and Context Manager, section 4.4.4). The input accepts a steady source of
-up to one sample per 6.05 clocks (780 clocks over 129 sample periods, 24%
-above the nominal rate), so a source between these two rates loses no sample
-but can overrun the spectrum pool under an admitted plan. A forward job that finds every pool buffer held is
-dropped. The channels of its sub-band then get no job and no records in that
-frame, ``SUBBAND_OVERRUN_COUNT`` increments and a sub-band overrun event
-(kind 7) is posted with the sub-band and the frame number. A restart owed to
-such a channel is carried by its next job. Every other job and record is
-unaffected. An admitted plan never overruns the pool while the mean sample
-period stays at or above 7.485 clocks.
+nominal (Channel Scheduler and Context Manager, section 4.4.4). The input
+accepts a steady source of up to one sample per 6.05 clocks (780 clocks over
+129 sample periods, 24% above the nominal rate), so a source that shortens a
+slot below the length of the check loses no sample but can overrun the
+spectrum pool under an admitted plan. A forward job that finds every pool
+buffer held is dropped. The channels of its sub-band then get no job and no
+records in that frame, ``SUBBAND_OVERRUN_COUNT`` increments and a sub-band
+overrun event (kind 7) is posted with the sub-band and the frame number. A
+restart owed to such a channel is carried by its next job. Every other job and
+record is unaffected. An admitted plan never overruns the pool while every
+slot, from its first sample to the first sample of the next, spans at least
+``ADMIT_SLOT_CLOCKS`` (1,916 clocks in the full build, 15,328 in the reduced
+build), which a steady source at 7.485 clocks per sample meets.
 
 Each dropped sample increments ``INPUT_OVERFLOW_COUNT`` (16 bits, saturating
 at 65,535) and sets the sticky overflow flag, which ``IRQ_STATUS.INPUT_OVERFLOW``

@@ -313,8 +313,10 @@ The reasons are the following.
 
 * ``ADMIT_SLOT_CLOCKS`` is the slot 0.2% short of its nominal length
   (``SLOT_CLOCKS``), because slots are counted in input samples and a fast
-  source shortens them. The formal build counts slots in clocks and uses
-  ``SLOT_CLOCKS``.
+  source shortens them. An admitted plan never overruns while every slot, from
+  its first sample to the first sample of the next, spans at least
+  ``ADMIT_SLOT_CLOCKS``, which a steady source at 7.485 clocks per sample
+  meets. The formal build counts slots in clocks and uses ``SLOT_CLOCKS``.
 * ``ADMIT_CLAIM_CLOCKS`` is early of the claim. In the full build the first
   forward sample reaches the 1,024-point engine 8 clocks after the slot start
   (the distributed sub-band buffer banks read in 5 clocks), its first output
