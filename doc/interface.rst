@@ -71,7 +71,8 @@ examined for overload. While it runs, every transferred sample is accepted
 into an input FIFO of 4 samples, and a sample that finds the FIFO full is
 dropped. A sample is taken while running when ``CTRL.RUN`` is 1 in the clock
 of its transfer, as the Polyphase Front End and Sub-Band Buffer section,
-section 1.6, gives.
+section 1.6, gives. A write that sets ``CTRL.RUN`` takes samples from its first
+access-phase clock.
 
 No sample is dropped while the source sends at most one sample in every two
 clocks and every 130 consecutive samples span at least 780 clocks, which the
@@ -200,7 +201,7 @@ clocks.
 
 ``pprot`` is ignored. Read data is 0 in bits that are not defined and in a
 transfer that completes with ``pslverr``. Writes to undefined bits are
-ignored.
+ignored, except in an index register (section 4.3).
 
 4.2 Strobes
 -----------
@@ -232,6 +233,10 @@ Access to ``PFB_COEF_DATA`` while ``CTRL.RUN`` is 1         The coefficient and 
 Access that the unit behind it refuses                      The unit's memory and the index register
 ==========================================================  ========================================
 
+An index register is compared as the whole 32-bit value written, so a write
+with bits set above its field (0x805 to ``CHAN_INDEX``, for example) is
+refused.
+
 A transfer is decoded from ``paddr``, ``pwrite``, ``pwdata`` and ``pstrb`` as
 they stand in its setup phase. ``pprot`` has no effect on any transfer, so a
 non-secure, unprivileged or instruction access is served like any other.
@@ -249,10 +254,13 @@ gives. For example, a write to a direct register whose setup phase is the last
 clock of reset, with ``penable`` high from the first clock after it, sees
 ``pready`` high in its second access-phase clock. A transfer that starts in
 the first clock after reset is served normally, with the wait states of
-section 4.1 if it reaches into a unit. Reset sets every register to its reset
-value, empties the event queue and the record FIFO, and cancels a pending
-commit. After reset there is no active plan, ``CHAN_DATA`` reads every channel
-as disabled and ``STATUS_DATA`` reads 0.
+section 4.1 if it reaches into a unit. A transfer whose access phase is under
+way when ``rst_n`` falls is served after reset against the reset values, so an
+indirect access reaches the entry of the reset index. One clock of ``rst_n``
+low resets the block. Reset sets every register to its reset value, empties
+the event queue and the record FIFO, and cancels a pending commit. After reset
+there is no active plan, ``CHAN_DATA`` reads every channel as disabled and
+``STATUS_DATA`` reads 0.
 
 5 Register Map
 ==============
@@ -306,13 +314,17 @@ end primes its delay line and the sub-band buffers before any forward job is
 issued. When it goes from 1 to 0 the front end stops taking samples at once.
 A fold that has started completes and the samples of the unfinished PFB frame
 are discarded, so the stop never waits on the input. Jobs already issued
-complete, and no new forward job starts.
+complete, including every channel job of their spectra, and no new forward job
+starts.
 
 A write with ``COMMIT.START`` (bit 0) set starts a commit of the shadow table,
 and a write with bit 0 clear has no effect. A commit is pending from that write
 until it is applied or rejected, which happens within three frames while
 ``CTRL.RUN`` is 1. While ``CTRL.RUN`` is 0 and no job is in flight, a commit
-that passes admission is applied as soon as its build completes. A read of
+that passes admission is applied as soon as its build completes. A built plan
+that still waits for its boundary when ``CTRL.RUN`` falls becomes active once
+no job is in flight, as applied at once. A frame boundary is taken about 1,330
+clocks after the sample that completes the last PFB frame before it. A read of
 ``COMMIT`` returns the fields below.
 
 =====  ==========  ============================================================
@@ -437,10 +449,10 @@ Bits     Field   Meaning
 
 ``CHAN_INDEX`` (bits 10:0) selects a channel of the shadow table, whose entry
 is seen as three words. Every access to ``CHAN_DATA0..2`` reads or writes one
-word of that entry in the shadow table. Only the commit copies the shadow table
-into a plan, so the words can be written in any order. The range of every field
-is checked at commit admission, not at the write. After reset every entry reads
-0 (disabled).
+word of that entry in the shadow table, and the index does not advance. Only
+the commit copies the shadow table into a plan, so the words can be written in
+any order. The range of every field is checked at commit admission, not at the
+write. After reset every entry reads 0 (disabled).
 
 =========  =======  ===========  ===============================================
 Word       Bits     Field        Meaning
@@ -464,8 +476,8 @@ of one job, and returns word 0. A read of ``STATUS_DATA1`` returns word 1 of
 the latest snapshot, whatever ``STATUS_INDEX`` holds by then, with no wait
 state and no access to the unit. Firmware therefore reads ``STATUS_DATA0``
 and then ``STATUS_DATA1``, and the two words always come from the same job.
-The snapshot is 0 after reset. A channel that is disabled in the active plan
-reads 0 in both words.
+The index does not advance. The snapshot is 0 after reset. A channel that is
+disabled in the active plan reads 0 in both words.
 
 The register file fetches the two words one after the other. When the status
 of the selected channel is stored, or a plan is activated or a commit rejected,
