@@ -117,11 +117,13 @@ each channel whose entry differs from the active plan, or from an all-disabled
 plan when none is active, as changed. A build that passes its checks becomes
 active at the first frame boundary after it completes, and an event is posted
 then. While ``CTRL.RUN`` is 0 and no job is in flight, it becomes active as
-soon as the build completes. A failed check rejects the commit, leaves the
-active plan unchanged, records the reason and the first offending channel, and
-posts an event. While a commit is pending, writes to the shadow table and to
-COMMIT complete with ``PSLVERR`` and have no effect. A commit is applied or
-rejected within three frames while ``CTRL.RUN`` is 1.
+soon as the build completes. A built plan that still waits for its boundary
+when ``CTRL.RUN`` falls becomes active once no job is in flight, as applied at
+once. A failed check rejects the commit, leaves the active plan unchanged,
+records the reason and the first offending channel, and posts an event. While
+a commit is pending, writes to the shadow table and to COMMIT complete with
+``PSLVERR`` and have no effect. A commit is applied or rejected within three
+frames while ``CTRL.RUN`` is 1.
 
 4.3 Admission
 -------------
@@ -271,11 +273,12 @@ reset: ``s_axis_tready`` and ``pready`` are low and ``m_axis_tvalid`` is low.
 When ``CTRL.RUN`` goes from 1 to 0, the front end stops taking samples at
 once. A fold that has started completes, and the samples of the unfinished PFB
 frame are discarded, so the stop never waits on the input. Jobs already issued
-complete, and no new forward job starts. When it goes from 0 to 1, the front
-end primes. No forward job is issued until the delay line (24 PFB frames) and
-then every sub-band buffer (1,024 PFB frames) hold valid samples. The sub-band
-buffer is written for every sub-band in every PFB frame, active or not, so a
-sub-band that becomes active later is already primed.
+complete, including every channel job of their spectra, and no new forward job
+starts. When it goes from 0 to 1, the front end primes. No forward job is
+issued until the delay line (24 PFB frames) and then every sub-band buffer
+(1,024 PFB frames) hold valid samples. The sub-band buffer is written for every
+sub-band in every PFB frame, active or not, so a sub-band that becomes active
+later is already primed.
 
 8 Builds
 ========
@@ -309,8 +312,9 @@ it carries ``s_axis_tuser`` or when its I or Q part is at or above
 samples are counted in consecutive windows of ``OVERLOAD_WINDOW`` samples from
 the first sample of the run (a window of 0 counts 65,536). The sample at which
 the number of hits in its window reaches ``OVERLOAD_LIMIT`` and every later
-sample of that window are overloaded samples. PFB frame ``m`` is overloaded
-when any of its samples is overloaded.
+sample of that window are overloaded samples. A limit of 0 makes every sample
+overloaded. PFB frame ``m`` is overloaded when any of its samples is
+overloaded.
 
 A forward job that starts at PFB frame ``P`` (the frame at which its slot
 starts, as given in the Polyphase Front End and Sub-Band Buffer section,
