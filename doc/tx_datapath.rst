@@ -155,7 +155,10 @@ burst start. A symbol that is not live keeps the octant (``D = 0``). The
 channel state keeps the octant of the last symbol that was due in the job,
 ``o[ceil(tE) - 1]``, and the next job continues the chain from it. Symbols
 that a job reads beyond its due range are mapped from its own blocks and are
-mapped again by the job in which they are due.
+mapped again by the job in which they are due. Symbols that it reads before its
+due range are chained back from the stored octant as
+``o[k-1] = (o[k] - D(v)) mod 8``, with ``v`` and the liveness of symbol ``k``
+as this job sees them (``D = 0`` for a symbol that is not live).
 
 3.2 Points
 ----------
@@ -200,9 +203,11 @@ The complex-by-real sum is exact.
 
 The increment is ``inc = (sext24(fine_freq) << FINE_FREQ_SHIFT) mod 2^24``, as
 in the receiver, and sample ``m`` uses ``p[m] = (theta + m inc) mod 2^24``.
-The channel is mixed by ``exp(+j 2 pi p[m] / 2^24)``, so a positive
-``fine_freq`` moves it up, and the same channel entry in the receiver brings it
-back to DC. With ``(sn, cn) = SC(p[m])``:
+``FINE_FREQ_SHIFT`` is 2, so ``FINE_FREQ`` steps by 50,000 / 2^22 Hz and spans
+about plus or minus 390 Hz. The channel is mixed by
+``exp(+j 2 pi p[m] / 2^24)``, so a positive ``fine_freq`` moves it up, and the
+same channel entry in the receiver brings it back to DC. With
+``(sn, cn) = SC(p[m])``:
 
 ``x[m].re = rq( g[m].re * cn - g[m].im * sn, TX_MIX_SHIFT, TX_MOD_W )``
 
