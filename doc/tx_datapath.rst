@@ -138,15 +138,15 @@ the QPSK modes bits 1:0) give the octant as the table shows. For the
 differential modes ``o[k] = (o[k-1] + D(v)) mod 8``, where ``o[k-1]`` is the
 octant of the previous symbol.
 
-===========  ======================================  ===============
-Mode         Octant or step ``D`` for ``v``          Initial octant
-===========  ======================================  ===============
-BPSK         ``o = 4 v[0]``                          none
+===========  ==========================================  ===============
+Mode         Octant or step ``D`` for ``v``              Initial octant
+===========  ==========================================  ===============
+BPSK         ``o = 4 v[0]``                              none
 QPSK         ``o`` = 1, 3, 7, 5 for ``v`` = 0, 1, 2, 3   none
-8PSK         ``o`` with ``o ^ (o >> 1) = v``         none
+8PSK         ``o`` with ``o ^ (o >> 1) = v``             none
 pi/4-QPSK    ``D`` = 1, 3, 7, 5 for ``v`` = 0, 1, 2, 3   0
 DQPSK        ``D`` = 0, 2, 6, 4 for ``v`` = 0, 1, 2, 3   1
-===========  ======================================  ===============
+===========  ==========================================  ===============
 
 The codes are Gray codes, so neighbouring points differ in one bit.
 
