@@ -108,10 +108,11 @@ block is discarded at the job end and counted as a dropped record with reason
 2 (window). The channel's ``DROP_COUNT`` in the status of that job end holds
 it, and its event and ``RECORD_DROP_COUNT`` follow in the first clock that no
 other dropped record needs (symbol input, section 5.4). Otherwise the block
-stays in the queue and the channel's next job fetches it. Every written block
-therefore leaves the queue in exactly one of three ways: at the end of a job
-that fetched it present, at a restart, or as a late drop. A block that has
-left is never fetched again.
+stays in the queue and the channel's next job fetches it. For a record that
+arrives between the fetch and the job's end, which STATUS holds its drop is
+free. Every written block therefore leaves the queue in exactly one of three
+ways: at the end of a job that fetched it present, at a restart, or as a late
+drop. A block that has left is never fetched again.
 
 2.3 Windows, Generations and Restart
 ------------------------------------
@@ -125,10 +126,12 @@ window are freed.
 A restart job of a channel (the first job after a commit enables the channel
 or changes its ``MOD`` or ``RATE_STEP``, and the first job after ``CTRL.RUN``
 goes to 1) empties the queue without counting the discarded blocks, advances
-the generation by one modulo 16, sets the base to the next-request number, so that the window lies
-past every sequence number already requested, and makes all 8 blocks of the new
-window due for request. A record of the old generation that arrives after the
-restart is dropped (reason 1), so no symbol from before a restart is ever sent.
+the generation by one modulo 16, sets the base to the next-request number, so
+that the window lies past every sequence number already requested, and makes
+all 8 blocks of the new window due for request. A restart ends a running burst
+without a burst-end event. A record of the old generation that arrives after
+the restart is dropped (reason 1), so no symbol from before a restart is ever
+sent.
 Such a record is counted and posts an event like any other drop, so a host that
 keeps its bound still adds drops after a restart, about two per 25 kbaud
 channel after a rise of ``CTRL.RUN`` with the host at its bound. Firmware tells
@@ -208,6 +211,8 @@ overrun (section 12).
 A clock in which ``m_axis_tready`` is high, the FIFO is empty, ``CTRL.RUN`` is 1
 and the first PFB frame since ``CTRL.RUN`` went to 1 has entered the FIFO is an
 underflow. It counts in ``UNDERFLOW_COUNT`` and sets the sticky underflow flag.
+The FIFO holds a sample from the clock after the bank writes it, 5 clocks
+before ``m_axis_tvalid`` can offer it, so those clocks are not underflows.
 A clipped sample counts in ``CLIP_COUNT`` when it enters the FIFO and sets the
 sticky clip flag. Each flag posts one event when it rises, so the next event of
 its kind follows only after firmware clears the flag.
@@ -437,9 +442,11 @@ bank's frame boundary), applies from issue frame ``n`` on, and otherwise from
 point, every job of issue frame ``n`` reads the new plan, and the
 commit-applied event carries ``n``. A commit is applied or rejected within
 three frames of the bank's timeline (1,536 PFB frames made) while ``CTRL.RUN``
-is 1, so a consumer that stops pulling also holds a commit back. While ``CTRL.RUN`` is 0 and no job is in
-flight, a commit that passes admission is applied as soon as its build
-completes.
+is 1, so a consumer that stops pulling also holds a commit back. While
+``CTRL.RUN`` is 0 and no job is in flight, a commit that passes admission is
+applied as soon as its build completes. A built plan that still waits for its
+boundary when ``CTRL.RUN`` falls becomes active once no job is in flight, as
+applied at once.
 
 The load check admits every plan that the receiver's load check admits with at
 most 36 enabled channels in each sub-band, from idle and as a switch from the
