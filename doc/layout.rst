@@ -65,14 +65,14 @@ equivalence.
 =============  =======  ======  ========  ========  =======  ========  =======  ===  ===========
 Unit           Cells    Macros  Area um2  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Equivalence
 =============  =======  ======  ========  ========  =======  ========  =======  ===  ===========
-``fft256``     55,677   6       9,403     +666.1    +76.0    +1202.2   +25.6    0    proved
-``fft1024``    69,092   8       12,043    +635.6    +78.5    +1145.3   +24.8    0    proved
-``fft128``     61,094   2       8,938     +252.1    +79.9    +1072.4   +23.2    0    proved
+``fft256``     56,405   6       9,442     +696.1    +76.4    +1192.3   +26.1    0    proved
+``fft1024``    69,137   8       12,045    +633.0    +73.8    +1144.4   +25.9    0    proved
+``fft128``     60,580   2       8,905     +316.3    +79.1    +1081.7   +24.2    0    proved
 ``pfb``        23,043   28      12,390    +494.2    +61.7    +885.4    +23.6    0    proved
 ``subband``    15,334   16      55,332    +784.5    +78.6    +1186.4   +24.2    0    proved
-``spectrum``   16,489   36      14,257    +293.7    +58.6    +613.5    +20.7    0    proved
+``spectrum``   17,829   36      14,266    +404.0    +67.5    +678.4    +25.5    0    proved
 ``condition``  49,932   0       6,684     +295.4    +74.6    +1002.7   +24.3    0    proved
-``scheduler``  94,500   19      74,010    +17.8     +35.7    +261.6    +6.1     0    proved
+``scheduler``  100,189  19      74,542    +3.1      +36.9    +254.2    +10.3    0    proved
 ``symbol``     119,511  8       17,916    +132.7    +48.8    +874.4    +25.2    0    proved
 ``output``     31,802   4       16,903    +48.7     +64.6    +271.2    +14.6    0    proved
 ``regs``       3,140    0       344       +456.4    +44.4    +786.2    +29.3    0    proved
@@ -81,18 +81,33 @@ Unit           Cells    Macros  Area um2  Setup WC  Hold WC  Setup BC  Hold BC  
 Slacks are in picoseconds. Every unit reached GDS with every net routed, no
 antenna violation and no global route overflow, and every routed netlist was
 proved equal to its RTL. The symbol engine and the scheduler are the largest
-units, at about 120,000 and 95,000 cells with their hold buffers. The
+units, at about 120,000 and 100,000 cells with their hold buffers. The
 scheduler is laid out with a hold margin of 20 ps, because the hold chains on
 its input ports are long with its clock insertion delay of about 490 ps, and a
 larger margin breaks setup on ``slot_start``. It has the least setup slack
-(+17.8 ps at WC, from ``slot_start``) and the least hold slack (+6.1 ps at
-BC).
+(+3.1 ps at WC) and the least hold slack (+10.3 ps at BC). The setup path
+runs from the ``run`` input through the twelve hold buffers of that port and
+two gates to the ``slot_issue`` output, so it is a port-to-port path of the
+wrapper, timed against both external delays. The hold path runs from a write
+data register of the conditioning context (``u_cond_context``) to one of its
+macros.
+
+The rows of ``fft256``, ``fft1024``, ``fft128``, ``spectrum`` and
+``scheduler`` were laid out on the present RTL. Nothing that the synthesis of
+``subband``, ``condition`` or ``output`` reads has changed since their rows
+were measured, so those rows also hold for the present RTL. The rows of
+``pfb``, ``symbol`` and ``regs`` were measured before the last changes to
+their RTL (the shared MAC lane, coefficient banks and run control of the
+front end, the carrier restart, lock hold and dwell and the two-clock Gardner
+product of the symbol engine, and the shared access module of the register
+file), and have not been measured again.
 
 The scheduler is placed at a density of 0.50 against 0.60 for the other
-units. Its hold repair inserts about 22,000 buffers, and at 0.60 the repair
-ran short of room beside the input ports, so the path from ``sym_store_valid``
-to ``u_sym_context.store_base_valid`` missed hold at BC by 13.4 ps (a second
-routing seed gave the same).
+units. Its hold repair inserted about 22,000 buffers when the density was
+chosen, and at 0.60 the repair ran short of room beside the input ports, so
+the path from ``sym_store_valid`` to ``u_sym_context.store_base_valid`` missed
+hold at BC by 13.4 ps (a second routing seed gave the same). On the present
+RTL the repair inserts 26,691 hold buffers at 0.50.
 
 5 Full-Size Synthesis
 =====================
