@@ -376,6 +376,7 @@ module tb_regs;
 
   // Front-end flags answer the clear pulses as the front end does
   bit drop_sample = 1'b0;
+  bit overload_sample = 1'b0;
 
   always @(posedge clk) begin
     if (drop_sample) begin
@@ -385,7 +386,9 @@ module tb_regs;
       overflow_flag  <= 1'b0;
       overflow_count <= '0;
     end
-    if (overload_clear) begin
+    if (overload_sample) begin
+      overload_flag <= 1'b1;
+    end else if (overload_clear) begin
       overload_flag <= 1'b0;
     end
   end
@@ -784,6 +787,100 @@ module tb_regs;
     expect_read(SUBBAND_OVERRUN_COUNT, 32'd1);
   endtask
 
+  // A front-end flag set in the clock that its clear reaches the front end
+  // stays set (Ports and Registers, section 9), so the bit reads 1 in every
+  // read after the write and irq holds. A clear that no set meets reads 0 in
+  // the first read after the write.
+  bit irq_watch = 1'b0;
+
+  always @(posedge clk) begin
+    if (irq_watch && irq !== 1'b1) begin
+      fail("irq fell while the front-end flags stayed set");
+    end
+  end
+
+  // Write whose clear pulse, one clock after the setup clock, meets a drop or
+  // an overloaded sample, followed by four reads of IRQ_STATUS back to back
+  task automatic clear_meeting_set(input logic [15:0] address, input logic [31:0] data,
+                                   input bit drop, input bit overload,
+                                   input logic [31:0] expected);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = address;
+    pwdata  = data;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable         = 1'b1;
+    drop_sample     = drop;
+    overload_sample = overload;
+    if (!pready || pslverr) begin
+      fail($sformatf("write of %h to %h not completed at once", data, address));
+    end
+    @(negedge clk);
+    drop_sample     = 1'b0;
+    overload_sample = 1'b0;
+    psel            = 1'b0;
+    penable         = 1'b0;
+    repeat (4) begin
+      expect_read(IRQ_STATUS, expected);
+    end
+  endtask
+
+  task automatic test_flag_meets_clear();
+    write_reg(IRQ_ENABLE, 32'h0C);
+    drop_sample     = 1'b1;
+    overload_sample = 1'b1;
+    @(negedge clk);
+    drop_sample     = 1'b0;
+    overload_sample = 1'b0;
+    repeat (2) @(negedge clk);
+    expect_read(IRQ_STATUS, 32'h0C);
+    expect_read(INPUT_OVERFLOW_COUNT, 32'd1);
+    if (irq !== 1'b1) begin
+      fail("irq low with both front-end flags set and enabled");
+    end
+
+    // Each clear is lost to the set that meets it
+    irq_watch = 1'b1;
+    clear_meeting_set(IRQ_STATUS, 32'h04, 1'b1, 1'b0, 32'h0C);
+    expect_read(INPUT_OVERFLOW_COUNT, 32'd2);
+    clear_meeting_set(IRQ_STATUS, 32'h08, 1'b0, 1'b1, 32'h0C);
+    clear_meeting_set(INPUT_OVERFLOW_COUNT, 32'h0, 1'b1, 1'b0, 32'h0C);
+    expect_read(INPUT_OVERFLOW_COUNT, 32'd3);
+    clear_meeting_set(IRQ_STATUS, 32'h0C, 1'b1, 1'b1, 32'h0C);
+    expect_read(INPUT_OVERFLOW_COUNT, 32'd4);
+    // A set of the other flag does not keep the cleared one
+    clear_meeting_set(IRQ_STATUS, 32'h08, 1'b1, 1'b0, 32'h04);
+    irq_watch = 1'b0;
+    if (overflow_clears != 3 || overload_clears != 3) begin
+      fail($sformatf("%0d overflow and %0d overload clears, expected 3 and 3", overflow_clears,
+                     overload_clears));
+    end
+
+    // Clears that no set meets read 0 at once
+    overload_sample = 1'b1;
+    @(negedge clk);
+    overload_sample = 1'b0;
+    repeat (2) @(negedge clk);
+    expect_read(IRQ_STATUS, 32'h0C);
+    write_reg(IRQ_STATUS, 32'h04);
+    expect_read(IRQ_STATUS, 32'h08);
+    expect_read(INPUT_OVERFLOW_COUNT, 32'd0);
+    write_reg(IRQ_STATUS, 32'h08);
+    expect_read(IRQ_STATUS, 32'h00);
+    if (irq !== 1'b0) begin
+      fail("irq high after both front-end flags were cleared");
+    end
+    drop_sample = 1'b1;
+    @(negedge clk);
+    drop_sample = 1'b0;
+    repeat (2) @(negedge clk);
+    write_reg(INPUT_OVERFLOW_COUNT, 32'h0);
+    expect_read(IRQ_STATUS, 32'h00);
+    expect_read(INPUT_OVERFLOW_COUNT, 32'd0);
+  endtask
+
   // Commit requests and results
   task automatic test_commit();
     write_reg(COMMIT, 32'h0);
@@ -979,6 +1076,7 @@ module tb_regs;
       "commit":      test_commit();
       "reset_mid":   test_reset_mid();
       "status_snapshot": test_status_snapshot();
+      "flag_meets_clear": test_flag_meets_clear();
       default:       $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -944,6 +944,155 @@ module tb_top;
   endtask
 
   // ===========================================================================
+  // Front-end flag set as its clear reaches the front end
+  // ===========================================================================
+
+  // A drop or an overloaded sample in the clock in which the clear reaches the
+  // front end wins, the flag stays set and no new event is posted (Ports and
+  // Registers, sections 2 and 9, and the design description, section 9.1). The
+  // bit then reads 1 in every read after the write and irq holds. The clear
+  // meets a set or not as the input lines up, so each write is judged by the
+  // flag and the events after it, and some writes must meet a set.
+
+  bit irq_watch;
+  int irq_falls;
+
+  always @(posedge clk) begin
+    if (irq_watch && irq !== 1'b1) irq_falls++;
+  end
+
+  function automatic void flag_error(string message);
+    $error("flag_meets_clear: %s", message);
+    script_errors++;
+  endfunction
+
+  // Pops the event queue empty and counts the events of one kind
+  task automatic pop_events(int unsigned kind, output int found);
+    int unsigned data;
+    found = 0;
+    for (int i = 0; i <= int'(reg_of("EVENT_QUEUE_DEPTH")); i++) begin
+      read_reg("EVENT_STATUS", data);
+      if ((data & reg_of("EVENT_STATUS_COUNT_MASK")) == 0) break;
+      read_reg("EVENT_DATA", data);
+      if ((data >> reg_of("EVENT_KIND_SHIFT")) == kind) found++;
+    end
+  endtask
+
+  // Samples of value 0, each followed by a gap of one or two clocks
+  task automatic play_samples(int count, int unsigned flags);
+    adc_mode = ADC_IDLE;
+    tick();
+    input_words.delete();
+    sample_flags.delete();
+    for (int i = 0; i < count; i++) begin
+      input_words.push_back(0);
+      sample_flags[i] = flags;
+    end
+    adc_start(ADC_PLAY, count);
+  endtask
+
+  // One clearing write and four reads of IRQ_STATUS back to back. The clear
+  // was lost if the flag is set 64 clocks later and posted no event, since a
+  // flag that was cleared posts one when it rises again. Returns 1 if so.
+  task automatic clear_attempt(string name, int unsigned data, int unsigned mask, int unsigned kind,
+                               int offset, output bit lost);
+    int unsigned reads[4];
+    int unsigned count_before;
+    int unsigned count_after;
+    int unsigned status_after;
+    int          found;
+    pop_events(kind, found);
+    read_reg("INPUT_OVERFLOW_COUNT", count_before);
+    repeat (offset) tick();
+    irq_falls = 0;
+    irq_watch = 1'b1;
+    write_reg(name, data);
+    foreach (reads[i]) read_reg("IRQ_STATUS", reads[i]);
+    irq_watch = 1'b0;
+    read_reg("INPUT_OVERFLOW_COUNT", count_after);
+    repeat (64) tick();
+    read_reg("IRQ_STATUS", status_after);
+    repeat (8) tick();
+    pop_events(kind, found);
+    lost = found == 0 && (status_after & mask) != 0;
+    if (!lost) return;
+    foreach (reads[i]) begin
+      if ((reads[i] & mask) == 0)
+        flag_error($sformatf("write of 0x%08h to %s lost to a set, yet read %0d of IRQ_STATUS gave 0x%08h",
+                             data, name, i, reads[i]));
+    end
+    if (irq_falls != 0)
+      flag_error($sformatf("irq fell for %0d clocks after a write of 0x%08h to %s that a set met",
+                           irq_falls, data, name));
+    if (mask == reg_of("IRQ_INPUT_OVERFLOW") && count_after <= count_before)
+      flag_error($sformatf("INPUT_OVERFLOW_COUNT went from %0d to %0d across a lost clear",
+                           count_before, count_after));
+  endtask
+
+  task automatic flag_meets_clear();
+    int unsigned overflow = reg_of("IRQ_INPUT_OVERFLOW");
+    int unsigned overload = reg_of("IRQ_ADC_OVERLOAD");
+    int unsigned data;
+    int          found;
+    bit          lost;
+    int          lost_overload = 0;
+    int          lost_overflow = 0;
+    int          lost_count = 0;
+
+    cycle_limit = cycles + 64'd400_000;
+    irq_allowed = 1'b1;
+
+    // The filed case: every overloaded sample raises the flag, one sample
+    // first and then a sample every 2 clocks
+    write_reg("OVERLOAD_WINDOW", 0);
+    write_reg("OVERLOAD_LIMIT", 1);
+    write_reg("CTRL", reg_of("CTRL_RUN_MASK"));
+    play_samples(1, FLAG_TUSER);
+    repeat (100) tick();
+    expect_reg("IRQ_STATUS", overload, overload);
+    pop_events(int'(EVENT_ADC_OVERLOAD), found);
+    if (found != 1) flag_error($sformatf("%0d ADC-overload events for one overloaded sample", found));
+    write_reg("IRQ_ENABLE", overload);
+    play_samples(20_000, FLAG_TUSER | FLAG_PAIR);
+    repeat (100) tick();
+    for (int attempt = 0; attempt < 12; attempt++) begin
+      clear_attempt("IRQ_STATUS", overload, overload, int'(EVENT_ADC_OVERLOAD), attempt % 3, lost);
+      lost_overload += int'(lost);
+    end
+
+    // A source of one sample per clock overflows the input FIFO
+    write_reg("IRQ_ENABLE", overflow);
+    play_samples(20_000, FLAG_BURST);
+    repeat (100) tick();
+    expect_reg("IRQ_STATUS", overflow, overflow);
+    for (int attempt = 0; attempt < 12; attempt++) begin
+      clear_attempt("IRQ_STATUS", overflow, overflow, int'(EVENT_INPUT_OVERFLOW), attempt % 3, lost);
+      lost_overflow += int'(lost);
+      clear_attempt("INPUT_OVERFLOW_COUNT", 0, overflow, int'(EVENT_INPUT_OVERFLOW), attempt % 3, lost);
+      lost_count += int'(lost);
+    end
+    $display("flag_meets_clear: clears lost to a set: %0d of 12 overload, %0d of 12 overflow, %0d of 12 count writes",
+             lost_overload, lost_overflow, lost_count);
+    if (lost_overload == 0 || lost_overflow == 0 || lost_count == 0)
+      flag_error("no clear met a set");
+
+    // A clear that no set meets reads 0 in the first read after the write
+    adc_mode = ADC_IDLE;
+    repeat (2000) tick();
+    write_reg("IRQ_ENABLE", overflow | overload);
+    expect_reg("IRQ_STATUS", overflow | overload, overflow | overload);
+    write_reg("IRQ_STATUS", overflow | overload);
+    read_reg("IRQ_STATUS", data);
+    if ((data & (overflow | overload)) != 0)
+      flag_error($sformatf("IRQ_STATUS read 0x%08h after a clear that no set met", data));
+    expect_reg("INPUT_OVERFLOW_COUNT", 0);
+    if (irq !== 1'b0) flag_error("irq high after both flags were cleared");
+    pop_events(int'(EVENT_ADC_OVERLOAD), found);
+    write_reg("IRQ_ENABLE", 0);
+    write_reg("CTRL", 0);
+  endtask
+
+  // ===========================================================================
   // Protocol assertions
   // ===========================================================================
 
@@ -1015,10 +1164,11 @@ module tb_top;
     irq_allowed   = 1'b0;
     tb_top_pkg::pool_check_on = 1'b1;
 
-    if (test_name == "reset_x" || test_name == "reset_ports") begin
+    if (test_name == "reset_x" || test_name == "reset_ports" || test_name == "flag_meets_clear") begin
       ready_percent = 50;
       reset_from_x();
       if (test_name == "reset_ports") reset_ports();
+      if (test_name == "flag_meets_clear") flag_meets_clear();
       if (script_errors != 0) $fatal(1, "TEST FAILED %s: %0d errors", test_name, script_errors);
       $display("TEST PASSED %s after %0d clocks", test_name, cycles);
     end else begin

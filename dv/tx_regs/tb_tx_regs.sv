@@ -793,6 +793,91 @@ module tb_tx_regs;
     write_reg(IRQ_ENABLE, 32'h0);
   endtask
 
+  // A bank flag set in the clock that its clear reaches the bank stays set
+  // (Ports and Registers, section 9, taken over by section 12), so the bit
+  // reads 1 in every read after the write and irq holds. A clear that no set
+  // meets reads 0 in the first read after the write.
+  bit irq_watch = 1'b0;
+
+  always @(posedge clk) begin
+    if (irq_watch && irq !== 1'b1) begin
+      fail("irq fell while the bank flags stayed set");
+    end
+  end
+
+  // Write of IRQ_STATUS whose clear pulse, one clock after the setup clock,
+  // meets a clip or an underflow, followed by four reads back to back
+  task automatic clear_meeting_set(input logic [31:0] data, input bit clip, input bit underflow,
+                                   input logic [31:0] expected);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = IRQ_STATUS;
+    pwdata  = data;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable         = 1'b1;
+    clip_event      = clip;
+    underflow_event = underflow;
+    if (!pready || pslverr) begin
+      fail($sformatf("write of %h to IRQ_STATUS not completed at once", data));
+    end
+    @(negedge clk);
+    clip_event      = 1'b0;
+    underflow_event = 1'b0;
+    psel            = 1'b0;
+    penable         = 1'b0;
+    repeat (4) begin
+      expect_read(IRQ_STATUS, expected);
+    end
+  endtask
+
+  task automatic test_flag_meets_clear();
+    logic [31:0] both;
+    both = (32'd1 << BIT_CLIP) | (32'd1 << BIT_UNDERFLOW);
+    reset_dut(3);
+    write_reg(IRQ_ENABLE, both);
+    @(negedge clk);
+    clip_event      = 1'b1;
+    underflow_event = 1'b1;
+    @(negedge clk);
+    clip_event      = 1'b0;
+    underflow_event = 1'b0;
+    idle(2);
+    expect_read(IRQ_STATUS, both);
+    if (irq !== 1'b1) begin
+      fail("irq low with both bank flags set and enabled");
+    end
+
+    // Each clear is lost to the set that meets it
+    irq_watch = 1'b1;
+    clear_meeting_set(32'd1 << BIT_CLIP, 1'b1, 1'b0, both);
+    clear_meeting_set(32'd1 << BIT_UNDERFLOW, 1'b0, 1'b1, both);
+    clear_meeting_set(both, 1'b1, 1'b1, both);
+    // A set of the other flag does not keep the cleared one
+    clear_meeting_set(32'd1 << BIT_CLIP, 1'b0, 1'b1, 32'd1 << BIT_UNDERFLOW);
+    irq_watch = 1'b0;
+    if (clip_flag !== 1'b0 || underflow_flag !== 1'b1) begin
+      fail("bank flags differ from the clears and sets that met");
+    end
+
+    // Clears that no set meets read 0 at once
+    @(negedge clk);
+    clip_event = 1'b1;
+    @(negedge clk);
+    clip_event = 1'b0;
+    idle(2);
+    expect_read(IRQ_STATUS, both);
+    write_reg(IRQ_STATUS, 32'd1 << BIT_CLIP);
+    expect_read(IRQ_STATUS, 32'd1 << BIT_UNDERFLOW);
+    write_reg(IRQ_STATUS, 32'd1 << BIT_UNDERFLOW);
+    expect_read(IRQ_STATUS, 32'h0);
+    if (irq !== 1'b0) begin
+      fail("irq high after both bank flags were cleared");
+    end
+    write_reg(IRQ_ENABLE, 32'h0);
+  endtask
+
   // Counters: steps, clear by any write, a step in the clearing clock reads 1
   task automatic pulse_counter(input int which, input int symbols);
     case (which)
@@ -1281,6 +1366,7 @@ module tb_tx_regs;
       "status_snapshot": test_status_snapshot();
       "reset_mid":       test_reset_mid();
       "saturation":      test_saturation();
+      "flag_meets_clear": test_flag_meets_clear();
       default:           fail($sformatf("unknown test %s", test_name));
     endcase
 

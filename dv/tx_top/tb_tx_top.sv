@@ -1646,6 +1646,94 @@ module tb_tx_top;
   endtask
 
   // ===========================================================================
+  // Bank flag set as its clear reaches the bank
+  // ===========================================================================
+
+  // An underflow in the clock in which the clear reaches the bank wins, the
+  // flag stays set and no new event is posted (Transmitter Ports and
+  // Registers, section 12, taking over the receiver's section 9). The bit then
+  // reads 1 in every read after the write and irq holds. A consumer ready on
+  // every clock underflows in most clocks, so the clear meets an underflow or
+  // not as the output lines up. The clear was lost if the flag is set 64
+  // clocks later and posted no event, since a flag that was cleared posts one
+  // when it rises again, and some writes must meet an underflow.
+
+  bit irq_watch = 0;
+  int irq_falls = 0;
+
+  always @(posedge clk) begin
+    if (irq_watch && irq !== 1'b1) irq_falls++;
+  end
+
+  // Pops the event queue empty and counts the events of one kind
+  task automatic pop_events(int kind, output int found);
+    int unsigned data;
+    found = 0;
+    for (int i = 0; i <= EVENT_DEPTH; i++) begin
+      read_reg(EVENT_STATUS, data);
+      if ((data & EVENT_COUNT_MASK) == 0) break;
+      read_reg(EVENT_DATA, data);
+      if ((data >> 28) == kind) found++;
+    end
+  endtask
+
+  task automatic flag_meets_clear_test();
+    int unsigned underflow = 1 << IRQ_UNDERFLOW;
+    int unsigned data;
+    int unsigned reads[4];
+    int          found;
+    int          lost = 0;
+
+    cycle_limit = 64'd400_000;
+    irq_allowed = 1'b1;
+    write_reg(CTRL, CTRL_RUN);
+    repeat (2 * PFB_FRAME_CLOCKS) tick();
+    samples_unchecked = 1'b1;
+    m_axis_tready     = 1'b1;
+    repeat (PFB_FRAME_CLOCKS) tick();
+    expect_reg(IRQ_STATUS, underflow, underflow);
+    write_reg(IRQ_ENABLE, underflow);
+
+    for (int attempt = 0; attempt < 16; attempt++) begin
+      pop_events(EVENT_UNDERFLOW, found);
+      repeat (attempt % 3) tick();
+      irq_falls = 0;
+      irq_watch = 1'b1;
+      write_reg(IRQ_STATUS, underflow);
+      foreach (reads[i]) read_reg(IRQ_STATUS, reads[i]);
+      irq_watch = 1'b0;
+      repeat (64) tick();
+      read_reg(IRQ_STATUS, data);
+      repeat (8) tick();
+      pop_events(EVENT_UNDERFLOW, found);
+      if (found != 0 || (data & underflow) == 0) continue;
+      lost++;
+      foreach (reads[i]) begin
+        if ((reads[i] & underflow) == 0)
+          fail($sformatf("clear of UNDERFLOW lost to an underflow, yet read %0d of IRQ_STATUS gave 0x%08h",
+                         i, reads[i]));
+      end
+      if (irq_falls != 0)
+        fail($sformatf("irq fell for %0d clocks after a clear that an underflow met", irq_falls));
+    end
+    $display("flag_meets_clear: %0d of 16 clears lost to an underflow", lost);
+    if (lost == 0) fail("no clear met an underflow");
+
+    // A clear that no underflow meets reads 0 in the first read after the write
+    m_axis_tready = 1'b0;
+    repeat (8) tick();
+    samples_unchecked = 1'b0;
+    expect_reg(IRQ_STATUS, underflow, underflow);
+    write_reg(IRQ_STATUS, underflow);
+    read_reg(IRQ_STATUS, data);
+    if ((data & underflow) != 0) fail($sformatf("IRQ_STATUS read 0x%08h after a clear that no underflow met", data));
+    if (irq !== 1'b0) fail("irq high after the underflow flag was cleared");
+    write_reg(IRQ_ENABLE, 0);
+    irq_allowed = 1'b0;
+    write_reg(CTRL, 0);
+  endtask
+
+  // ===========================================================================
   // Protocol assertions
   // ===========================================================================
 
@@ -1822,6 +1910,8 @@ module tb_tx_top;
       registers_test();
     end else if (test_name == "reset_x") begin
       reset_x_test();
+    end else if (test_name == "flag_meets_clear") begin
+      flag_meets_clear_test();
     end else begin
       read_config();
       for (int phase = 0; phase < cfg("phases"); phase++) begin
