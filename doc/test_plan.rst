@@ -88,7 +88,8 @@ Testbench              Cases
 ``dv/output``          FIFO full with drops counted per channel and globally, random
                        ready, reset in mid-traffic, event queue full and lost flag
 ``dv/regs``            Every register, ``PSLVERR`` cases, partial strobes, wait
-                       states, an access in the first cycle after reset, ``irq``
+                       states, an access in the first cycle after reset, ``irq``,
+                       front-end flags set in the clock of their clear
 =====================  ==============================================================
 
 3 Top-Level Tests
@@ -145,6 +146,11 @@ Test                   Stimulus and check
 ``reset_ports``        Reset with a commit pending and in a commit build, a
                        transfer set up in reset, and an access on every port in
                        the first clock after reset
+``flag_meets_clear``   Clears of ``INPUT_OVERFLOW`` and ``ADC_OVERLOAD`` that a
+                       drop or an overloaded sample meets as they reach the front
+                       end: the bit reads 1 in four reads back to back, ``irq``
+                       holds, no new event follows and the count keeps growing. A
+                       clear that nothing meets reads 0 at once
 ``admission_limit``    A plan grown to the admission limit, 6 channels in every
                        sub-band and a burst across the frame boundary, four
                        frames with no overrun and every record bit-exact
@@ -909,8 +915,9 @@ Testbench                Cases
 ``dv/tx_scheduler``      Full load, a 12.5 kHz raster, moves both ways at the plan
                          boundary, retry in flight, disable and enable, RUN toggles,
                          load and range rejections, STATUS snapshots, random plans
-``dv/tx_regs``           Register access, errors, interrupts, counters, events and
-                         indirect windows with stub units. The saturation test
+``dv/tx_regs``           Register access, errors, interrupts, bank flags set in the
+                         clock of their clear, counters, events and indirect
+                         windows with stub units. The saturation test
                          counts 10,000 clocks from zero and then forces the
                          underrun count to values near the carries into bit 31
                          and past bit 31 before it counts across them
@@ -923,6 +930,8 @@ Testbench                Cases
                          silent job and a new burst, a withheld block, records held
                          two frames and across a restart and then dropped, a request
                          FIFO filled with ``m_req_tready`` low, a full event queue.
+                         Clears of ``UNDERFLOW`` that an underflow meets, with the
+                         bit read as 1 and ``irq`` held (``flag_meets_clear``).
                          Commits under traffic: moves both ways completing in the last
                          ``TX_LEAD`` slots, a move of a channel in flight, a retune, a
                          modulation change, disable and enable of a sub-band's only

@@ -84,9 +84,14 @@ report of the clock before also counts. Word 1 is kept as ``STATUS_DATA1``.
 
 A status bit is set one clock after an event of its kind is posted by any
 source. ``CLIP`` and ``UNDERFLOW`` follow the bank's sticky flags, and a write
-of 1 sends a one-clock clear to the bank. Both bits read 0 from the clock after
-the write until the bank's flag rises again. ``irq`` is registered from the
-status and enable bits.
+of 1 sends a one-clock clear to the bank in the clock after the write, in
+which the bit still shows the flag as it was. In the clock after that, in which
+the first read after the write can start, each bit shows the bank's flag as it
+stands, the flag that the bank holds after the clear. A clip or an underflow in
+the clock of the clear keeps the flag, so the bit stays 1 and ``irq`` does not
+fall (Transmitter Ports and Registers, section 12), and otherwise it reads 0
+until the bank's flag rises again. ``irq`` is registered from the status and
+enable bits.
 
 The counters add their step in one 33-bit sum and hold at 0xFFFF_FFFF on a
 carry. ``UNDERRUN_COUNT`` adds the number of symbols that the modulator

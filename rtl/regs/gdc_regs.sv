@@ -514,18 +514,36 @@ module gdc_regs
   assign irq_set[IRQ_LOST]     = event_lost;
   assign irq_set[IRQ_LOCK]     = kind_seen[EVENT_LOCK_CHANGE];
 
-  // The front end keeps its own sticky flags, and these bits mirror them
+  // The front end keeps its own sticky flags, and these bits mirror them. A
+  // clear reaches the front end one clock after the write, and a drop or an
+  // overloaded sample in that clock keeps the flag set. In the clock after the
+  // clear the bit is therefore the front end's flag itself, the value
+  // (flag && !clear) || set that the front end holds after the clear.
+  logic [IRQ_BITS-1:0] irq_mirror;
+  logic                overflow_cleared;
+  logic                overload_cleared;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      irq_status <= '0;
-      irq        <= 1'b0;
+      irq_mirror       <= '0;
+      overflow_cleared <= 1'b0;
+      overload_cleared <= 1'b0;
+      irq              <= 1'b0;
     end else begin
-      irq_status               <= (irq_status & ~irq_clear) | irq_set;
-      irq_status[IRQ_OVERFLOW] <= overflow_flag && !overflow_clear;
-      irq_status[IRQ_OVERLOAD] <= overload_flag && !overload_clear;
-      irq_status[IRQ_PENDING]  <= event_pending;
+      irq_mirror               <= (irq_mirror & ~irq_clear) | irq_set;
+      irq_mirror[IRQ_OVERFLOW] <= overflow_flag && !overflow_clear;
+      irq_mirror[IRQ_OVERLOAD] <= overload_flag && !overload_clear;
+      irq_mirror[IRQ_PENDING]  <= event_pending;
+      overflow_cleared         <= overflow_clear;
+      overload_cleared         <= overload_clear;
       irq                      <= |(irq_status & irq_enable);
     end
+  end
+
+  always_comb begin
+    irq_status               = irq_mirror;
+    irq_status[IRQ_OVERFLOW] = irq_mirror[IRQ_OVERFLOW] || (overflow_cleared && overflow_flag);
+    irq_status[IRQ_OVERLOAD] = irq_mirror[IRQ_OVERLOAD] || (overload_cleared && overload_flag);
   end
 
   // ===========================================================================

@@ -543,20 +543,35 @@ module gdc_tx_regs
   assign irq_set[IRQ_BURST]     = kind_seen[TX_EVENT_BURST_START] || kind_seen[TX_EVENT_BURST_END];
 
   // The bank keeps the sticky clip and underflow flags, and these bits mirror
-  // them. A clear is sent to the bank one clock after the write, so the bit is
-  // held low for that clock rather than showing the flag not yet cleared.
+  // them. A clear reaches the bank one clock after the write, and a clip or an
+  // underflow in that clock keeps the flag set. In the clock after the clear
+  // the bit is therefore the bank's flag itself, the value
+  // (flag && !clear) || set that the bank holds after the clear.
+  logic [IRQ_BITS-1:0] irq_mirror;
+  logic                clip_cleared;
+  logic                underflow_cleared;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      irq_status <= '0;
-      irq        <= 1'b0;
+      irq_mirror        <= '0;
+      clip_cleared      <= 1'b0;
+      underflow_cleared <= 1'b0;
+      irq               <= 1'b0;
     end else begin
-      irq_status                <= (irq_status & ~irq_clear) | irq_set;
-      irq_status[IRQ_CLIP]      <= clip_flag && !clip_clear && !irq_clear[IRQ_CLIP];
-      irq_status[IRQ_UNDERFLOW] <= underflow_flag && !underflow_clear
-                                   && !irq_clear[IRQ_UNDERFLOW];
-      irq_status[IRQ_PENDING]   <= event_pending;
+      irq_mirror                <= (irq_mirror & ~irq_clear) | irq_set;
+      irq_mirror[IRQ_CLIP]      <= clip_flag && !clip_clear;
+      irq_mirror[IRQ_UNDERFLOW] <= underflow_flag && !underflow_clear;
+      irq_mirror[IRQ_PENDING]   <= event_pending;
+      clip_cleared              <= clip_clear;
+      underflow_cleared         <= underflow_clear;
       irq                       <= |(irq_status & irq_enable);
     end
+  end
+
+  always_comb begin
+    irq_status                = irq_mirror;
+    irq_status[IRQ_CLIP]      = irq_mirror[IRQ_CLIP] || (clip_cleared && clip_flag);
+    irq_status[IRQ_UNDERFLOW] = irq_mirror[IRQ_UNDERFLOW] || (underflow_cleared && underflow_flag);
   end
 
   // ===========================================================================
