@@ -26,6 +26,14 @@ module gdc_tx_top_checker #(
   // Reset
   // ===========================================================================
 
+  // An assertion that looks a clock back is disabled in the first clock after
+  // reset, whose past still holds the state from before the reset edge. The
+  // register is read through $sampled, because a four-state simulator reads a
+  // disable condition after the clock's own updates.
+  logic reset_done;
+
+  always_ff @(posedge clk) reset_done <= rst_n;
+
   a_no_record_ready_in_reset : assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
   a_no_request_in_reset      : assert property (@(posedge clk) !rst_n |-> !m_req_tvalid);
   a_no_sample_in_reset       : assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid);
@@ -35,10 +43,10 @@ module gdc_tx_top_checker #(
   // AXI4-Stream masters hold a transfer until it is taken
   // ===========================================================================
 
-  a_request_held : assert property (@(posedge clk) disable iff (!rst_n)
+  a_request_held : assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     m_req_tvalid && !m_req_tready |=> m_req_tvalid && $stable(m_req_tdata));
 
-  a_sample_held : assert property (@(posedge clk) disable iff (!rst_n)
+  a_sample_held : assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(m_axis_tdata)
                                         && $stable(m_axis_tuser));
 

@@ -79,6 +79,14 @@ module gdc_tx_input_checker
   // Reset
   // ===========================================================================
 
+  // An assertion that looks a clock back is disabled in the first clock after
+  // reset, whose past still holds the state from before the reset edge. The
+  // register is read through $sampled, because a four-state simulator reads a
+  // disable condition after the clock's own updates.
+  logic reset_done;
+
+  always_ff @(posedge clk) reset_done <= rst_n;
+
   a_tready_in_reset : assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
 
   a_request_in_reset : assert property (@(posedge clk) !rst_n |-> !m_req_tvalid);
@@ -116,14 +124,14 @@ module gdc_tx_input_checker
   // Handshakes
   // ===========================================================================
 
-  a_request_held : assert property (@(posedge clk) disable iff (!rst_n)
+  a_request_held : assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     m_req_tvalid && !m_req_tready |=> m_req_tvalid && $stable(m_req_tdata));
 
-  a_fetch_held : assert property (@(posedge clk) disable iff (!rst_n)
+  a_fetch_held : assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     fetch_valid && !fetch_ready |=> fetch_valid && $stable(fetch_desc)
                                  && $stable(fetch_base) && $stable(fetch_present));
 
-  a_job_held : assert property (@(posedge clk) disable iff (!rst_n)
+  a_job_held : assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     job_valid && !job_ready |=> job_valid);
 
   a_retire_advance : assert property (@(posedge clk) disable iff (!rst_n)
@@ -189,7 +197,7 @@ module gdc_tx_input_checker
   a_record_decided : assert property (@(posedge clk) disable iff (!rst_n)
     record_fire |-> ##4 update_record);
 
-  a_drop_counted : assert property (@(posedge clk) disable iff (!rst_n)
+  a_drop_counted : assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     update_record && !record_accept |=> drop_pulse && event_valid);
 
   // An absent block leaves as zero, so no stale queue word is fetched

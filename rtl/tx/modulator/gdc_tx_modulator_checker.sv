@@ -48,10 +48,22 @@ module gdc_tx_modulator_checker
   default disable iff (!$sampled(rst_n));
 
   // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  // An assertion that looks a clock back is disabled in the first clock after
+  // reset, whose past still holds the state from before the reset edge. The
+  // register is read through $sampled, because a four-state simulator reads a
+  // disable condition after the clock's own updates.
+  logic reset_done;
+
+  always_ff @(posedge clk) reset_done <= rst_n;
+
+  // ===========================================================================
   // Job intake
   // ===========================================================================
 
-  a_fetch_held : assert property (
+  a_fetch_held : assert property (disable iff (!$sampled(rst_n && reset_done))
     fetch_valid && !fetch_ready |=> fetch_valid && $stable(fetch_desc));
 
   // The context port serves the job's read and its write in different clocks
@@ -85,10 +97,11 @@ module gdc_tx_modulator_checker
 
   a_out_last_index : assert property (out_valid |-> (out_last == (out_index == 7'd127)));
 
-  a_out_consecutive : assert property (
+  a_out_consecutive : assert property (disable iff (!$sampled(rst_n && reset_done))
     out_valid && !out_last |=> out_valid && (out_index == $past(out_index) + 7'd1));
 
-  a_out_starts_at_zero : assert property (out_valid && out_last |=> !out_valid || out_first);
+  a_out_starts_at_zero : assert property (disable iff (!$sampled(rst_n && reset_done))
+    out_valid && out_last |=> !out_valid || out_first);
 
   a_out_zero_outside : assert property (
     out_valid && ((out_index < 7'(TX_JOB_FIRST)) || (out_index >= 7'(TX_JOB_FIRST + TX_JOB_SAMPLES)))
@@ -98,9 +111,11 @@ module gdc_tx_modulator_checker
   // Retire report and events
   // ===========================================================================
 
-  a_retire_after_write : assert property (retire_valid |-> $past(context_write));
+  a_retire_after_write : assert property (disable iff (!$sampled(rst_n && reset_done))
+    retire_valid |-> $past(context_write));
 
-  a_retire_pulse : assert property (retire_valid |=> !retire_valid);
+  a_retire_pulse : assert property (disable iff (!$sampled(rst_n && reset_done))
+    retire_valid |=> !retire_valid);
 
   a_retire_advance : assert property (
     retire_valid |-> (retire_advance <= (TX_QUEUE_BLOCK_W + 1)'(TX_FETCH_BLOCKS)));
@@ -130,7 +145,7 @@ module gdc_tx_modulator_checker
 
   a_event_count : assert property (event_valid |-> (event_run < EVENTS_MAX));
 
-  a_event_order : assert property (
+  a_event_order : assert property (disable iff (!$sampled(rst_n && reset_done))
     event_valid && $past(event_valid) |-> (4'(event_entry.kind) > 4'($past(event_entry.kind))));
 
   // ===========================================================================
@@ -151,7 +166,8 @@ module gdc_tx_modulator_checker
 
   a_access_done_requested : assert property (pulse_done |-> pulse_req);
 
-  a_access_done_pulse : assert property (pulse_done |=> !pulse_done);
+  a_access_done_pulse : assert property (disable iff (!$sampled(rst_n && reset_done))
+    pulse_done |=> !pulse_done);
 
   a_access_no_error : assert property (pulse_done |-> !pulse_error);
 

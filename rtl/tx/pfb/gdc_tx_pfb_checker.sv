@@ -81,6 +81,18 @@ module gdc_tx_pfb_checker
   logic               tap_exists;
 
   // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  // An assertion that looks a clock back is disabled in the first clock after
+  // reset, whose past still holds the state from before the reset edge. The
+  // register is read through $sampled, because a four-state simulator reads a
+  // disable condition after the clock's own updates.
+  logic reset_done;
+
+  always_ff @(posedge clk) reset_done <= rst_n;
+
+  // ===========================================================================
   // Timeline
   // ===========================================================================
 
@@ -231,7 +243,7 @@ module gdc_tx_pfb_checker
   );
 
   a_stream_stable : assert property (
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(m_axis_tdata)
                                         && $stable(m_axis_tuser)
   );
@@ -261,17 +273,18 @@ module gdc_tx_pfb_checker
   );
 
   a_clip_event : assert property (
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     $rose(clip_flag) |=> event_valid && event_kind == TX_EVENT_CLIP
   );
 
   a_underflow_event : assert property (
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     $rose(underflow_flag) |=> ##[0:1] event_valid && event_kind == TX_EVENT_UNDERFLOW
   );
 
   a_underflow_running : assert property (
-    @(posedge clk) disable iff (!rst_n) underflow_pulse |-> $past(run)
+    @(posedge clk) disable iff (!$sampled(rst_n && reset_done))
+    underflow_pulse |-> $past(run)
   );
 
   // ===========================================================================
@@ -279,7 +292,8 @@ module gdc_tx_pfb_checker
   // ===========================================================================
 
   a_done_with_req : assert property (
-    @(posedge clk) disable iff (!rst_n) access_done |-> $past(access_req)
+    @(posedge clk) disable iff (!$sampled(rst_n && reset_done))
+    access_done |-> $past(access_req)
   );
 
   a_served_stopped : assert property (

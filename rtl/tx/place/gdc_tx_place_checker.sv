@@ -52,13 +52,25 @@ module gdc_tx_place_checker
   default disable iff (!$sampled(rst_n));
 
   // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  // An assertion that looks a clock back is disabled in the first clock after
+  // reset, whose past still holds the state from before the reset edge. The
+  // register is read through $sampled, because a four-state simulator reads a
+  // disable condition after the clock's own updates.
+  logic reset_done;
+
+  always_ff @(posedge clk) reset_done <= rst_n;
+
+  // ===========================================================================
   // Channel bins
   // ===========================================================================
 
   // The pair reorder and the bank phase rely on one bin per clock in a job
   a_first_on_bin_0 : assert property (in_valid && in_first |-> in_bin == '0);
 
-  a_bins_contiguous : assert property (
+  a_bins_contiguous : assert property (disable iff (!$sampled(rst_n && reset_done))
     in_valid && !in_last && (in_first || taking)
     |=> in_valid && !in_first && (in_bin == $past(in_bin) + 7'd1));
 
@@ -125,22 +137,26 @@ module gdc_tx_place_checker
   // Inverse jobs and spectrum stream
   // ===========================================================================
 
-  a_inverse_held : assert property (inverse_valid && !inverse_ready |=> inverse_valid && $stable(inverse_desc));
+  a_inverse_held : assert property (disable iff (!$sampled(rst_n && reset_done))
+    inverse_valid && !inverse_ready |=> inverse_valid && $stable(inverse_desc));
 
-  a_release_pulse : assert property (release_valid |=> !release_valid);
+  a_release_pulse : assert property (disable iff (!$sampled(rst_n && reset_done))
+    release_valid |=> !release_valid);
 
   a_out_first : assert property (out_valid && out_first |-> out_index == '0);
 
-  a_out_contiguous : assert property (
+  a_out_contiguous : assert property (disable iff (!$sampled(rst_n && reset_done))
     out_valid && !out_last |=> out_valid && (out_index == $past(out_index) + 1'b1));
 
   // ===========================================================================
   // Profile access
   // ===========================================================================
 
-  a_profile_req_held : assert property (profile_req && !profile_done |=> profile_req);
+  a_profile_req_held : assert property (disable iff (!$sampled(rst_n && reset_done))
+    profile_req && !profile_done |=> profile_req);
 
-  a_profile_done_pulse : assert property (profile_done |=> !profile_done);
+  a_profile_done_pulse : assert property (disable iff (!$sampled(rst_n && reset_done))
+    profile_done |=> !profile_done);
 
   a_profile_done_on_req : assert property (profile_done |-> profile_req);
 

@@ -19,6 +19,18 @@ module gdc_tx_regs_checker #(
 );
 
   // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  // An assertion that looks a clock back is disabled in the first clock after
+  // reset, whose past still holds the state from before the reset edge. The
+  // register is read through $sampled, because a four-state simulator reads a
+  // disable condition after the clock's own updates.
+  logic reset_done;
+
+  always_ff @(posedge clk) reset_done <= rst_n;
+
+  // ===========================================================================
   // Prototype access
   // ===========================================================================
 
@@ -33,11 +45,11 @@ module gdc_tx_regs_checker #(
   // Interrupt and counters
   // ===========================================================================
 
-  a_irq_follows : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_irq_follows : assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     irq == $past(|(irq_status & irq_enable)));
 
   for (genvar index = 0; index < COUNTERS; index++) begin : g_counter
-    a_count_rises : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+    a_count_rises : assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
       !count_clear[index] |=> counter[index] >= $past(counter[index]));
   end
 

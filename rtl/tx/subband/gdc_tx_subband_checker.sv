@@ -51,6 +51,18 @@ module gdc_tx_subband_checker
   default disable iff (!$sampled(rst_n));
 
   // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  // An assertion that looks a clock back is disabled in the first clock after
+  // reset, whose past still holds the state from before the reset edge. The
+  // register is read through $sampled, because a four-state simulator reads a
+  // disable condition after the clock's own updates.
+  logic reset_done;
+
+  always_ff @(posedge clk) reset_done <= rst_n;
+
+  // ===========================================================================
   // Inverse transform output order
   // ===========================================================================
 
@@ -60,7 +72,7 @@ module gdc_tx_subband_checker
     in_valid && in_last && (in_first || taking) |-> in_index == TX_BIN_W'(TX_SPEC_BINS - 1));
 
   // j + 512 follows j, so the tail write follows its read at one address
-  a_pair_follows : assert property (
+  a_pair_follows : assert property (disable iff (!$sampled(rst_n && reset_done))
     in_valid && (in_first || taking) && !in_index[TX_BIN_W-1]
     |=> in_valid && (in_index == $past(in_index) + TX_BIN_W'(TX_SUB_HALF)));
 
