@@ -913,7 +913,8 @@ Testbench                Cases
                          indirect windows with stub units. The saturation test
                          counts 10,000 clocks from zero and then forces the
                          underrun count to values near the carries into bit 31
-                         and past bit 31 before it counts across them
+                         and past bit 31 before it counts across them. A reset
+                         of one clock with ``irq`` high (section 10.5)
 ``dv/tx_header``,        Register header against the ports and registers tables, and
 ``dv/tx_ports``          the top's port list against the ports table
 ``dv/tx_top``            Bit-exact output for a plan of every modulation and several
@@ -948,7 +949,8 @@ Testbench                Cases
                          random state with every control output known after reset
                          (``make test4-top``). A random test draws its plan,
                          commits, burst ends, host and consumer from one seed
-                         (section 10.3)
+                         (section 10.3). Resets of one clock, with ``irq`` high
+                         and from a random state (section 10.5)
 ``dv/tx_top_load``       Throughput of 2,048 channels, the 6.25 kHz raster of 2,048
                          channels, spectral purity at 64 positions and accuracy from
                          -50 to -6 dBFS (Transmitter Design, section 5). The purity
@@ -1060,3 +1062,55 @@ Least file in lines,                  90.0% (45/50)          94.4% (17/18)
 Least file in branches,               100.0% (22/22)         91.7% (11/12)
 ``gdc_tx_input_late_queue.sv``
 ====================================  =====================  ================
+
+10.5 Resets of One Clock
+------------------------
+
+``rst_n`` is a synchronous reset with no minimum length, so every bound
+assertion must hold after a reset of a single clock. In the first clock after
+such a reset the clock before is the reset clock, whose sampled values are the
+state from before the reset edge. Each transmitter checker therefore keeps a
+register ``reset_done``, which follows ``rst_n`` one clock late, and every
+assertion that reads the clock before (``$past``, ``$rose``, ``$stable`` or
+``|=>``) is disabled while the sampled ``rst_n`` or ``reset_done`` is low. The
+transmit scheduler's checker writes the same guard as ``$past(rst_n)`` inside
+each property, because the formal set binds it.
+
+The tests below hold ``rst_n`` low for exactly one clock, set by
+``+reset_clocks=1`` in the tests list or, for ``tx_top/reset_x_one``, by the
+test's name, so that the four-state runs of ``make test4-top`` take it as
+well. The last column gives the result of
+each test on the checkers before the guard was added, where a failure was an
+``a_irq_follows`` failure of the register file's checker in the first clock
+after a reset.
+
+======================================  ==============================================  ============
+Test                                    Reset and check                                 Before guard
+======================================  ==============================================  ============
+``tx_top/reset_applied``                An empty commit with RUN clear and              Failed
+                                        ``IRQ_ENABLE`` at 0x1FF, so ``COMMIT_APPLIED``
+                                        holds ``irq`` high, then one clock of reset.
+                                        ``irq`` is low after the reset edge, a record,
+                                        both ready output ports and an APB read come
+                                        in the first clock after it, and the registers
+                                        read their reset values
+``tx_top/reset_x_one``                  ``reset_x`` after a power-up reset of one       Failed
+                                        clock from a random state
+``tx_top/reset_mid_one``                ``reset_mid`` with both resets of one clock,    Failed
+                                        from a random state
+``tx_top/reset_commit_one``             ``reset_commit`` with one clock of reset at     Not run
+                                        power-up and in mid-traffic
+``tx_top/reset_full_one``               ``reset_full`` with one clock of reset at       Not run
+                                        power-up and in mid-traffic
+``tx_regs/reset_one``                   A power-up reset of one clock from a random     Failed
+                                        state, then ``COMMIT_APPLIED`` with ``irq``
+                                        high, one clock of reset, and a read of ``ID``
+                                        set up in the first clock after it with no
+                                        wait state
+``tx_input/reset_traffic_one``          The three resets in traffic of                  Not run
+                                        ``reset_traffic``
+``tx_modulator/reset_mid_job_one``      The reset in mid-job of ``reset_mid_job``       Not run
+``tx_place/reset_mid_job_one``          The reset in mid-job of ``reset_mid_job``       Not run
+``tx_pfb/reset_traffic_one``            The reset in mid-frame of ``reset_traffic``     Not run
+``tx_scheduler/reset_mid_traffic_one``  The resets in traffic of ``reset_mid_traffic``  Not run
+======================================  ==============================================  ============

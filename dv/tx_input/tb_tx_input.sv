@@ -65,6 +65,7 @@ module tb_tx_input;
   // ===========================================================================
 
   string test_name;
+  int    reset_clocks;
   string vectors;
   int    seed;
   int    errors;
@@ -837,7 +838,7 @@ module tb_tx_input;
     retire_port.valid <= 1'b0;
     presenting = 1'b0;
     s_axis_tvalid <= 1'b0;
-    repeat ($urandom_range(6, 2)) begin
+    repeat (reset_clocks > 0 ? reset_clocks - 1 : $urandom_range(6, 2)) begin
       @(posedge clk);
       step();
     end
@@ -971,7 +972,7 @@ module tb_tx_input;
         restart_one_in = 3;
         enable_toggle  = 5000;
       end
-      "reset_traffic": begin
+      "reset_traffic", "reset_traffic_one": begin
         bad_percent = 10;
         junk_percent = 10;
         reset_count = 3;
@@ -1001,6 +1002,7 @@ module tb_tx_input;
     if (!$value$plusargs("test=%s", test_name)) test_name = "steady";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("vectors=%s", vectors)) vectors = "build/tx_input/vectors";
+    if (!$value$plusargs("reset_clocks=%d", reset_clocks)) reset_clocks = 0;
     void'($urandom(seed));
     configure();
 
@@ -1141,7 +1143,7 @@ module tb_tx_input;
         require(count_late_dropped, 20, "late blocks dropped at their job end");
         require(count_late_kept, 20, "late blocks kept for the next job");
       end
-      "reset_traffic": begin
+      "reset_traffic", "reset_traffic_one": begin
         require(count_resets, reset_count, "resets");
         require(count_first_records, reset_count, "records in the first clock after reset");
       end

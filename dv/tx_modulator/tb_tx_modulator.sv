@@ -75,6 +75,7 @@ module tb_tx_modulator;
   } block_t;
 
   string        test_name;
+  int           reset_clocks;
   string        vector_dir;
   int           seed;
   int           access_mode;
@@ -398,6 +399,7 @@ module tb_tx_modulator;
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test");
     if (!$value$plusargs("vectors=%s", vector_dir)) vector_dir = "build/tx_modulator/vectors";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("reset_clocks=%d", reset_clocks)) reset_clocks = 4;
     void'($urandom(seed));
     read_vectors();
 
@@ -422,7 +424,7 @@ module tb_tx_modulator;
         fetch.valid <= 1'b0;
         repeat (reset_delay) @(posedge clk);
         rst_n <= 1'b0;
-        repeat (4) @(posedge clk);
+        repeat (reset_clocks) @(posedge clk);
         rst_n <= 1'b1;
         ignore_output <= 1'b0;
         @(posedge clk);

@@ -194,6 +194,7 @@ TESTS = {
     "full_scale":   dict(channels=5, rounds=16, gap=0, table="random", full_gain=True,
                          missing=0.05),
     "reset_mid_job": dict(channels=4, rounds=16, gap=0, table="rrc", reset=True),
+    "reset_mid_job_one": dict(channels=4, rounds=16, gap=0, table="rrc", reset=True),
     "pulse_access": dict(channels=4, rounds=20, gap=0, table="rrc", access=True, late=0.1),
     "random_long":  dict(channels=24, rounds=12, gap=40, table="rrc", missing=0.08,
                          late=0.1, restart=0.03, idle=6),

@@ -100,6 +100,7 @@ module tb_tx_pfb;
 
   string                  vector_dir;
   string                  test_name;
+  int                     reset_clocks;
   logic [SUB_WORD_W-1:0]  input_mem  [SETS][MAX_FRAMES * BRANCHES];
   logic [OUT_WORD_W-1:0]  expect_mem [SETS][MAX_FRAMES * OUTPUTS];
   logic [31:0]            coef_mem   [TX_BANK_TAPS];
@@ -741,7 +742,7 @@ module tb_tx_pfb;
     // Reset in mid-frame, with RUN cleared as the register file does
     rst_n <= 1'b0;
     run   <= 1'b0;
-    clocks(3);
+    clocks(reset_clocks);
     coef_access.req   <= 1'b1;
     coef_access.write <= 1'b0;
     coef_access.index <= 12'd7;
@@ -789,6 +790,9 @@ module tb_tx_pfb;
     end
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
+    end
+    if (!$value$plusargs("reset_clocks=%d", reset_clocks)) begin
+      reset_clocks = 3;
     end
 
     errors            = 0;
@@ -849,7 +853,7 @@ module tb_tx_pfb;
         test_coef_refused();
         check_no_underflow();
       end
-      "reset_traffic": begin
+      "reset_traffic", "reset_traffic_one": begin
         test_reset();
       end
       "long_run": begin

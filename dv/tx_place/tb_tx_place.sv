@@ -103,6 +103,7 @@ module tb_tx_place;
   } spectrum_t;
 
   string     test_name;
+  int        reset_clocks;
   string     vector_dir;
   int        seed;
   int        reads;
@@ -528,6 +529,7 @@ module tb_tx_place;
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test");
     if (!$value$plusargs("vectors=%s", vector_dir)) vector_dir = "build/tx_place/vectors";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("reset_clocks=%d", reset_clocks)) reset_clocks = 4;
     void'($urandom(seed));
     read_vectors();
 
@@ -551,7 +553,7 @@ module tb_tx_place;
       if (segment != 0) begin
         if (segment_start[segment] == 1) begin
           rst_n <= 1'b0;
-          repeat (4) @(posedge clk);
+          repeat (reset_clocks) @(posedge clk);
           rst_n <= 1'b1;
         end
         run <= 1'b0;

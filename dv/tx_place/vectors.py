@@ -233,7 +233,7 @@ def scenario(name, rng):
         s.block(0, 0, [10, 20], tick=-1)
         s.block(64, 1, [-30], gap=0)
         s.block(0, 1, [11, 21], gap=3)
-    elif name == "reset_mid_job":
+    elif name in ("reset_mid_job", "reset_mid_job_one"):
         # After the reset a block of deadline 0 ends before run rises, and
         # must be in time since no tick has come
         s.segment(ticks=40, reset_delay=1500)

@@ -178,6 +178,7 @@ module tb_tx_regs;
 
   string test_name;
   int    seed;
+  int    power_up_clocks;
   int    errors = 0;
   int    cycle = 0;
   int    commit_requests = 0;
@@ -1252,6 +1253,34 @@ module tb_tx_regs;
     check_reset_values();
   endtask
 
+  // A reset of one clock with irq raised by the commit's applied event, then a
+  // read set up in the first clock after it. The run starts from a power-up
+  // reset of one clock as well.
+  task automatic test_reset_one();
+    rst_n <= 1'b1;
+    idle(2);
+    commit_time = 30;
+    write_reg(IRQ_ENABLE, 32'h1FF);
+    write_reg(COMMIT, 32'h1);
+    while (commit_pending) @(negedge clk);
+    post(2, KIND_APPLIED, 28'h0);
+    idle(2);
+    expect_read(COMMIT, 32'h2);
+    if (irq !== 1'b1) begin
+      fail("irq low with COMMIT_APPLIED set and enabled");
+    end
+    reset_dut(1);
+    if (irq !== 1'b0) begin
+      fail("irq high after one clock of reset");
+    end
+    apb(1'b0, ID, '0, 4'h0);
+    if (last_waits != 0 || last_error || last_rdata !== ID_VALUE) begin
+      fail($sformatf("read in the first clock after reset: %0d waits, data %h, error %0b",
+                     last_waits, last_rdata, last_error));
+    end
+    check_reset_values();
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1263,10 +1292,13 @@ module tb_tx_regs;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
+    if (!$value$plusargs("reset_clocks=%d", power_up_clocks)) begin
+      power_up_clocks = 4;
+    end
     void'($urandom(seed));
     build_map();
     rst_n = 1'b0;
-    idle(4);
+    idle(power_up_clocks);
 
     case (test_name)
       "reset":           test_reset();
@@ -1280,6 +1312,7 @@ module tb_tx_regs;
       "indirect":        test_indirect();
       "status_snapshot": test_status_snapshot();
       "reset_mid":       test_reset_mid();
+      "reset_one":       test_reset_one();
       "saturation":      test_saturation();
       default:           fail($sformatf("unknown test %s", test_name));
     endcase

@@ -80,6 +80,7 @@ module tb_tx_scheduler;
   // ===========================================================================
 
   string   test_name;
+  int      reset_clocks;
   int      seed;
   int      errors;
   longint  cycle;
@@ -622,7 +623,7 @@ module tb_tx_scheduler;
     @(posedge clk);
     rst_n <= 1'b0;
     run   <= 1'b0;
-    repeat (4) @(posedge clk);
+    repeat (reset_clocks) @(posedge clk);
     clear_stubs();
     rst_n <= 1'b1;
     fork
@@ -889,6 +890,7 @@ module tb_tx_scheduler;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "full_load";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("reset_clocks=%d", reset_clocks)) reset_clocks = 4;
     void'($urandom(seed));
     errors          = 0;
     cycle           = 0;

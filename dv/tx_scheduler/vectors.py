@@ -1018,6 +1018,7 @@ TESTS = {
     "run_during_build": test_run_during_build,
     "run_quick_toggle": test_run_quick_toggle,
     "empty_block": test_empty_block,
+    "reset_mid_traffic_one": test_reset_mid_traffic,
 }
 
 RANDOM_TESTS = 6

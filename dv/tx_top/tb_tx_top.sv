@@ -819,6 +819,9 @@ module tb_tx_top;
   localparam int QUIET_CLOCKS = 60_000;
   localparam int RESET_CLOCKS = 16;
 
+  // Clocks of every reset, one in the tests that check the shortest
+  int reset_clocks = RESET_CLOCKS;
+
   task automatic start_phase(int phase);
     read_phase(phase);
     symbol_seed           = cfg($sformatf("seed_%0d", phase));
@@ -1140,7 +1143,7 @@ module tb_tx_top;
     m_axis_tready    = 1'b0;
     pending.delete();
     channel_modulation.delete();
-    repeat (RESET_CLOCKS) tick();
+    repeat (reset_clocks) tick();
 
     // A record, a ready request port, a ready consumer and an APB read in the
     // first clock after reset
@@ -1219,10 +1222,10 @@ module tb_tx_top;
 
   localparam int X_RUN_CLOCKS = 3000;
 
-  // The data inputs were unknown through reset. A record, ready output ports
+  // The data inputs may be unknown through reset. A record, ready output ports
   // and an APB read follow at once, then the reset values and a quiet run with
   // both output ports ready.
-  task automatic reset_x_test();
+  task automatic check_after_reset();
     int unsigned data;
     bit          error;
     int          waited;
@@ -1279,6 +1282,39 @@ module tb_tx_top;
     m_req_tready  = 1'b0;
     m_axis_tready = 1'b0;
     expect_reg(ID, ID_VALUE);
+  endtask
+
+  // ===========================================================================
+  // One-clock reset with the interrupt raised
+  // ===========================================================================
+
+  // An empty commit with RUN clear is applied at once and raises irq through
+  // COMMIT_APPLIED. A reset of one clock follows, and the accesses and checks
+  // of the reset from X start in the first clock after it.
+  task automatic reset_applied_test();
+    int unsigned result;
+    int          waited = 0;
+
+    cycle_limit = cycles + 64'(3 * FRAME_CLOCKS) + 64'd20_000;
+    irq_allowed = 1'b1;
+    write_reg(IRQ_ENABLE, 32'h1FF);
+    write_reg(COMMIT, COMMIT_START);
+    while (!irq) begin
+      tick();
+      waited++;
+      if (waited > 3 * FRAME_CLOCKS) $fatal(1, "TEST FAILED %s: no commit interrupt within three frames", test_name);
+    end
+    read_reg(COMMIT, result);
+    if (result != COMMIT_APPLIED) fail($sformatf("COMMIT read 0x%08h after the empty commit", result));
+    expect_reg(IRQ_STATUS, 1 << IRQ_COMMIT_APPLIED, 1 << IRQ_COMMIT_APPLIED);
+    if (irq !== 1'b1) fail("irq not high before the reset with COMMIT_APPLIED set and enabled");
+
+    rst_n = 1'b0;
+    tick();
+    irq_allowed = 1'b0;
+    if (irq !== 1'b0) fail("irq still high after one clock of reset");
+    rst_n = 1'b1;
+    check_after_reset();
   endtask
 
   // ===========================================================================
@@ -1785,7 +1821,7 @@ module tb_tx_top;
 
   task automatic reset_design();
     rst_n = 1'b0;
-    repeat (RESET_CLOCKS) tick();
+    repeat (reset_clocks) tick();
     rst_n = 1'b1;
     tick();
   endtask
@@ -1794,6 +1830,8 @@ module tb_tx_top;
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($value$plusargs("shown_errors=%d", shown_errors));
+    if (test_name == "reset_x_one") reset_clocks = 1;
+    void'($value$plusargs("reset_clocks=%d", reset_clocks));
     void'($urandom(seed));
 
     rst_n         = 1'b0;
@@ -1808,20 +1846,21 @@ module tb_tx_top;
     s_axis_tdata  = '0;
     m_req_tready  = 1'b0;
     m_axis_tready = 1'b0;
-    if (test_name == "reset_x") begin
+    if (test_name == "reset_x" || test_name == "reset_x_one") begin
       s_axis_tdata = 'x;
       paddr        = 'x;
       pwdata       = 'x;
       pstrb        = 'x;
       pprot        = 'x;
     end
-    tick();
     reset_design();
 
     if (test_name == "registers") begin
       registers_test();
-    end else if (test_name == "reset_x") begin
-      reset_x_test();
+    end else if (test_name == "reset_x" || test_name == "reset_x_one") begin
+      check_after_reset();
+    end else if (test_name == "reset_applied") begin
+      reset_applied_test();
     end else begin
       read_config();
       for (int phase = 0; phase < cfg("phases"); phase++) begin

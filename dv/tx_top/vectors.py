@@ -229,6 +229,14 @@ def tests(p):
                               Phase(late_slot_plan(p, 20), seed=0x8009, blocks_after_start=1)]),
         Test("reset_full", [reset_full_phase(p),
                             Phase(late_slot_plan(p, 30), seed=0x800B, blocks_after_start=1)]),
+        # The same resets with one clock of rst_n low, which the testbench takes
+        # from its tests list
+        Test("reset_mid_one", [Phase(basic, seed=0x4004, reset_sample=reset_sample),
+                               Phase(basic, seed=0x4005, blocks_after_start=2)]),
+        Test("reset_commit_one", [reset_commit_phase(p),
+                                  Phase(late_slot_plan(p, 20), seed=0x8009, blocks_after_start=1)]),
+        Test("reset_full_one", [reset_full_phase(p),
+                                Phase(late_slot_plan(p, 30), seed=0x800B, blocks_after_start=1)]),
         Test("late_record", [late_record_phase(p)]),
         Test("late_restart", [late_restart_phase(p)]),
         Test("backlog", [backlog_phase(p)], host_delay=HOST_DELAY // 4),
