@@ -1079,38 +1079,33 @@ each property, because the formal set binds it.
 The tests below hold ``rst_n`` low for exactly one clock, set by
 ``+reset_clocks=1`` in the tests list or, for ``tx_top/reset_x_one``, by the
 test's name, so that the four-state runs of ``make test4-top`` take it as
-well. The last column gives the result of
-each test on the checkers before the guard was added, where a failure was an
-``a_irq_follows`` failure of the register file's checker in the first clock
-after a reset.
+well. Those that start from a random state reach ``a_irq_follows`` of the
+register file's checker with enabled status bits set before the reset.
 
-======================================  ==============================================  ============
-Test                                    Reset and check                                 Before guard
-======================================  ==============================================  ============
-``tx_top/reset_applied``                An empty commit with RUN clear and              Failed
-                                        ``IRQ_ENABLE`` at 0x1FF, so ``COMMIT_APPLIED``
-                                        holds ``irq`` high, then one clock of reset.
-                                        ``irq`` is low after the reset edge, a record,
-                                        both ready output ports and an APB read come
-                                        in the first clock after it, and the registers
-                                        read their reset values
-``tx_top/reset_x_one``                  ``reset_x`` after a power-up reset of one       Failed
-                                        clock from a random state
-``tx_top/reset_mid_one``                ``reset_mid`` with both resets of one clock,    Failed
-                                        from a random state
-``tx_top/reset_commit_one``             ``reset_commit`` with one clock of reset at     Not run
-                                        power-up and in mid-traffic
-``tx_top/reset_full_one``               ``reset_full`` with one clock of reset at       Not run
-                                        power-up and in mid-traffic
-``tx_regs/reset_one``                   A power-up reset of one clock from a random     Failed
-                                        state, then ``COMMIT_APPLIED`` with ``irq``
-                                        high, one clock of reset, and a read of ``ID``
-                                        set up in the first clock after it with no
+======================================  ==============================================================
+Test                                    Reset and check
+======================================  ==============================================================
+``tx_top/reset_applied``                An empty commit with RUN clear and ``IRQ_ENABLE`` at 0x1FF, so
+                                        ``COMMIT_APPLIED`` holds ``irq`` high, then one clock of
+                                        reset. ``irq`` is low after the reset edge, a record, both
+                                        ready output ports and an APB read come in the first clock
+                                        after it, and the registers read their reset values
+``tx_top/reset_x_one``                  ``reset_x`` after a power-up reset of one clock from a random
+                                        state, and in the four-state simulator from X and from three
+                                        random states
+``tx_top/reset_mid_one``                ``reset_mid`` with both resets of one clock, from a random
+                                        state
+``tx_top/reset_commit_one``             ``reset_commit`` with one clock of reset at power-up and in
+                                        mid-traffic
+``tx_top/reset_full_one``               ``reset_full`` with one clock of reset at power-up and in
+                                        mid-traffic
+``tx_regs/reset_one``                   A power-up reset of one clock from a random state, then
+                                        ``COMMIT_APPLIED`` with ``irq`` high, one clock of reset, and
+                                        a read of ``ID`` set up in the first clock after it with no
                                         wait state
-``tx_input/reset_traffic_one``          The three resets in traffic of                  Not run
-                                        ``reset_traffic``
-``tx_modulator/reset_mid_job_one``      The reset in mid-job of ``reset_mid_job``       Not run
-``tx_place/reset_mid_job_one``          The reset in mid-job of ``reset_mid_job``       Not run
-``tx_pfb/reset_traffic_one``            The reset in mid-frame of ``reset_traffic``     Not run
-``tx_scheduler/reset_mid_traffic_one``  The resets in traffic of ``reset_mid_traffic``  Not run
-======================================  ==============================================  ============
+``tx_input/reset_traffic_one``          The three resets in traffic of ``reset_traffic``
+``tx_modulator/reset_mid_job_one``      The reset in mid-job of ``reset_mid_job``
+``tx_place/reset_mid_job_one``          The reset in mid-job of ``reset_mid_job``
+``tx_pfb/reset_traffic_one``            The reset in mid-frame of ``reset_traffic``
+``tx_scheduler/reset_mid_traffic_one``  The resets in traffic of ``reset_mid_traffic``
+======================================  ==============================================================

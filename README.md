@@ -364,8 +364,8 @@ figure and the make target that measured it, or the reason it has none.
   trace ends before the history wraps, which only the wrap script of `make
   formal-deep` meets (`make formal-tx_pfb-wrap`, clock 20,492), and no formal
   trace reads as zero a slot that was valid before RUN was set again.
-- Of the transmitter's top-level tests only `reset_x` runs on the RTL in the
-  four-state simulator, from X and from three random states
+- Of the transmitter's top-level tests only `reset_x` and `reset_x_one` run
+  on the RTL in the four-state simulator, from X and from three random states
   (`make test4-top`), and `registers` on the reduced netlist (`make gate`).
   The unit testbenches run there too (`make test4`).
 - The load check admits the receiver's plans with up to 36 channels in a
