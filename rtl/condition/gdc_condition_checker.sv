@@ -31,10 +31,19 @@ module gdc_condition_checker
   input logic                        out_first
 );
 
+  // Checks resume one clock after reset, because in the first clock after it
+  // $past and the checker's own registers still show the state from before
+  // the reset edge
+  logic settled;
+
+  always_ff @(posedge clk) begin
+    settled <= rst_n;
+  end
+
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!$sampled(rst_n));
+  default disable iff (!$sampled(rst_n && settled));
 
   // ===========================================================================
   // Matched-filter stream

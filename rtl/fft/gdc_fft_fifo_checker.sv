@@ -15,10 +15,19 @@ module gdc_fft_fifo_checker #(
   input logic [COUNT_W-1:0] count
 );
 
-  no_overflow: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  // Checks resume one clock after reset, because in the first clock after it
+  // $past and the checker's own registers still show the state from before
+  // the reset edge
+  logic settled;
+
+  always_ff @(posedge clk) begin
+    settled <= rst_n;
+  end
+
+  no_overflow: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     store && !from_memory |-> (count < COUNT_W'(DEPTH)));
 
-  no_underflow: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  no_underflow: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     pop |-> head_valid);
 
 endmodule

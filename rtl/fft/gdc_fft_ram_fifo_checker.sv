@@ -18,13 +18,22 @@ module gdc_fft_ram_fifo_checker #(
   input logic [WORD_COUNT_W-1:0] ram_words
 );
 
-  pending_not_lost: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  // Checks resume one clock after reset, because in the first clock after it
+  // $past and the checker's own registers still show the state from before
+  // the reset edge
+  logic settled;
+
+  always_ff @(posedge clk) begin
+    settled <= rst_n;
+  end
+
+  pending_not_lost: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     push && half_valid && pending_valid |-> do_write);
 
-  ram_no_overflow: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  ram_no_overflow: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     do_write && !do_read |-> (ram_words < WORD_COUNT_W'(WORDS)));
 
-  no_underflow: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  no_underflow: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     pop |-> head_valid);
 
 endmodule

@@ -13,13 +13,22 @@ module gdc_fft_stage_checker #(
   input logic [$clog2(SPAN + 1)-1:0] drain_count
 );
 
+  // Checks resume one clock after reset, because in the first clock after it
+  // $past and the checker's own registers still show the state from before
+  // the reset edge
+  logic settled;
+
+  always_ff @(posedge clk) begin
+    settled <= rst_n;
+  end
+
   // The partner of every second-half point must be at the FIFO head, and the
   // previous block must have drained, or the stage would mix two blocks
-  butterfly_has_partner: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  butterfly_has_partner: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     do_butterfly |-> head_valid && (drain_count == '0));
 
   // A difference that is due never waits for the FIFO, so the drain time is fixed
-  drain_not_stalled: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  drain_not_stalled: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     (drain_count != '0) && !do_butterfly |-> do_drain);
 
 endmodule

@@ -16,6 +16,15 @@ module gdc_event_queue_checker #(
   input logic                           lost_pulse
 );
 
+  // Checks resume one clock after reset, because in the first clock after it
+  // $past and the checker's own registers still show the state from before
+  // the reset edge
+  logic settled;
+
+  always_ff @(posedge clk) begin
+    settled <= rst_n;
+  end
+
   localparam int COUNT_W = $clog2(DEPTH + 1);
 
   logic full;
@@ -26,29 +35,29 @@ module gdc_event_queue_checker #(
   // Occupancy
   // ===========================================================================
 
-  a_count_bound : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_count_bound : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     32'(count) <= DEPTH);
 
-  a_accept_room : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_accept_room : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     32'(count) + $countones(accept) <= DEPTH);
 
-  a_accept_posted : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_accept_posted : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     (accept & ~post_valid) == '0);
 
-  a_no_pop_when_empty : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_no_pop_when_empty : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     count == '0 |=> $stable(head));
 
   // ===========================================================================
   // Lost flag
   // ===========================================================================
 
-  a_full_loses : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_full_loses : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     (post_valid != '0) && full |-> lost_pulse);
 
-  a_lost_set : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_lost_set : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     lost_pulse |=> lost);
 
-  c_event_queue_full : cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+  c_event_queue_full : cover property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     (post_valid != '0) && full);
 
 endmodule

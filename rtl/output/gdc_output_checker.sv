@@ -31,48 +31,57 @@ module gdc_output_checker #(
   input logic                   buf_pop
 );
 
+  // Checks resume one clock after reset, because in the first clock after it
+  // $past and the checker's own registers still show the state from before
+  // the reset edge
+  logic settled;
+
+  always_ff @(posedge clk) begin
+    settled <= rst_n;
+  end
+
   // ===========================================================================
   // Stream handshake
   // ===========================================================================
 
   a_no_valid_in_reset : assert property (@(posedge clk) !rst_n |-> !out_valid);
 
-  a_valid_held : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_valid_held : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     out_valid && !out_ready |=> out_valid);
 
-  a_data_stable : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_data_stable : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     out_valid && !out_ready |=> $stable(out_data));
 
   // ===========================================================================
   // Occupancy
   // ===========================================================================
 
-  a_held_bound : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_held_bound : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     held <= HELD_W'(DEPTH));
 
-  a_drop_only_full : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_drop_only_full : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     in_drop |-> (held == HELD_W'(DEPTH)) && in_valid);
 
-  a_accept_not_full : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_accept_not_full : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     accept |-> (held < HELD_W'(DEPTH)));
 
-  a_held_total : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_held_total : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     32'(held) == 32'(out_valid) + 32'(buf_count) + 2 * 32'(in_flight)
                + 2 * 32'(ram_pairs) + 2 * 32'(pair_valid) + 32'(low_valid));
 
-  a_ram_bound : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_ram_bound : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     32'(ram_pairs) <= DEPTH / 2);
 
-  a_ram_no_underflow : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_ram_no_underflow : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     ram_read |-> (ram_pairs != '0) && !pair_valid);
 
-  a_buffer_bound : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_buffer_bound : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     32'(buf_count) <= OUT_DEPTH);
 
-  a_buffer_no_underflow : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_buffer_no_underflow : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     buf_pop |-> (buf_count != '0));
 
-  a_one_pair_pending : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_one_pair_pending : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     pair_valid |-> !(to_ram && low_valid));
 
   // ===========================================================================
@@ -101,12 +110,12 @@ module gdc_output_checker #(
     end
   end
 
-  a_record_count : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_record_count : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     32'(held) == expected_count);
 
-  a_record_in_turn : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_record_in_turn : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     out_fire |-> (expected_count != 0) && (out_data == expected_head));
 
-  c_drop : cover property (@(posedge clk) disable iff (!$sampled(rst_n)) in_drop);
+  c_drop : cover property (@(posedge clk) disable iff (!$sampled(rst_n && settled)) in_drop);
 
 endmodule

@@ -19,38 +19,47 @@ module gdc_pfb_coef_checker #(
   input logic        error
 );
 
+  // Checks resume one clock after reset, because in the first clock after it
+  // $past and the checker's own registers still show the state from before
+  // the reset edge
+  logic settled;
+
+  always_ff @(posedge clk) begin
+    settled <= rst_n;
+  end
+
   // ===========================================================================
   // Service
   // ===========================================================================
 
-  a_served_stopped : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_served_stopped : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     served_write || served_read |-> stopped && !run);
 
-  a_served_in_range : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_served_in_range : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     served_write || served_read |-> index < TAPS);
 
-  a_served_once : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_served_once : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     !(served_write && served_read));
 
   // ===========================================================================
   // Answers
   // ===========================================================================
 
-  a_done_pulse : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_done_pulse : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     done |=> !done);
 
-  a_refused : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_refused : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     idle && req && (run || index >= TAPS) |=> done && error);
 
-  a_write_answer : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_write_answer : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     served_write |=> done && !error);
 
-  a_read_answer : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_read_answer : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     served_read |=> !done [*READ_LATENCY] ##1 done && !error);
 
-  c_read : cover property (@(posedge clk) disable iff (!$sampled(rst_n)) served_read);
+  c_read : cover property (@(posedge clk) disable iff (!$sampled(rst_n && settled)) served_read);
 
-  c_refused : cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+  c_refused : cover property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     idle && req && run);
 
 endmodule

@@ -20,30 +20,39 @@ module gdc_stream_fifo_checker #(
   input logic             valid_q
 );
 
+  // Checks resume one clock after reset, because in the first clock after it
+  // $past and the checker's own registers still show the state from before
+  // the reset edge
+  logic settled;
+
+  always_ff @(posedge clk) begin
+    settled <= rst_n;
+  end
+
   // ===========================================================================
   // Occupancy
   // ===========================================================================
 
   // Every word taken in and not yet given out is in exactly one stage
-  a_held_sum : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_held_sum : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     held == ram_count + in_flight + buf_count + 32'(valid_q));
 
-  a_no_overwrite : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_no_overwrite : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     in_valid |-> ram_count < DEPTH);
 
-  a_buffer_room : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_buffer_room : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     buf_count + in_flight <= OUT_DEPTH);
 
   // ===========================================================================
   // Output stream
   // ===========================================================================
 
-  a_out_held : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_out_held : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     out_valid && !out_ready |=> out_valid && $stable(out_data));
 
   a_no_valid_in_reset : assert property (@(posedge clk) !rst_n |-> !out_valid);
 
-  c_buffer_full : cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+  c_buffer_full : cover property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     buf_count == OUT_DEPTH);
 
 endmodule

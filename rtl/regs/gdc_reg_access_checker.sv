@@ -19,41 +19,50 @@ module gdc_reg_access_checker #(
   input logic [TARGETS-1:0]  unit_done
 );
 
+  // Checks resume one clock after reset, because in the first clock after it
+  // $past and the checker's own registers still show the state from before
+  // the reset edge
+  logic settled;
+
+  always_ff @(posedge clk) begin
+    settled <= rst_n;
+  end
+
   // ===========================================================================
   // APB completer
   // ===========================================================================
 
   a_no_ready_in_reset : assert property (@(posedge clk) !rst_n |-> !pready);
 
-  a_error_with_ready : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_error_with_ready : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     pslverr |-> pready);
 
-  a_ready_in_access : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_ready_in_access : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     pready |-> psel);
 
-  a_ready_once : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_ready_once : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     pready && penable |=> !pready);
 
   // ===========================================================================
   // Unit requests
   // ===========================================================================
 
-  a_wait_on_unit : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_wait_on_unit : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     waiting |-> (target != '0) && (32'(target) <= TARGETS));
 
-  a_direct_alone : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_direct_alone : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     direct_write |-> !waiting && (unit_req == '0));
 
-  a_one_unit : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_one_unit : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     $onehot0(unit_req));
 
-  a_request_held : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_request_held : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     (unit_req != '0) && ((unit_req & unit_done) == '0) |=> $stable(unit_req));
 
-  a_request_ends : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_request_ends : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     (unit_req & unit_done) != '0 |=> unit_req == '0);
 
-  c_unit_access : cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+  c_unit_access : cover property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     (unit_req & unit_done) != '0);
 
 endmodule

@@ -41,61 +41,61 @@ module gdc_scheduler_commit_checker #(
   // Commit
   // ===========================================================================
 
-  a_one_outcome : assert property (@(posedge clk) disable iff (!rst_n)
+  a_one_outcome : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     !(commit_applied && commit_rejected));
 
-  a_build_when_pending : assert property (@(posedge clk) disable iff (!rst_n)
+  a_build_when_pending : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     (build_requested || built_valid) |-> commit_pending);
 
-  a_pending_held : assert property (@(posedge clk) disable iff (!rst_n)
+  a_pending_held : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     commit_pending && !activate && !(build_done && build_rejected) |=> commit_pending);
 
-  a_build_after_release : assert property (@(posedge clk) disable iff (!rst_n)
+  a_build_after_release : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     build_start |-> !old_valid && !built_valid);
 
   // ===========================================================================
   // Activation
   // ===========================================================================
 
-  a_activate_built : assert property (@(posedge clk) disable iff (!rst_n)
+  a_activate_built : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     activate |-> built_valid && (boundary || immediate));
 
-  a_buffer_switch : assert property (@(posedge clk) disable iff (!rst_n)
+  a_buffer_switch : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     activate |=> active_valid && (active_buffer != $past(active_buffer)));
 
-  a_buffer_held : assert property (@(posedge clk) disable iff (!rst_n)
-    settled && !$past(activate) |-> $stable(active_buffer));
+  a_buffer_held : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+    !$past(activate) |-> $stable(active_buffer));
 
-  a_old_from_boundary : assert property (@(posedge clk) disable iff (!rst_n)
-    settled && $rose(old_valid) |-> $past(activate && boundary && active_valid));
+  a_old_from_boundary : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+    $rose(old_valid) |-> $past(activate && boundary && active_valid));
 
-  a_old_released_free : assert property (@(posedge clk) disable iff (!rst_n)
-    settled && $fell(old_valid) |-> !$past(old_busy));
+  a_old_released_free : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+    $fell(old_valid) |-> !$past(old_busy));
 
   // ===========================================================================
   // Recheck
   // ===========================================================================
 
   if (RECHECK) begin : g_recheck
-    a_no_stale_activation : assert property (@(posedge clk) disable iff (!rst_n)
+    a_no_stale_activation : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
       activate |-> !(idle_checked && running));
 
-    a_recheck_requests : assert property (@(posedge clk) disable iff (!rst_n)
+    a_recheck_requests : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
       recheck |=> build_requested && !built_valid);
 
-    c_recheck : cover property (@(posedge clk) disable iff (!rst_n) recheck);
+    c_recheck : cover property (@(posedge clk) disable iff (!$sampled(rst_n && settled)) recheck);
   end else begin : g_no_recheck
-    a_never_recheck : assert property (@(posedge clk) disable iff (!rst_n)
+    a_never_recheck : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
       !recheck);
   end
 
-  c_boundary_activation : cover property (@(posedge clk) disable iff (!rst_n)
+  c_boundary_activation : cover property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     activate && boundary);
 
-  c_immediate_activation : cover property (@(posedge clk) disable iff (!rst_n)
+  c_immediate_activation : cover property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     activate && !boundary);
 
-  c_request_while_pending : cover property (@(posedge clk) disable iff (!rst_n)
+  c_request_while_pending : cover property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     commit_request && commit_pending);
 
 endmodule

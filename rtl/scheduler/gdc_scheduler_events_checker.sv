@@ -26,25 +26,25 @@ module gdc_scheduler_events_checker
     settled <= rst_n;
   end
 
-  a_event_was_waiting : assert property (@(posedge clk) disable iff (!rst_n)
-    settled && event_valid |-> $past(applied_waiting || rejected_waiting || overrun_waiting));
+  a_event_was_waiting : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+    event_valid |-> $past(applied_waiting || rejected_waiting || overrun_waiting));
 
-  a_event_kind : assert property (@(posedge clk) disable iff (!rst_n)
+  a_event_kind : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     event_valid |-> (event_entry.kind inside {APPLIED_KIND, REJECTED_KIND, OVERRUN_KIND}));
 
-  a_overrun_first : assert property (@(posedge clk) disable iff (!rst_n)
+  a_overrun_first : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     overrun_waiting |=> event_valid && (event_entry.kind == OVERRUN_KIND));
 
-  a_applied_info : assert property (@(posedge clk) disable iff (!rst_n)
+  a_applied_info : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     event_valid && (event_entry.kind == APPLIED_KIND)
     |-> event_entry.info == $past(28'({activation_immediate, activation_frame})));
 
-  a_waiting_drains : assert property (@(posedge clk) disable iff (!rst_n)
+  a_waiting_drains : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     (applied_waiting || rejected_waiting || overrun_waiting) |=> event_valid);
 
   // Only one commit is pending at a time, so a commit result can wait only
   // beside an overrun, which goes first
-  c_two_waiting : cover property (@(posedge clk) disable iff (!rst_n)
+  c_two_waiting : cover property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     (applied_waiting || rejected_waiting) && overrun_waiting);
 
 endmodule

@@ -16,22 +16,31 @@ module gdc_profile_port_checker #(
   input logic error
 );
 
-  a_reads_first : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  // Checks resume one clock after reset, because in the first clock after it
+  // $past and the checker's own registers still show the state from before
+  // the reset edge
+  logic settled;
+
+  always_ff @(posedge clk) begin
+    settled <= rst_n;
+  end
+
+  a_reads_first : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     start |-> !read_valid);
 
-  a_start_waiting : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_start_waiting : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     start |-> waiting);
 
-  a_done_pulse : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_done_pulse : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     done |=> !done);
 
-  a_write_answer : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_write_answer : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     start && (write || !in_range) |=> done && (error == !$past(in_range)));
 
-  a_read_answer : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+  a_read_answer : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     start && !write && in_range |=> !done [*READ_LATENCY] ##1 done && !error);
 
-  c_held_off : cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+  c_held_off : cover property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
     waiting && read_valid);
 
 endmodule

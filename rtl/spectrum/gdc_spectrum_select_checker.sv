@@ -24,6 +24,15 @@ module gdc_spectrum_select_checker
   input logic                  profile_done
 );
 
+  // Checks resume one clock after reset, because in the first clock after it
+  // $past and the checker's own registers still show the state from before
+  // the reset edge
+  logic settled;
+
+  always_ff @(posedge clk) begin
+    settled <= rst_n;
+  end
+
   // A read waits out the current window, takes one free clock and returns
   // after the RAM latency
   localparam int ACCESS_CLOCKS_MAX = PROFILE_BINS + RAM_READ_LATENCY + 2;
@@ -32,7 +41,7 @@ module gdc_spectrum_select_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!$sampled(rst_n));
+  default disable iff (!$sampled(rst_n && settled));
 
   // ===========================================================================
   // Ownership seen at the pool interface
