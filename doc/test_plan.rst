@@ -144,7 +144,16 @@ Test                   Stimulus and check
                        whose every claim holds with 32 clocks of spread
 ``reset_ports``        Reset with a commit pending and in a commit build, a
                        transfer set up in reset, and an access on every port in
-                       the first clock after reset
+                       the first clock after reset, first with 16 clocks of
+                       ``rst_n`` low and then with one
+``reset_one``          ``reset_x`` with ``rst_n`` low for one rising edge, from a
+                       random initial state, and in the four-state simulator
+                       from X and from three random states
+``reset_irq``          An empty commit applied with every interrupt enabled, so
+                       that ``irq`` is high, then one clock of reset, a read of
+                       ``IRQ_STATUS`` set up in the first clock after it, ``irq``
+                       low, every control register at its reset value, and a
+                       commit that raises ``irq`` again
 ``admission_limit``    A plan grown to the admission limit, 6 channels in every
                        sub-band and a burst across the frame boundary, four
                        frames with no overrun and every record bit-exact
@@ -172,6 +181,44 @@ Test                   Stimulus and check
                        and the records, counts and events are checked against
                        the model
 =====================  =========================================================
+
+3.1 One-Clock Resets
+--------------------
+
+``rst_n`` is a synchronous reset with no minimum length. Every reset test
+therefore also runs with ``rst_n`` low for one rising edge, as the following
+table lists.
+
+=====================  =========================================================
+Testbench              Tests with one clock of reset
+=====================  =========================================================
+``dv/pfb``             ``reset_one``, which is ``reset_traffic`` with one clock
+``dv/fft``             ``*_reset_one`` beside every ``*_reset``
+``dv/subband``         ``reset_one``, which is ``reset_traffic`` with one clock,
+                       also in ``dv/subband_reduced``
+``dv/spectrum``        ``reset_one``, which is ``reset_mid_traffic`` with one
+                       clock
+``dv/condition``       ``reset_one``, which is ``reset_mid_job`` with one clock
+``dv/symbol``          ``reset_one``, which is ``reset_traffic`` with one clock
+``dv/scheduler``       ``reset_mid_one``, and every second reset of a script,
+                       which the random and admission tests of
+                       ``dv/scheduler_pool`` and ``dv/scheduler_full`` share
+``dv/output``          ``reset_mid``, whose second reset is one clock long
+``dv/regs``            ``reset_mid_one``, and two resets of ``reset``
+``dv/top``             ``reset_one``, ``reset_irq`` and ``reset_ports``
+``dv/top_load``        Every reset between two phases of a test
+=====================  =========================================================
+
+``dv/loops`` resets only once, for eight clocks, before its traffic, and
+``dv/ram`` has no reset.
+
+The bound checkers resume one clock after reset. In the first clock after
+it, ``$past`` and the checkers' own registers still show the state from
+before the reset edge, so each checker keeps ``rst_n`` delayed by one clock
+(``settled``) and disables its assertions while either is low. The
+assertions that check the state after a reset clock (for example
+``a_stopped_after_reset`` of the run control checker) have no disable
+condition.
 
 4 Target Measurements
 =====================

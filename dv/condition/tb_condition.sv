@@ -206,7 +206,7 @@ module tb_condition;
       if (job.truncate != 0 && t == TRUNCATE_AT) begin
         mf.valid      <= 1'b0;
         rst_n         <= 1'b0;
-        repeat (5) @(posedge clk);
+        repeat (test_name == "reset_one" ? 1 : 5) @(posedge clk);
         rst_n         <= 1'b1;
         ignore_output <= 1'b0;
         return;

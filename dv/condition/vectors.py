@@ -111,7 +111,7 @@ def test_jobs(name, rng):
     if name == "gaps_fast_load":
         return interleaved(rng, [(40, 0x0100, 1), (41, 0x0200, 2), (42, -0x0300, 0)], 3), \
             {"latency": 1, "gap": 40, "ready": 100}
-    if name == "reset_mid_job":
+    if name in ("reset_mid_job", "reset_one"):
         jobs = interleaved(rng, [(50, 0x0123, 2), (51, -0x0456, 1)], 2)
         jobs[3].truncate = True
         after = interleaved(rng, [(50, 0x0123, 2), (51, -0x0456, 1)], 2)

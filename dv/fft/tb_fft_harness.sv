@@ -165,8 +165,9 @@ module tb_fft_harness #(
       end
 
       // Reset in mid-traffic, while a transform is partly out
-      if (test == {PREFIX, "_reset"}) begin
-        for (int point = 0; point < 5 * POINTS / 2 + RESET_CLOCKS; point++) begin
+      if (test == {PREFIX, "_reset"} || test == {PREFIX, "_reset_one"}) begin
+        automatic int reset_clocks = test == {PREFIX, "_reset_one"} ? 1 : RESET_CLOCKS;
+        for (int point = 0; point < 5 * POINTS / 2 + reset_clocks; point++) begin
           @(posedge clk);
           stream_in.valid <= 1'b1;
           stream_in.re    <= W_IN'($urandom);

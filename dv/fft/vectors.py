@@ -139,6 +139,7 @@ def tests(points, width, rng):
     yield "gaps", random_points(points, width, rng, 8, None), "random"
     yield "half_rate", random_points(points, width, rng, 4, None), "alternate"
     yield "reset", random_points(points, width, rng, 3, None), "between"
+    yield "reset_one", random_points(points, width, rng, 3, None), "between"
 
 
 def gaps_for(kind, transforms, points, rng):

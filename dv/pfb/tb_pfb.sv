@@ -533,7 +533,7 @@ module tb_pfb;
     end
   endtask
 
-  task automatic test_reset_traffic();
+  task automatic test_reset_traffic(int reset_clocks);
     bit          error;
     logic [31:0] rdata;
     int          fold_count;
@@ -552,12 +552,12 @@ module tb_pfb;
         repeat (100) @(posedge clk);
         rst_n <= 1'b0;
         run   <= 1'b0;
-        repeat (2) @(posedge clk);
+        @(posedge clk);
         if (s_axis_tready) begin
           $error("tready high in reset");
           errors++;
         end
-        repeat (3) @(posedge clk);
+        repeat (reset_clocks - 1) @(posedge clk);
         rst_n <= 1'b1;
         fold_count = received.size();
 
@@ -635,7 +635,8 @@ module tb_pfb;
       "overload":       test_overload();
       "run_restart":    test_run_restart();
       "coef_refused":   test_coef_refused();
-      "reset_traffic":  test_reset_traffic();
+      "reset_traffic":  test_reset_traffic(5);
+      "reset_one":      test_reset_traffic(1);
       "long_run":       test_long_run();
       default:          $fatal(1, "unknown test %s", test_name);
     endcase

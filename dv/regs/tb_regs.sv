@@ -424,13 +424,16 @@ module tb_regs;
     if (last_rdata !== 32'h0005_6800) begin
       fail($sformatf("first read after reset %h", last_rdata));
     end
-    reset_dut(3);
+    reset_dut(1);
     write_reg(CTRL, 32'h1);
     expect_waits(0);
     shadow[CTRL] = 32'h1;
     check_all_rw();
     check_read_only_reset();
     reset_dut(2);
+    check_all_rw();
+    reset_dut(1);
+    check_read_only_reset();
     check_all_rw();
   endtask
 
@@ -826,7 +829,7 @@ module tb_regs;
   endtask
 
   // Reset while a transfer waits on a unit
-  task automatic test_reset_mid();
+  task automatic test_reset_mid(input int reset_clocks);
     u_chan.max_latency = 50;
     fork
       begin
@@ -849,7 +852,7 @@ module tb_regs;
     end
     psel     = 1'b0;
     penable  = 1'b0;
-    @(negedge clk);
+    repeat (reset_clocks - 1) @(negedge clk);
     rst_n <= 1'b1;
     reset_shadow();
     u_chan.max_latency = 0;
@@ -977,7 +980,8 @@ module tb_regs;
       "wait_states": test_wait_states();
       "irq":         test_irq();
       "commit":      test_commit();
-      "reset_mid":   test_reset_mid();
+      "reset_mid":   test_reset_mid(2);
+      "reset_mid_one": test_reset_mid(1);
       "status_snapshot": test_status_snapshot();
       default:       $fatal(1, "unknown test %s", test_name);
     endcase

@@ -1065,10 +1065,10 @@ module tb_scheduler
     end
   endtask
 
-  task automatic do_reset();
+  task automatic do_reset(int length = 4);
     rst_n <= 1'b0;
     run   <= 1'b0;
-    clocks(4);
+    clocks(length);
     reset_models();
     start_count    = 0;
     checked_starts = 0;
@@ -1194,7 +1194,7 @@ module tb_scheduler
     end
   end
 
-  task automatic test_reset_mid_traffic();
+  task automatic test_reset_mid_traffic(int reset_clocks);
     logic [63:0] value;
     logic [31:0] rdata;
     bit          error;
@@ -1206,7 +1206,7 @@ module tb_scheduler
     set_run(1'b1);
     frames(3);
     clocks(TB_SLOT_CLOCKS + 7);
-    do_reset();
+    do_reset(reset_clocks);
 
     // First cycle after reset
     access(1'b0, 0, '0, rdata, error, 1'b0);
@@ -1625,6 +1625,7 @@ module tb_scheduler
     bit          matched;
     bit          skipping;
     logic [63:0] status_word;
+    int          script_resets = 0;
 
     if (!$value$plusargs("vectors=%s", directory)) directory = "build/scheduler/vectors";
     fd = $fopen({directory, "/", name, ".txt"}, "r");
@@ -1639,7 +1640,8 @@ module tb_scheduler
       case (command)
         "reset": begin
           if (run) drain();
-          do_reset();
+          script_resets++;
+          do_reset(script_resets % 2 == 0 ? 1 : 4);
           clear_counts();
           skipping = 1'b0;
         end
@@ -1780,7 +1782,8 @@ module tb_scheduler
     end else case (test_name)
       "basic":             test_basic();
       "move_in_flight":    test_move_in_flight();
-      "reset_mid_traffic": test_reset_mid_traffic();
+      "reset_mid_traffic": test_reset_mid_traffic(4);
+      "reset_mid_one":     test_reset_mid_traffic(1);
       "fine_freq_change":  test_fine_freq_change();
       "run_toggle_commits": test_run_toggle_commits();
       "pending_refused":   test_pending_refused();

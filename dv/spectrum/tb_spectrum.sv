@@ -238,7 +238,7 @@ module tb_spectrum;
         end
         in_reset = 1'b1;
         rst_n <= 1'b0;
-        repeat (3) @(posedge clk);
+        repeat (steps[index].b) @(posedge clk);
         rst_n <= 1'b1;
         @(posedge clk);
         in_reset = 1'b0;

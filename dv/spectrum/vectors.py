@@ -37,8 +37,8 @@ class Scenario:
         self.steps.append(("F", number, subband, frame, overload, after, dropped, 0))
         return number
 
-    def reset(self, delay):
-        self.steps.append(("R", 0, delay, 0, 0, 0, 0, 0))
+    def reset(self, delay, clocks=3):
+        self.steps.append(("R", 0, delay, clocks, 0, 0, 0, 0))
 
     def channels(self, number, offsets, profiles=None, aborted=0):
         frame = self.spectra[number][2]
@@ -106,10 +106,10 @@ def scenario(name, rng):
         numbers = [s.spectrum(subband=100 + k, frame=40 + k) for k in range(4)]
         for number in numbers:
             s.channels(number, rng.integers(-512, 512, size=50))
-    elif name == "reset_mid_traffic":
+    elif name in ("reset_mid_traffic", "reset_one"):
         number = s.spectrum(subband=5, frame=1)
         s.channels(number, [3, -7, 11], aborted=2)
-        s.reset(64)
+        s.reset(64, clocks=1 if name == "reset_one" else 3)
         numbers = [s.spectrum(subband=60 + k, frame=k) for k in range(4)]
         s.spectrum(subband=98, frame=4, dropped=1)
         for number in numbers:

@@ -326,7 +326,7 @@ module tb_subband;
     end
   endtask
 
-  task automatic test_reset_traffic();
+  task automatic test_reset_traffic(input int reset_clocks);
     int stop_frame = int'(job_lines[1][0]);
     int stopped_starts;
 
@@ -339,7 +339,7 @@ module tb_subband;
     end
     rst_n <= 1'b0;
     run   <= 1'b0;
-    idle(4);
+    idle(reset_clocks);
     rst_n <= 1'b1;
     issues.delete();
     stopped_starts = starts;
@@ -395,7 +395,8 @@ module tb_subband;
         test_forward_jobs();
       end
       "run_stop":     test_run_stop();
-      "reset_traffic": test_reset_traffic();
+      "reset_traffic": test_reset_traffic(4);
+      "reset_one":     test_reset_traffic(1);
       default:        $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -116,7 +116,7 @@ module tb_symbol;
     aborting      = 1'b1;
     samples.valid <= 1'b0;
     rst_n         <= 1'b0;
-    repeat (10) @(posedge clk);
+    repeat (test_name == "reset_one" ? 1 : 10) @(posedge clk);
     credits = ENGINE_SLOTS;
     in_flight.delete();
     load_requests.delete();
@@ -404,9 +404,9 @@ module tb_symbol;
       errors++;
       $error("all_slots never had every slot busy");
     end
-    if (test_name == "reset_traffic" && busy_at_reset < 8) begin
+    if (test_name inside {"reset_traffic", "reset_one"} && busy_at_reset < 8) begin
       errors++;
-      $error("reset_traffic reset with only %0d slots busy", busy_at_reset);
+      $error("%s reset with only %0d slots busy", test_name, busy_at_reset);
     end
 
     if (errors == 0) begin

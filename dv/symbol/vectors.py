@@ -120,11 +120,13 @@ def tests():
         Channel(31, "12k5_hb1", amplitude=2.0 ** 15, jobs=16, overload_at=[2]),
     ], drop_percent=10, stall_percent=30))
 
-    out.append(Test("reset_traffic", [
-        Channel(40 + index, all_settings[index % len(all_settings)], jobs=8,
-                amplitude=2.0 ** (14 + index % 6))
-        for index in range(18)
-    ], gap=0, stall_percent=10, reset_job=60))
+    # The same traffic for a long and a one-clock reset
+    for name in ("reset_traffic", "reset_one"):
+        out.append(Test(name, [
+            Channel(40 + index, all_settings[index % len(all_settings)], jobs=8,
+                    amplitude=2.0 ** (14 + index % 6))
+            for index in range(18)
+        ], gap=0, stall_percent=10, reset_job=60))
 
     # Every modulation at the offset limits, long enough for the loops to settle
     out.append(Test("modulations", [

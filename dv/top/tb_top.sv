@@ -753,9 +753,9 @@ module tb_top;
   // Reset
   // ===========================================================================
 
-  task automatic reset_design();
+  task automatic reset_design(int clocks = RESET_CLOCKS);
     rst_n = 1'b0;
-    repeat (RESET_CLOCKS) tick();
+    repeat (clocks) tick();
   endtask
 
   // Release reset with an APB read and an input sample in the first clock after it
@@ -823,7 +823,7 @@ module tb_top;
   int x_errors;
 
   // Data inputs stay unknown in reset, because nothing may be taken from them there
-  task automatic reset_from_x();
+  task automatic reset_from_x(int clocks = RESET_CLOCKS);
     int unsigned data;
     bit          error;
 
@@ -835,7 +835,7 @@ module tb_top;
     pstrb         = 'x;
     pprot         = 'x;
     tb_top_pkg::checks_on = 1'b1;
-    reset_design();
+    reset_design(clocks);
 
     // APB read and input sample in the first clock after reset
     rst_n         = 1'b1;
@@ -873,10 +873,10 @@ module tb_top;
 
   // Write whose setup phase is in the last clock of reset, with a sample and a
   // ready record consumer on the same clocks
-  task automatic reset_with_setup(int unsigned address, int unsigned data);
+  task automatic reset_with_setup(int unsigned address, int unsigned data, int clocks);
     int waited = 0;
     rst_n = 1'b0;
-    repeat (RESET_CLOCKS - 1) tick();
+    repeat (clocks - 1) tick();
     ready_percent = 100;
     s_axis_tvalid = 1'b1;
     s_axis_tdata  = 32'h0101_0202;
@@ -903,7 +903,12 @@ module tb_top;
     ready_percent = 50;
   endtask
 
+  // Both reset lengths in turn, the long one first
   task automatic reset_ports();
+    foreach (RESET_LENGTHS[length]) reset_ports_once(RESET_LENGTHS[length]);
+  endtask
+
+  task automatic reset_ports_once(int clocks);
     int unsigned data;
     bit          error;
 
@@ -917,7 +922,7 @@ module tb_top;
     expect_reg("COMMIT", reg_of("COMMIT_PENDING_MASK"), reg_of("COMMIT_PENDING_MASK"));
     adc_start(ADC_NOISE, 0);
     repeat (2000) tick();
-    reset_with_setup(reg_of("OVERLOAD_WINDOW"), 32'h0000_0123);
+    reset_with_setup(reg_of("OVERLOAD_WINDOW"), 32'h0000_0123, clocks);
     expect_reg("OVERLOAD_WINDOW", 32'h0000_0123);
     expect_reg("CTRL", 0);
     expect_reg("COMMIT", 0);
@@ -928,8 +933,7 @@ module tb_top;
 
     // Reset while the commit builds, then an indirect read in the first clock after it
     repeat (500) tick();
-    rst_n = 1'b0;
-    repeat (RESET_CLOCKS) tick();
+    reset_design(clocks);
     rst_n = 1'b1;
     apb(1'b0, reg_of("CHAN_DATA0"), 0, data, error);
     if (error || data != 0) reset_error($sformatf("CHAN_DATA0 read 0x%08h PSLVERR %0d after reset", data, error));
@@ -941,6 +945,58 @@ module tb_top;
     repeat (2000) tick();
     if (records_received != 0 || record_errors != 0)
       reset_error($sformatf("%0d records after reset with no plan", records_received));
+  endtask
+
+  // ===========================================================================
+  // Reset of one clock with an interrupt raised
+  // ===========================================================================
+
+  // An empty commit is applied at once with RUN clear, which raises irq with
+  // every enable set. The reset then holds rst_n low for one rising edge only.
+  task automatic reset_irq();
+    int unsigned data;
+    bit          error;
+    int          waited = 0;
+
+    cycle_limit = cycles + 64'd100_000;
+
+    irq_allowed = 1'b1;
+    write_reg("IRQ_ENABLE", reg_of("IRQ_ALL"));
+    write_reg("COMMIT", reg_of("COMMIT_START_MASK"));
+    while (!irq && waited < 3 * FRAME_PFB_FRAMES * PFB_FRAME_CLOCKS) begin
+      tick();
+      waited++;
+    end
+    if (!irq) reset_error("no irq after an empty commit");
+    expect_reg("COMMIT", reg_of("COMMIT_APPLIED_MASK"), reg_of("COMMIT_APPLIED_MASK"));
+    expect_reg("IRQ_STATUS", reg_of("IRQ_COMMIT_APPLIED"), reg_of("IRQ_COMMIT_APPLIED"));
+
+    // Read set up in the first clock after reset, with a sample beside it
+    rst_n = 1'b0;
+    tick();
+    irq_allowed   = 1'b0;
+    rst_n         = 1'b1;
+    s_axis_tvalid = 1'b1;
+    s_axis_tdata  = 32'h0203_0405;
+    if (irq) reset_error("irq high in the first clock after reset");
+    apb(1'b0, reg_of("IRQ_STATUS"), 0, data, error);
+    s_axis_tvalid = 1'b0;
+    if (error || data != 0)
+      reset_error($sformatf("IRQ_STATUS read 0x%08h PSLVERR %0d in the first clock after reset", data, error));
+
+    expect_reg("IRQ_ENABLE", 0);
+    expect_reg("CTRL", 0);
+    expect_reg("COMMIT", 0);
+    expect_reg("COMMIT_STATUS", 0);
+    expect_reg("EVENT_STATUS", 0);
+    expect_reg("INPUT_OVERFLOW_COUNT", 0);
+    expect_reg("OVERLOAD_WINDOW", 32'h0000_0400);
+
+    // The design runs on after the reset, and a commit still raises irq
+    adc_start(ADC_NOISE, 0);
+    repeat (2000) tick();
+    adc_mode = ADC_IDLE;
+    commit(-1);
   endtask
 
   // ===========================================================================
@@ -1015,10 +1071,11 @@ module tb_top;
     irq_allowed   = 1'b0;
     tb_top_pkg::pool_check_on = 1'b1;
 
-    if (test_name == "reset_x" || test_name == "reset_ports") begin
+    if (test_name inside {"reset_x", "reset_one", "reset_ports", "reset_irq"}) begin
       ready_percent = 50;
-      reset_from_x();
+      reset_from_x(test_name == "reset_one" ? 1 : RESET_CLOCKS);
       if (test_name == "reset_ports") reset_ports();
+      if (test_name == "reset_irq") reset_irq();
       if (script_errors != 0) $fatal(1, "TEST FAILED %s: %0d errors", test_name, script_errors);
       $display("TEST PASSED %s after %0d clocks", test_name, cycles);
     end else begin

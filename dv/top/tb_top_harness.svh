@@ -119,6 +119,9 @@
   localparam int APB_TIMEOUT  = 4096 + 16;
   localparam int RESET_CLOCKS = 16;
 
+  // Reset lengths of the tests that reset in traffic
+  localparam int RESET_LENGTHS [2] = '{RESET_CLOCKS, 1};
+
   // Every sequence step runs just after a falling edge, once the free-running
   // drivers of that edge have updated, so the two never race
   task automatic tick();

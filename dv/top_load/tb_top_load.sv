@@ -623,9 +623,10 @@ module tb_top_load;
     for (int phase = 0; phase < cfg("phases"); phase++)
       cycle_limit += 64'(cfg($sformatf("samples_%0d", phase))) * 8 + 64'd1_000_000;
 
+    // Resets between phases hold rst_n low for one clock
     for (int phase = 0; phase < cfg("phases"); phase++) begin
       rst_n = 1'b0;
-      repeat (RESET_CLOCKS) tick();
+      repeat (phase == 0 ? RESET_CLOCKS : 1) tick();
       tb_top_pkg::checks_on = 1'b1;
       rst_n = 1'b1;
       tick();
