@@ -37,10 +37,10 @@ test4:
 	  --results $(RESULTS)/test4.txt
 
 # Top-level resets from X, then from random states of the design, for the
-# receiver and the transmitter: folder, bench, design and start states. The
-# DPI-C source reaches the command line through tb.f, and naming it again
-# links it twice.
-TOP4_BENCHES := top:tb_top:gdc_top:x,random:1,random:2,random:3 \
+# receiver and the transmitter: folder, bench, design, start states and, after
+# a slash, the tests, reset_x where none are given. The DPI-C source reaches
+# the command line through tb.f, and naming it again links it twice.
+TOP4_BENCHES := top:tb_top:gdc_top:x,random:1,random:2,random:3/reset_x,reset_one \
                 tx_top:tb_tx_top:gdc_tx_top:x,random:1,random:2,random:3
 TOP4_LIMIT   := 150
 
@@ -49,18 +49,22 @@ test4-top:
 	@: > $(RESULTS)/test4-top.txt
 	@for bench in $(TOP4_BENCHES); do \
 	  IFS=: read -r unit tb design states <<< "$$bench"; \
+	  tests=reset_x; \
+	  case $$states in */*) tests=$${states#*/}; states=$${states%%/*};; esac; \
 	  mkdir -p $(BUILD)/$$unit; \
+	  for test in $${tests//,/ }; do \
 	  for state in $${states//,/ }; do \
 	    options=""; [ $$state != x ] && options="--two-state=$$state --two-state-module $$design"; \
-	    log=$(BUILD)/$$unit/reset_x.test4-$${state/:/}.log; \
-	    $(TIMED) test4-top --name $$unit-reset_x-$${state/:/} --cpu-limit $(TOP4_LIMIT) -- \
-	      $(SIM4) -f dv/$$unit/tb.f --top $$tb --seed 8 +test=reset_x $$options > $$log 2>&1; code=$$?; \
-	    if [ $$code = 0 ] && grep -q '^TEST PASSED reset_x' $$log; \
-	    then echo "pass test4 $$unit/reset_x $$state" >> $(RESULTS)/test4-top.txt; \
+	    log=$(BUILD)/$$unit/$$test.test4-$${state/:/}.log; \
+	    $(TIMED) test4-top --name $$unit-$$test-$${state/:/} --cpu-limit $(TOP4_LIMIT) -- \
+	      $(SIM4) -f dv/$$unit/tb.f --top $$tb --seed 8 +test=$$test $$options > $$log 2>&1; code=$$?; \
+	    if [ $$code = 0 ] && grep -q "^TEST PASSED $$test" $$log; \
+	    then echo "pass test4 $$unit/$$test $$state" >> $(RESULTS)/test4-top.txt; \
 	    elif [ $$code = 124 ]; then \
-	      echo "fail test4 $$unit/reset_x $$state stopped by its time-out of $(TOP4_LIMIT) s of CPU time (see $$log)" \
+	      echo "fail test4 $$unit/$$test $$state stopped by its time-out of $(TOP4_LIMIT) s of CPU time (see $$log)" \
 	        >> $(RESULTS)/test4-top.txt; \
-	    else echo "fail test4 $$unit/reset_x $$state (see $$log)" >> $(RESULTS)/test4-top.txt; fi; \
+	    else echo "fail test4 $$unit/$$test $$state (see $$log)" >> $(RESULTS)/test4-top.txt; fi; \
+	  done; \
 	  done; \
 	done
 	@$(CHECK_RESULTS) $(RESULTS)/test4-top.txt
