@@ -147,8 +147,7 @@ Test                   Stimulus and check
                        the first clock after reset, first with 16 clocks of
                        ``rst_n`` low and then with one
 ``reset_one``          ``reset_x`` with ``rst_n`` low for one rising edge, from a
-                       random initial state, and in the four-state simulator
-                       from X and from three random states
+                       random initial state
 ``reset_irq``          An empty commit applied with every interrupt enabled, so
                        that ``irq`` is high, then one clock of reset, a read of
                        ``IRQ_STATUS`` set up in the first clock after it, ``irq``
@@ -200,17 +199,19 @@ Testbench              Tests with one clock of reset
                        clock
 ``dv/condition``       ``reset_one``, which is ``reset_mid_job`` with one clock
 ``dv/symbol``          ``reset_one``, which is ``reset_traffic`` with one clock
-``dv/scheduler``       ``reset_mid_one``, and every second reset of a script,
-                       which the random and admission tests of
-                       ``dv/scheduler_pool`` and ``dv/scheduler_full`` share
+``dv/scheduler``       ``reset_mid_one``, and every second reset of a script
+                       (the random and admission tests, also those of
+                       ``dv/scheduler_pool`` and ``dv/scheduler_full``)
 ``dv/output``          ``reset_mid``, whose second reset is one clock long
 ``dv/regs``            ``reset_mid_one``, and two resets of ``reset``
 ``dv/top``             ``reset_one``, ``reset_irq`` and ``reset_ports``
 ``dv/top_load``        Every reset between two phases of a test
 =====================  =========================================================
 
-``dv/loops`` resets only once, for eight clocks, before its traffic, and
-``dv/ram`` has no reset.
+``make test4-top`` runs ``top/reset_one`` from X and from three random
+states in the four-state simulator, beside ``top/reset_x``. ``dv/loops``
+resets only once, for eight clocks, before its traffic, and ``dv/ram`` has
+no reset.
 
 The bound checkers resume one clock after reset. In the first clock after
 it, ``$past`` and the checkers' own registers still show the state from
