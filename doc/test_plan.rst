@@ -203,7 +203,9 @@ Testbench              Tests with one clock of reset
                        (the random and admission tests, also those of
                        ``dv/scheduler_pool`` and ``dv/scheduler_full``)
 ``dv/output``          ``reset_mid``, whose second reset is one clock long
-``dv/regs``            ``reset_mid_one``, and two resets of ``reset``
+``dv/regs``            ``reset_mid_one``, which is ``reset_mid`` with one clock
+                       (both reset with ``irq`` high), and two resets of
+                       ``reset``
 ``dv/top``             ``reset_one``, ``reset_irq`` and ``reset_ports``
 ``dv/top_load``        Every reset between two phases of a test
 =====================  =========================================================

@@ -830,6 +830,14 @@ module tb_regs;
 
   // Reset while a transfer waits on a unit
   task automatic test_reset_mid(input int reset_clocks);
+    // Interrupt raised when the reset comes
+    write_reg(IRQ_ENABLE, 32'h1FF);
+    post(1, EVENT_COMMIT_APPLIED, '0);
+    repeat (2) @(negedge clk);
+    if (!irq) begin
+      fail("irq low before the reset");
+    end
+
     u_chan.max_latency = 50;
     fork
       begin
@@ -847,8 +855,8 @@ module tb_regs;
     end
     rst_n <= 1'b0;
     @(negedge clk);
-    if (pready || chan_access.req) begin
-      fail("pready or req in reset");
+    if (pready || chan_access.req || irq) begin
+      fail("pready, req or irq in reset");
     end
     psel     = 1'b0;
     penable  = 1'b0;
@@ -865,6 +873,7 @@ module tb_regs;
     shadow[CHAN_INDEX] = 32'd5;
     write_reg(CHAN_DATA0, 32'hCAFE);
     expect_read(CHAN_DATA0, 32'hCAFE);
+    check_read_only_reset();
     check_all_rw();
   endtask
 
