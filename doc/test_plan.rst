@@ -212,8 +212,8 @@ Testbench              Tests with one clock of reset
 
 ``make test4-top`` runs ``top/reset_one`` from X and from three random
 states in the four-state simulator, beside ``top/reset_x``. ``dv/loops``
-resets only once, for eight clocks, before its traffic, and ``dv/ram`` has
-no reset.
+resets only once, before its traffic, for one clock in ``lock_qpsk_16`` and
+``relock_step`` and for eight in its other tests. ``dv/ram`` has no reset.
 
 The bound checkers resume one clock after reset. In the first clock after
 it, ``$past`` and the checkers' own registers still show the state from

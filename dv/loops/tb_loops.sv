@@ -71,6 +71,7 @@ module tb_loops;
   int          lock_target;
   int          event_at;
   int          event_end;
+  int          reset_clocks;
   job_t        jobs [$];
   int          sample_re [$];
   int          sample_im [$];
@@ -607,6 +608,7 @@ module tb_loops;
     if (!$value$plusargs("lock_target=%d", lock_target)) lock_target = LOCK_TARGET;
     if (!$value$plusargs("event_at=%d", event_at)) event_at = 0;
     if (!$value$plusargs("event_end=%d", event_end)) event_end = event_at;
+    if (!$value$plusargs("reset_clocks=%d", reset_clocks)) reset_clocks = 8;
     void'($urandom(seed));
     folder = {folder, "/", test_name};
 
@@ -619,7 +621,7 @@ module tb_loops;
     read_vectors();
     cycle_limit = 64 * longint'(sample_re.size()) + 100_000;
     rst_n = 1'b0;
-    repeat (8) @(posedge clk);
+    repeat (reset_clocks) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
 
