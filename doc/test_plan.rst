@@ -145,12 +145,20 @@ Test                   Stimulus and check
                        whose every claim holds with 32 clocks of spread
 ``reset_ports``        Reset with a commit pending and in a commit build, a
                        transfer set up in reset, and an access on every port in
-                       the first clock after reset
+                       the first clock after reset, first with 16 clocks of
+                       ``rst_n`` low and then with one
 ``flag_meets_clear``   Clears of ``INPUT_OVERFLOW`` and ``ADC_OVERLOAD`` that a
                        drop or an overloaded sample meets as they reach the front
                        end: the bit reads 1 in four reads back to back, ``irq``
                        holds, no new event follows and the count keeps growing. A
                        clear that nothing meets reads 0 at once
+``reset_one``          ``reset_x`` with ``rst_n`` low for one rising edge, from a
+                       random initial state
+``reset_irq``          An empty commit applied with every interrupt enabled, so
+                       that ``irq`` is high, then one clock of reset, a read of
+                       ``IRQ_STATUS`` set up in the first clock after it, ``irq``
+                       low, every control register at its reset value, and a
+                       commit that raises ``irq`` again
 ``admission_limit``    A plan grown to the admission limit, 6 channels in every
                        sub-band and a burst across the frame boundary, four
                        frames with no overrun and every record bit-exact
@@ -178,6 +186,48 @@ Test                   Stimulus and check
                        and the records, counts and events are checked against
                        the model
 =====================  =========================================================
+
+3.1 One-Clock Resets
+--------------------
+
+``rst_n`` is a synchronous reset with no minimum length. Every reset test
+therefore also runs with ``rst_n`` low for one rising edge, as the following
+table lists.
+
+=====================  =========================================================
+Testbench              Tests with one clock of reset
+=====================  =========================================================
+``dv/pfb``             ``reset_one``, which is ``reset_traffic`` with one clock
+``dv/fft``             ``*_reset_one`` beside every ``*_reset``
+``dv/subband``         ``reset_one``, which is ``reset_traffic`` with one clock,
+                       also in ``dv/subband_reduced``
+``dv/spectrum``        ``reset_one``, which is ``reset_mid_traffic`` with one
+                       clock
+``dv/condition``       ``reset_one``, which is ``reset_mid_job`` with one clock
+``dv/symbol``          ``reset_one``, which is ``reset_traffic`` with one clock
+``dv/scheduler``       ``reset_mid_one``, and every second reset of a script
+                       (the random and admission tests, also those of
+                       ``dv/scheduler_pool`` and ``dv/scheduler_full``)
+``dv/output``          ``reset_mid``, whose second reset is one clock long
+``dv/regs``            ``reset_mid_one``, which is ``reset_mid`` with one clock
+                       (both reset with ``irq`` high), and two resets of
+                       ``reset``
+``dv/top``             ``reset_one``, ``reset_irq`` and ``reset_ports``
+``dv/top_load``        Every reset between two phases of a test
+=====================  =========================================================
+
+``make test4-top`` runs ``top/reset_one`` from X and from three random
+states in the four-state simulator, beside ``top/reset_x``. ``dv/loops``
+resets only once, before its traffic, for one clock in ``lock_qpsk_16`` and
+``relock_step`` and for eight in its other tests. ``dv/ram`` has no reset.
+
+The bound checkers resume one clock after reset. In the first clock after
+it, ``$past`` and the checkers' own registers still show the state from
+before the reset edge, so each checker keeps ``rst_n`` delayed by one clock
+(``settled``) and disables its assertions while either is low. The
+assertions that check the state after a reset clock (for example
+``a_stopped_after_reset`` of the run control checker) have no disable
+condition.
 
 4 Target Measurements
 =====================

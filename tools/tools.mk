@@ -37,18 +37,20 @@ test4:
 	  --results $(RESULTS)/test4.txt
 
 # Top-level resets from X, then from random states of the design, for the
-# receiver and the transmitter: folder, bench, design, tests and start
-# states. The DPI-C source reaches the command line through tb.f, and naming
-# it again links it twice.
-TOP4_BENCHES := top:tb_top:gdc_top:reset_x:x,random:1,random:2,random:3 \
-                tx_top:tb_tx_top:gdc_tx_top:reset_x,reset_x_one:x,random:1,random:2,random:3
+# receiver and the transmitter: folder, bench, design, start states and, after
+# a slash, the tests, reset_x where none are given. The DPI-C source reaches
+# the command line through tb.f, and naming it again links it twice.
+TOP4_BENCHES := top:tb_top:gdc_top:x,random:1,random:2,random:3/reset_x,reset_one \
+                tx_top:tb_tx_top:gdc_tx_top:x,random:1,random:2,random:3/reset_x,reset_x_one
 TOP4_LIMIT   := 150
 
 test4-top:
 	@mkdir -p $(RESULTS)
 	@: > $(RESULTS)/test4-top.txt
 	@for bench in $(TOP4_BENCHES); do \
-	  IFS=: read -r unit tb design tests states <<< "$$bench"; \
+	  IFS=: read -r unit tb design states <<< "$$bench"; \
+	  tests=reset_x; \
+	  case $$states in */*) tests=$${states#*/}; states=$${states%%/*};; esac; \
 	  mkdir -p $(BUILD)/$$unit; \
 	  for test in $${tests//,/ }; do \
 	  for state in $${states//,/ }; do \

@@ -427,13 +427,16 @@ module tb_regs;
     if (last_rdata !== 32'h0005_6800) begin
       fail($sformatf("first read after reset %h", last_rdata));
     end
-    reset_dut(3);
+    reset_dut(1);
     write_reg(CTRL, 32'h1);
     expect_waits(0);
     shadow[CTRL] = 32'h1;
     check_all_rw();
     check_read_only_reset();
     reset_dut(2);
+    check_all_rw();
+    reset_dut(1);
+    check_read_only_reset();
     check_all_rw();
   endtask
 
@@ -923,7 +926,15 @@ module tb_regs;
   endtask
 
   // Reset while a transfer waits on a unit
-  task automatic test_reset_mid();
+  task automatic test_reset_mid(input int reset_clocks);
+    // Interrupt raised when the reset comes
+    write_reg(IRQ_ENABLE, 32'h1FF);
+    post(1, EVENT_COMMIT_APPLIED, '0);
+    repeat (2) @(negedge clk);
+    if (!irq) begin
+      fail("irq low before the reset");
+    end
+
     u_chan.max_latency = 50;
     fork
       begin
@@ -941,12 +952,12 @@ module tb_regs;
     end
     rst_n <= 1'b0;
     @(negedge clk);
-    if (pready || chan_access.req) begin
-      fail("pready or req in reset");
+    if (pready || chan_access.req || irq) begin
+      fail("pready, req or irq in reset");
     end
     psel     = 1'b0;
     penable  = 1'b0;
-    @(negedge clk);
+    repeat (reset_clocks - 1) @(negedge clk);
     rst_n <= 1'b1;
     reset_shadow();
     u_chan.max_latency = 0;
@@ -959,6 +970,7 @@ module tb_regs;
     shadow[CHAN_INDEX] = 32'd5;
     write_reg(CHAN_DATA0, 32'hCAFE);
     expect_read(CHAN_DATA0, 32'hCAFE);
+    check_read_only_reset();
     check_all_rw();
   endtask
 
@@ -1074,7 +1086,8 @@ module tb_regs;
       "wait_states": test_wait_states();
       "irq":         test_irq();
       "commit":      test_commit();
-      "reset_mid":   test_reset_mid();
+      "reset_mid":   test_reset_mid(2);
+      "reset_mid_one": test_reset_mid(1);
       "status_snapshot": test_status_snapshot();
       "flag_meets_clear": test_flag_meets_clear();
       default:       $fatal(1, "unknown test %s", test_name);
