@@ -45,11 +45,13 @@ FLL_CROSS  = 2
 
 # Gears per order exponent m: first record, kp and ki offsets (None: no
 # integral term), FLL detector and FLL shift offset, then the kp and ki
-# offsets of the tracking gear
+# offsets of the tracking gear, which also runs while the carrier lock
+# dwell counts towards setting the flag
 CARRIER_GEARS = {
     1: ((0,    0, 0,    FLL_FOLDED, 0, 1, 2),),
     2: ((0,    0, 0,    FLL_FOLDED, 0, 1, 2),),
-    3: ((0,    0, 0,    FLL_FOLDED, 0, 1, 2),
+    3: ((0,    0, 0,    FLL_FOLDED, -1, 0, 1),
+        (128,  0, 0,    FLL_FOLDED, 0,  0, 1),
         (320,  1, None, FLL_CROSS,  3, 1, 2),
         (704,  1, None, FLL_CROSS,  6, 1, 2),
         (1792, 0, 1,    FLL_OFF,    0, 3, 5),
@@ -175,6 +177,8 @@ class SymbolState:
         self.timing_lock = 0
         self.trace = None
         self.carrier_lock = 0
+        self.flip = 0
+        self.flip_set = 0
 
     def status_words(self):
         """STATUS_DATA0 and STATUS_DATA1 after the channel's latest job."""
@@ -391,10 +395,14 @@ def symbol_job(state, samples, channel, rate_step, overload, restart,
     reads = 0
     count = len(samples)
 
-    # The NCO sees v two steps late within a job, and the whole of it at a job start
+    # The NCO sees v two steps late within a job, and the whole of it at a job
+    # start; a flip set by a record lands before step k + 2 reads it
     v_lag1 = v_lag2 = state.v
+    flip_lag1 = flip_lag2 = 0
 
     while reads < count:
+        if flip_lag2:
+            state.flip = 1
         # Read
         if not state.hold:
             sample = samples[reads]
@@ -422,16 +430,26 @@ def symbol_job(state, samples, channel, rate_step, overload, restart,
             state.eta -= step
             state.hold = 0
 
-        # Interpolant
+        # Interpolant; a pending flip turns an on-time interpolant into a mid one
+        flip_set = 0
         if interpolant is not None:
             if state.parity == 0:
                 state.ymid = interpolant
                 state.parity = 1
+            elif state.flip:
+                state.ymid = interpolant
+                state.flip = 0
             else:
                 records.append(_on_time(state, interpolant, channel, overload, cfg, p, mod))
                 state.parity = 0
+                flip_set = state.flip_set
+                state.flip_set = 0
 
         v_lag2, v_lag1 = v_lag1, state.v
+        flip_lag2, flip_lag1 = flip_lag1, flip_set
+
+    if flip_lag1 or flip_lag2:
+        state.flip = 1
 
     return records
 
@@ -471,7 +489,9 @@ def _on_time(state, q, channel, overload, cfg, p, mod):
     frequency_error = triangle(step) >> exponent
 
     # Loop filter in the gear of the flag and the record count as they stand
-    kp, ki, detector, fll_shift = carrier_gear(exponent, state.acquire, state.carrier_lock, cfg)
+    # Tracking gear while locked and while the dwell counts towards setting the flag
+    tracking = state.carrier_lock or state.dwell != 0
+    kp, ki, detector, fll_shift = carrier_gear(exponent, state.acquire, tracking, cfg)
     state.acquire = next_acquire(state.acquire, state.carrier_lock)
     integral = 0 if ki is None else loop_term(phase_error, ki)
     fll = 0
@@ -505,8 +525,15 @@ def _on_time(state, q, channel, overload, cfg, p, mod):
             and abs(state.ymid[0]) < timing_range and abs(state.ymid[1]) < timing_range):
         timing = abs(q[0]) + abs(q[1]) - abs(state.ymid[0]) - abs(state.ymid[1])
         state.tmetric += rq(timing - state.tmetric, 6, TMETRIC_W)
-        state.timing_lock, state.tdwell = timing_lock_update(state.timing_lock, state.tdwell,
-                                                             state.tmetric, level)
+        # Hang-up: with the flag clear, a metric below -L/4 shows that the mid
+        # interpolants are the symbols, so the metric is negated and the timing
+        # moves half a symbol (section 6)
+        if level != 0 and not state.timing_lock and state.tmetric < -(level >> 2):
+            state.tmetric = sat(-state.tmetric, TMETRIC_W)
+            state.flip_set = 1
+        else:
+            state.timing_lock, state.tdwell = timing_lock_update(
+                state.timing_lock, state.tdwell, state.tmetric, level)
     elif level == 0:
         state.timing_lock, state.tdwell = 0, 0
 

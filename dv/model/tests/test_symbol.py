@@ -203,7 +203,7 @@ def test_gear_table_matches_document():
     names = {"Folded": symbol.FLL_FOLDED, "Cross product": symbol.FLL_CROSS,
              "none": symbol.FLL_OFF}
     rows = re.findall(r"^(1, 2|3)\s+(\d)\s+(\d+)\s+(\d+)\s+(\d+|none)\s+"
-                      r"(Folded|Cross product|none)\s+(\d+)\s+(\d+)\s+(\d+)\s*$",
+                      r"(Folded|Cross product|none)\s+(-?\d+)\s+(\d+)\s+(\d+)\s*$",
                       DOC.read_text(), re.M)
     table = {1: [], 2: [], 3: []}
     for order, _, first, kp, ki, fll, df, tp, ti in rows:
@@ -217,8 +217,12 @@ def test_gear_table_matches_document():
 def test_gear_rows_by_count_and_flag():
     cfg = symbol.LoopConfig()
     gear = symbol.carrier_gear
-    assert gear(3, 0, 0, cfg) == (2, 6, symbol.FLL_FOLDED, 4)
+    assert gear(3, 0, 0, cfg) == (2, 6, symbol.FLL_FOLDED, 3)
+    assert gear(3, 0, 1, cfg) == (2, 7, symbol.FLL_OFF, 0)
+    assert gear(3, 127, 0, cfg) == (2, 6, symbol.FLL_FOLDED, 3)
+    assert gear(3, 128, 0, cfg) == (2, 6, symbol.FLL_FOLDED, 4)
     assert gear(3, 319, 0, cfg) == (2, 6, symbol.FLL_FOLDED, 4)
+    assert gear(3, 319, 1, cfg) == (2, 7, symbol.FLL_OFF, 0)
     assert gear(3, 320, 0, cfg) == (3, None, symbol.FLL_CROSS, 7)
     assert gear(3, 704, 0, cfg) == (3, None, symbol.FLL_CROSS, 10)
     assert gear(3, 1791, 1, cfg) == (3, 8, symbol.FLL_OFF, 0)
