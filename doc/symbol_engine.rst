@@ -392,6 +392,7 @@ FLL. The rows are listed below.
 m      Row  First record  Dp    Di    FLL detector   Df    Tp    Ti
 =====  ===  ============  ====  ====  =============  ====  ====  ====
 1, 2   0    0             0     0     Folded         0     1     2
+1, 2   1    128           0     0     Folded         1     1     2
 3      0    0             0     0     Folded         -1    0     1
 3      1    128           0     0     Folded         0     0     1
 3      2    320           1     none  Cross product  3     1     2
@@ -402,9 +403,12 @@ m      Row  First record  Dp    Di    FLL detector   Df    Tp    Ti
 3      7    3392          3     5     none           0     3     5
 =====  ===  ============  ====  ====  =============  ====  ====  ====
 
-BPSK, QPSK, pi/4-QPSK and DQPSK keep one row, and their tracking gear has half
-the proportional and a quarter of the integral gain of the acquisition gear.
-8PSK starts in the loop of the other orders with twice its FLL gain, which
+BPSK, QPSK, pi/4-QPSK and DQPSK have two rows, and their tracking gear has
+half the proportional and a quarter of the integral gain of the acquisition
+gear. From record 128 their FLL gain halves, which lets the tracking gear take
+over at a frequency nearer the carrier: at Es/N0 of 10 dB the wide FLL moves
+``freq`` by up to 90 Hz in one record at 25 kbaud. 8PSK starts in the loop of
+the other orders with twice its FLL gain, which
 pulls in the frequency at 6.25 kbaud and 300 Hz, where the folded step lies
 at 138 degrees and the triangle of section 8 gives the folded detector
 little slope, and from record 128 with the FLL gain of the other orders. The

@@ -28,6 +28,11 @@ module gdc_timing
   output agc_sample_t              symbol_middle,
   output symbol_meta_t             symbol_meta,
 
+  // Half-symbol flip of a slot, from its timing metric, 25 clocks after the
+  // visit of a record's step, so that step k + 2 is the first to see it
+  input  logic                     flip_valid,
+  input  slot_t                    flip_slot,
+
   // Slot state load and store
   input  logic                     load_valid,
   input  slot_t                    load_slot,
@@ -84,6 +89,7 @@ module gdc_timing
 
   logic [ETA_W-1:0]              eta [ENGINE_SLOTS];
   logic [ENGINE_SLOTS-1:0]       parity;
+  logic [ENGINE_SLOTS-1:0]       flip;
   logic [SEQUENCE_W-1:0]         sequence_number [ENGINE_SLOTS];
   logic [ENGINE_SLOTS-1:0]       restart_pending;
   logic signed [TIMING_W-1:0]    integral [ENGINE_SLOTS];
@@ -98,6 +104,7 @@ module gdc_timing
     store_state.eta             = eta[store_slot];
     store_state.hold            = hold[store_slot];
     store_state.parity          = parity[store_slot];
+    store_state.flip            = flip[store_slot];
     store_state.sequence_number = sequence_number[store_slot];
     store_state.restart_pending = restart_pending[store_slot];
     store_state.integral        = integral[store_slot];
@@ -171,6 +178,7 @@ module gdc_timing
   logic                     interpolate;
   logic                     stuff;
   logic                     on_time;
+  logic                     flipped;
   logic signed [DIFF_W-1:0] next_difference;
   logic [ETA_W-1:0]         next_eta;
   logic [MU_PROD_W-19:0]    mu_rounded;
@@ -179,7 +187,9 @@ module gdc_timing
   assign interpolate     = difference_3 < 0;
   assign next_difference = difference_3 + DIFF_W'(ONE);
   assign stuff           = interpolate && (next_difference < 0);
-  assign on_time         = interpolate && parity[slot_3];
+  // A pending flip turns the next on-time interpolant into a mid interpolant
+  assign flipped         = interpolate && parity[slot_3] && flip[slot_3];
+  assign on_time         = interpolate && parity[slot_3] && !flip[slot_3];
   assign mu_rounded      = (MU_PROD_W - 18)'(mu_product_3[MU_PROD_W-19:1]) +
                            (MU_PROD_W - 18)'(mu_product_3[0]);
 
@@ -208,14 +218,18 @@ module gdc_timing
     if (!rst_n) begin
       hold            <= '0;
       parity          <= '0;
+      flip            <= '0;
       restart_pending <= '0;
       skip_seen       <= '0;
       stuff_seen      <= '0;
     end else begin
       if (step_3) begin
         hold[slot_3] <= stuff;
-        if (interpolate) begin
+        if (interpolate && !flipped) begin
           parity[slot_3] <= !parity[slot_3];
+        end
+        if (flipped) begin
+          flip[slot_3] <= 1'b0;
         end
         if (on_time) begin
           restart_pending[slot_3] <= 1'b0;
@@ -226,9 +240,13 @@ module gdc_timing
           stuff_seen[slot_3] <= stuff_seen[slot_3] || stuff;
         end
       end
+      if (flip_valid) begin
+        flip[flip_slot] <= 1'b1;
+      end
       if (load_valid) begin
         hold[load_slot]            <= load_state.hold;
         parity[load_slot]          <= load_state.parity;
+        flip[load_slot]            <= load_state.flip;
         restart_pending[load_slot] <= load_state.restart_pending;
         skip_seen[load_slot]       <= load_state.skip_seen;
         stuff_seen[load_slot]      <= load_state.stuff_seen;

@@ -48,8 +48,10 @@ FLL_CROSS  = 2
 # offsets of the tracking gear, which also runs while the carrier lock
 # dwell counts towards setting the flag
 CARRIER_GEARS = {
-    1: ((0,    0, 0,    FLL_FOLDED, 0, 1, 2),),
-    2: ((0,    0, 0,    FLL_FOLDED, 0, 1, 2),),
+    1: ((0,    0, 0,    FLL_FOLDED, 0, 1, 2),
+        (128,  0, 0,    FLL_FOLDED, 1, 1, 2)),
+    2: ((0,    0, 0,    FLL_FOLDED, 0, 1, 2),
+        (128,  0, 0,    FLL_FOLDED, 1, 1, 2)),
     3: ((0,    0, 0,    FLL_FOLDED, -1, 0, 1),
         (128,  0, 0,    FLL_FOLDED, 0,  0, 1),
         (320,  1, None, FLL_CROSS,  3, 1, 2),

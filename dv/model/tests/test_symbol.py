@@ -229,7 +229,9 @@ def test_gear_rows_by_count_and_flag():
     assert gear(3, 1792, 0, cfg) == (2, 7, symbol.FLL_OFF, 4)
     assert gear(3, 1792, 1, cfg) == (5, 11, symbol.FLL_OFF, 0)
     assert gear(3, 4095, 0, cfg) == (5, 11, symbol.FLL_OFF, 4)
-    assert gear(2, 4095, 0, cfg) == (2, 6, symbol.FLL_FOLDED, 4)
+    assert gear(2, 127, 0, cfg) == (2, 6, symbol.FLL_FOLDED, 4)
+    assert gear(2, 128, 0, cfg) == (2, 6, symbol.FLL_FOLDED, 5)
+    assert gear(2, 4095, 0, cfg) == (2, 6, symbol.FLL_FOLDED, 5)
     assert gear(1, 4095, 1, cfg) == (3, 8, symbol.FLL_OFF, 0)
     assert gear(3, 500, 0, symbol.LoopConfig(fll_shift=0))[2] == symbol.FLL_OFF
 
