@@ -251,11 +251,20 @@ At an on-time interpolant ``q`` the detector output is
 
 and the proportional-integral filter computes
 
-``integ <- sat(integ + rq(et, timing_ki_shift, 22), 22)``
+``integ <- sat(integ + rq(et, tki, 22), 22)``
 
-``v <- sat(integ + rq(et, timing_kp_shift, 22), 22)``
+``v <- sat(integ + rq(et, tkp, 22), 22)``
 
 with ``integ`` written at once and ``v`` written with the delay of section 2.
+While ``timing_lock`` is 1 the filter runs in its tracking gear, with
+``tkp = timing_kp_shift`` and ``tki = timing_ki_shift``. While it is 0 it runs
+in its acquisition gear, with ``tkp = max(0, timing_kp_shift -
+TIMING_ACQUIRE_KP)`` and ``tki = max(0, timing_ki_shift - TIMING_ACQUIRE_KI)``,
+where ``TIMING_ACQUIRE_KP`` is 1 and ``TIMING_ACQUIRE_KI`` is 2, so twice the
+proportional and four times the integral gain pull the timing in. The flag is
+the one the record carries, as it stands before the record's lock update
+(section 9); a threshold of 0, which holds the flag at 0, leaves the filter in
+its acquisition gear.
 The timing lock detector of section 9 uses the same ``q`` and the ``ymid``
 read here, before ``ymid`` is replaced by the next symbol.
 
@@ -422,6 +431,10 @@ carrier lock metric of a wider loop falls below the clear level at 10 dB.
 Before row 4 it is a wider gear, in which a channel locked at 16 dB settles
 its frequency before the narrow gear takes over at record 1,792. An
 acquisition gear without integral term holds the lock flag at 0 (section 9).
+A channel whose ``dwell`` still counts when its count reaches row 2 runs in
+that row's tracking gear, which has an integral term, and can still set the
+flag; once its ``dwell`` is 0 it runs in the acquisition gear, and the flag
+stays 0 until row 4.
 
 **Loop filter.** The second-order loop is
 
@@ -696,7 +709,9 @@ Field                       Reset       Effect
 ``agc_reference``           0x6800      Output power 2^26 (log2 26.0)
 ``agc_shift``               5           Time constant 32 samples
 ``timing_kp_shift``         4           Proportional gain of the timing filter
+                                        with timing lock, twice it without
 ``timing_ki_shift``         13          Integral gain of the timing filter
+                                        with timing lock, four times it without
 ``pll_kp_shift``            2           Proportional gain 2^-2 in gear 0
 ``pll_ki_shift``            6           Integral gain 2^-6 in gear 0
 ``fll_shift``               4           FLL gain 2^-4 in gear 0, 0 switches
@@ -707,6 +722,7 @@ Field                       Reset       Effect
 
 The package constants used above are ``AGC_W`` (18), ``GAIN_W`` (22),
 ``ANGLE_W`` (16), ``CORDIC_STEPS`` (12), ``LOCK_METRIC_SHIFT`` (5),
+``TIMING_ACQUIRE_KP`` (1), ``TIMING_ACQUIRE_KI`` (2),
 ``LOCK_DWELL`` (64), ``TIMING_RANGE`` (2^14), ``ACQUIRE_W`` (12) and
 ``REACQUIRE_COUNT`` (512), with the gear tables of section 7.
 
@@ -751,7 +767,9 @@ metric is written at clock 24 and, in a flip record, negated at clock 25,
 where the timing lock flag is updated and ``flip`` is set. The NCO stage reads
 ``flip`` with ``parity`` at clock 3 and clears it there, so a flip set by the
 record of step ``k`` is first seen at clock 35 by step ``k + 2``. The tracking
-gear is chosen from the ``carrier_lock`` and ``dwell`` read at clock 19. The
+gear is chosen from the ``carrier_lock`` and ``dwell`` read at clock 19, and
+the timing filter's gear from the ``timing_lock`` read at clock 19, which sets
+its shifts at clock 24. The
 soft symbol is ready at clock 33. Every stage holds one multiply or one add, except
 the Gardner product, which takes clocks 21 and 22 as the products of the upper
 ten and lower nine bits of the gap and their sum, and the phase update, which adds ``freq`` and the proportional term to ``theta`` in

@@ -20,6 +20,11 @@ MOD_DQPSK   = 4
 TMETRIC_W    = 20
 TIMING_RANGE = 1 << 14
 
+# Timing acquisition gear: offsets taken from the timing filter shifts while
+# the timing lock flag is clear
+TIMING_ACQUIRE_KP = 1
+TIMING_ACQUIRE_KI = 2
+
 # Folded-angle carrier loop
 ANGLE_W           = 16
 ANGLE_MODULO      = 1 << ANGLE_W
@@ -349,6 +354,14 @@ def differential(z, zprev, p=FULL):
     return (w_re, w_im), (w_re - w_im, w_re + w_im)
 
 
+def timing_shifts(locked, cfg):
+    """Timing filter shifts, in the acquisition gear while the flag is clear."""
+    if locked:
+        return cfg.timing_kp_shift, cfg.timing_ki_shift
+    return (max(0, cfg.timing_kp_shift - TIMING_ACQUIRE_KP),
+            max(0, cfg.timing_ki_shift - TIMING_ACQUIRE_KI))
+
+
 def timing_lock_update(flag, dwell, tmetric, threshold):
     """Flag and dwell after one record, from the record's new tmetric.
 
@@ -467,8 +480,9 @@ def _on_time(state, q, channel, overload, cfg, p, mod):
     error = (state.ymid[0] * (q[0] - state.yprev[0])
              + state.ymid[1] * (q[1] - state.yprev[1]))
     error = rq(error, 4, 24)
-    state.integ = sat(state.integ + rq(error, cfg.timing_ki_shift, 22), 22)
-    state.v = sat(state.integ + rq(error, cfg.timing_kp_shift, 22), 22)
+    kp_shift, ki_shift = timing_shifts(state.timing_lock, cfg)
+    state.integ = sat(state.integ + rq(error, ki_shift, 22), 22)
+    state.v = sat(state.integ + rq(error, kp_shift, 22), 22)
     state.yprev = q
 
     # Derotation

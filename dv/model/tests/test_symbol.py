@@ -258,7 +258,10 @@ def test_count_holds_locked_and_wraps_unlocked_and_first_order_gears_hold_the_fl
     records = symbol.symbol_job(state, samples[:per_job], 0, rate_step, False, True,
                                 mod=case.mod)
     start = state.acquire
+    # A dwell still counting at record 320 would keep the channel in the
+    # tracking gear of row 2, which can lock; start the row with none
     state.acquire = 320
+    state.dwell = 0
     for begin in range(per_job, len(samples), per_job):
         records += symbol.symbol_job(state, samples[begin:begin + per_job], 0, rate_step,
                                      False, False, mod=case.mod)
