@@ -31,6 +31,9 @@ module gdc_carrier
   output logic                      soft_timing_lock,
   output logic                      soft_carrier_lock,
 
+  // Timing lock flag of the on-time interpolant's slot, in its clock
+  output logic                      symbol_timing_lock,
+
   // Half-symbol timing flip of a slot whose timing metric shows a hang-up
   output logic                      flip_valid,
   output slot_t                     flip_slot,
@@ -181,6 +184,7 @@ module gdc_carrier
   logic                        carrier_lock;
   logic                        lock_counting;
 
+  assign symbol_timing_lock    = timing_lock;
   assign store_state.phase     = phase[store_slot];
   assign store_state.frequency = frequency[store_slot];
   assign store_state.previous  = previous[store_slot];

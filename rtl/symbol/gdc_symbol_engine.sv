@@ -299,6 +299,7 @@ module gdc_symbol_engine
   logic signed [SOFT_W-1:0] soft_i;
   logic signed [SOFT_W-1:0] soft_q;
   logic                     flip_valid;
+  logic                     symbol_timing_lock;
   slot_t                    flip_slot;
   symbol_meta_t             soft_meta;
   logic                     soft_timing_lock;
@@ -340,6 +341,7 @@ module gdc_symbol_engine
     .symbol        (symbol),
     .symbol_middle (symbol_middle),
     .symbol_meta   (symbol_meta),
+    .symbol_timing_lock (symbol_timing_lock),
     .flip_valid    (flip_valid),
     .flip_slot     (flip_slot),
     .load_valid    (state_load),
@@ -370,6 +372,7 @@ module gdc_symbol_engine
     .soft_meta         (soft_meta),
     .soft_timing_lock  (soft_timing_lock),
     .soft_carrier_lock (soft_carrier_lock),
+    .symbol_timing_lock (symbol_timing_lock),
     .flip_valid        (flip_valid),
     .flip_slot         (flip_slot),
     .load_valid        (state_load),

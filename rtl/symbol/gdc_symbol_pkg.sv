@@ -48,6 +48,10 @@ package gdc_symbol_pkg;
   } timing_state_t;
 
   localparam int TIMING_METRIC_W = 20;
+
+  // Offsets taken from the timing filter shifts while the timing lock flag is clear
+  localparam int TIMING_ACQUIRE_KP = 1;
+  localparam int TIMING_ACQUIRE_KI = 2;
   localparam int LOCK_METRIC_W   = 16;
   localparam int DWELL_W         = $clog2(LOCK_DWELL);
 

@@ -28,6 +28,10 @@ module gdc_timing
   output agc_sample_t              symbol_middle,
   output symbol_meta_t             symbol_meta,
 
+  // Timing lock flag of the on-time interpolant's slot as it stands, in the
+  // same clock, which selects the acquisition gear of the filter
+  input  logic                     symbol_timing_lock,
+
   // Half-symbol flip of a slot, from its timing metric, 25 clocks after the
   // visit of a record's step, so that step k + 2 is the first to see it
   input  logic                     flip_valid,
@@ -422,6 +426,7 @@ module gdc_timing
   logic signed [GAP_W-1:0] gap_re_20;
   logic signed [GAP_W-1:0] gap_im_20;
   agc_sample_t             middle_20;
+  logic                    acquiring_20;
 
   assign reference = previous[slot_19];
 
@@ -451,6 +456,7 @@ module gdc_timing
     gap_re_20 <= GAP_W'(interpolant.re) - GAP_W'(reference.re);
     gap_im_20 <= GAP_W'(interpolant.im) - GAP_W'(reference.im);
     middle_20 <= middle[slot_19];
+    acquiring_20 <= !symbol_timing_lock;
   end
 
   logic                        detect_21;
@@ -469,6 +475,13 @@ module gdc_timing
   logic                        detect_24;
   slot_t                       slot_24;
   logic signed [ERROR_W-1:0]   error_24;
+  logic                        acquiring_21;
+  logic                        acquiring_22;
+  logic                        acquiring_23;
+  logic [SHIFT_W-1:0]          kp_24;
+  logic [SHIFT_W-1:0]          ki_24;
+  logic [SHIFT_W-1:0]          kp_acquire;
+  logic [SHIFT_W-1:0]          ki_acquire;
   logic signed [TED_W-1:0]     detector_rounded;
 
   assign detector_rounded = (detector_23 + TED_W'(1 << (TED_SHIFT - 1))) >>> TED_SHIFT;
@@ -491,6 +504,11 @@ module gdc_timing
   // part of the gap
   always_ff @(posedge clk) begin
     slot_21     <= slot_20;
+    acquiring_21 <= acquiring_20;
+    acquiring_22 <= acquiring_21;
+    acquiring_23 <= acquiring_22;
+    kp_24        <= acquiring_23 ? kp_acquire : kp_shift;
+    ki_24        <= acquiring_23 ? ki_acquire : ki_shift;
     upper_re_21 <= PARTIAL_W'(middle_20.re) * PARTIAL_W'(gap_re_20 >>> LOWER_W);
     lower_re_21 <= PARTIAL_W'(middle_20.re) * $signed(PARTIAL_W'(gap_re_20[LOWER_W-1:0]));
     upper_im_21 <= PARTIAL_W'(middle_20.im) * PARTIAL_W'(gap_im_20 >>> LOWER_W);
@@ -543,12 +561,21 @@ module gdc_timing
     end
   end
 
+  // Acquisition gear: the shifts less TIMING_ACQUIRE_KP and
+  // TIMING_ACQUIRE_KI, at least 0, while the record's timing lock flag is clear
+  always_ff @(posedge clk) begin
+    kp_acquire <= (kp_shift > SHIFT_W'(TIMING_ACQUIRE_KP)) ?
+                  kp_shift - SHIFT_W'(TIMING_ACQUIRE_KP) : '0;
+    ki_acquire <= (ki_shift > SHIFT_W'(TIMING_ACQUIRE_KI)) ?
+                  ki_shift - SHIFT_W'(TIMING_ACQUIRE_KI) : '0;
+  end
+
   always_ff @(posedge clk) begin
     slot_25               <= slot_24;
-    half_integral_25      <= half_shift(error_24, ki_shift);
-    half_proportional_25  <= half_shift(error_24, kp_shift);
-    round_integral_25     <= (ki_shift != '0);
-    round_proportional_25 <= (kp_shift != '0);
+    half_integral_25      <= half_shift(error_24, ki_24);
+    half_proportional_25  <= half_shift(error_24, kp_24);
+    round_integral_25     <= (ki_24 != '0);
+    round_proportional_25 <= (kp_24 != '0);
     slot_26               <= slot_25;
     integral_term_26      <= saturate_timing((ERROR_W + 2)'(
         (half_integral_25 + $signed((ERROR_W + 1)'(round_integral_25))) >>> 1));
