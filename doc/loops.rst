@@ -16,7 +16,7 @@ and once the flag is set. 8PSK starts in the same loop with twice the FLL gain
 up to symbol 128 and, if it has not locked by symbol 320, follows a schedule
 of gears by symbol count: a cross-product FLL with a first-order loop, then
 second-order loops that narrow in four steps. The timing loop doubles its
-proportional and quadruples its integral gain while its lock flag is clear, and
+proportional gain while its lock flag is clear, and
 moves half a symbol when its lock metric shows that the mid interpolants fall
 on the symbols. The Symbol Engine section, Gardner Detector to Lock Detectors,
 gives the arithmetic.
@@ -273,43 +273,43 @@ random timing phase; the sweep below covers the timing phases in full.
 =========  ======  ======  ========  ========  ==========  ==========
 Mod        Es/N0   Rate    Carrier   25 kbaud  12.5 kbaud  6.25 kbaud
 =========  ======  ======  ========  ========  ==========  ==========
-QPSK       10 dB   +200    +300 Hz   148       151         242
-QPSK       10 dB   -200    -300 Hz   108       159         187
-QPSK       10 dB   +200    -300 Hz   209       100         256
-QPSK       10 dB   -200    +300 Hz   203       188         205
+QPSK       10 dB   +200    +300 Hz   178       180         234
+QPSK       10 dB   -200    -300 Hz   108       140         187
+QPSK       10 dB   +200    -300 Hz   210       100         278
+QPSK       10 dB   -200    +300 Hz   195       210         138
 QPSK       16 dB   +200    +300 Hz   91        96          121
 QPSK       16 dB   -200    -300 Hz   95        100         118
 QPSK       16 dB   +200    -300 Hz   95        117         108
-QPSK       16 dB   -200    +300 Hz   85        145         123
+QPSK       16 dB   -200    +300 Hz   85        105         122
 8PSK       10 dB   +200    +300 Hz   none      none        none
 8PSK       10 dB   -200    -300 Hz   none      none        none
 8PSK       10 dB   +200    -300 Hz   none      none        none
 8PSK       10 dB   -200    +300 Hz   none      none        none
-8PSK       16 dB   +200    +300 Hz   156       184         193
-8PSK       16 dB   -200    -300 Hz   193       181         171
-8PSK       16 dB   +200    -300 Hz   75        212         137
-8PSK       16 dB   -200    +300 Hz   111       89          147
-BPSK       10 dB   +200    +300 Hz   87        87          98
+8PSK       16 dB   +200    +300 Hz   161       120         141
+8PSK       16 dB   -200    -300 Hz   172       205         163
+8PSK       16 dB   +200    -300 Hz   75        129         139
+8PSK       16 dB   -200    +300 Hz   113       103         147
+BPSK       10 dB   +200    +300 Hz   87        86          98
 BPSK       10 dB   -200    -300 Hz   92        100         102
 BPSK       10 dB   +200    -300 Hz   79        89          99
 BPSK       10 dB   -200    +300 Hz   80        99          94
-pi/4-QPSK  10 dB   +200    +300 Hz   120       126         154
+pi/4-QPSK  10 dB   +200    +300 Hz   118       126         154
 pi/4-QPSK  10 dB   -200    -300 Hz   115       111         126
 pi/4-QPSK  10 dB   +200    -300 Hz   112       114         145
-pi/4-QPSK  10 dB   -200    +300 Hz   119       111         148
-DQPSK      10 dB   +200    +300 Hz   127       90          175
-DQPSK      10 dB   -200    -300 Hz   133       155         222
-DQPSK      10 dB   +200    -300 Hz   148       110         143
-DQPSK      10 dB   -200    +300 Hz   243       128         158
+pi/4-QPSK  10 dB   -200    +300 Hz   119       111         150
+DQPSK      10 dB   +200    +300 Hz   131       90          177
+DQPSK      10 dB   -200    -300 Hz   133       155         223
+DQPSK      10 dB   +200    -300 Hz   148       110         147
+DQPSK      10 dB   -200    +300 Hz   214       128         158
 =========  ======  ======  ========  ========  ==========  ==========
 
 The rate column is the offset of ``rate_step`` in ppm. The 12.5 kbaud column
 uses one half-band stage, and the 6.25 kbaud column two. The two high-level
 cases (QPSK and 8PSK at 25 kbaud, 16 dB, +200 ppm and +300 Hz) locked at 83
-and 164 symbols.
+and 160 symbols.
 
 QPSK at 10 and 16 dB, 8PSK at 16 dB, BPSK, pi/4-QPSK and DQPSK meet the
-300-symbol target in every case, with 256 symbols as the latest (QPSK, 10 dB,
+300-symbol target in every case, with 278 symbols as the latest (QPSK, 10 dB,
 6.25 kbaud, +200 ppm, -300 Hz). 8PSK at 10 dB does not lock within 800
 symbols (section 5).
 
@@ -325,8 +325,7 @@ that the tracking gear could not hold, which then slipped and cleared it. The
 loops now have four changes (Symbol Engine section, Gardner Detector and
 Carrier Loop): a half-symbol flip of the timing when the timing lock metric
 falls below -L/4 while the flag is clear, an acquisition gear of the timing
-filter with twice the proportional and four times the integral gain while
-the flag is clear, the tracking gear of the carrier loop while its lock dwell
+filter with twice the proportional gain while the flag is clear, the tracking gear of the carrier loop while its lock dwell
 counts towards setting the flag, so that the flag sets only on a frequency
 that the tracking gear holds, and the FLL rows at symbol 128 of the schedule
 (twice the gain for 8PSK before it, half the gain for the other orders after
@@ -345,24 +344,28 @@ which both flags stayed set, none for a run that never held them.
 Configuration      Earlier loop      Present loop      Present, seeds
                                                        8 to 15
 =================  ================  ================  ================
-8PSK 16 dB 25k     16, none          0, 250            0, 280
-8PSK 16 dB 6k25    70, none          1, 320            2, none
-QPSK 10 dB 25k     31, none          0, 283            1, 343
-QPSK 10 dB 6k25    47, none          0, 300            1, 302
-QPSK 16 dB 25k     5, none           0, 211            0, 176
-QPSK 16 dB 6k25    5, none           0, 209            0, 172
+8PSK 16 dB 25k     16, none          1, 306            0, 268
+8PSK 16 dB 6k25    70, none          1, 366            1, none
+QPSK 10 dB 25k     31, none          1, 302            0, 281
+QPSK 10 dB 6k25    47, none          0, 272            0, 281
+QPSK 16 dB 25k     5, none           0, 210            0, 194
+QPSK 16 dB 6k25    5, none           0, 218            0, 199
 =================  ================  ================  ================
 
-The median record from which both flags stay set fell from 152 to 119 for
-8PSK at 25 kbaud and from 218 to 158 at 6.25 kbaud. The changes were chosen
+The median record from which both flags stay set fell from 152 to 121 for
+8PSK at 25 kbaud and from 218 to 161 at 6.25 kbaud. The changes were chosen
 on seeds 0 to 7, and seeds 8 to 15 check them. The remaining misses are about
-1 in 500 runs of 8PSK at 6.25 kbaud, where the 300 Hz offset turns the folded
+1 in 500 runs of 8PSK at 6.25 kbaud, and 1 in 1,000 at 25 kbaud, where the 300 Hz offset turns the folded
 angle by 138 degrees per symbol, close to the 180 degrees at which the folded
 detector has no slope, so that a frequency pushed the wrong way by noise
 during timing acquisition is pulled back slowly, and rarer late locks of QPSK
-at 10 dB, just past record 300. The filed channels (8PSK, 16 dB, 25 kbaud,
+at 10 dB, just past record 300. An acquisition gear with four times the
+integral gain as well missed as often on the model, but wound the timing
+integrator up after silence so far that a QPSK channel of the loopback
+testbench cleared its timing flag after lock, so the integral gain is left as
+it was. The filed channels (8PSK, 16 dB, 25 kbaud,
 +300 Hz with -200 ppm and 0.83 symbol, and -300 Hz with +200 ppm and 0.91
-symbol) held both flags from records 103 to 227 and 75 to 277 over 20 noise
+symbol) held both flags from records 100 to 273 and 75 to 168 over 20 noise
 seeds each on the model.
 
 **8PSK at 10 dB over 5,000 symbols.** The same 12 cases ran for 5,000 symbols
@@ -382,14 +385,14 @@ Symbol rate  Rate    Carrier   Lock   Drops  Slips  False
 12.5 kbaud   +200    +300 Hz   none
 12.5 kbaud   -200    -300 Hz   2,072  2      0      0
 12.5 kbaud   +200    -300 Hz   2,689  0      0      0
-12.5 kbaud   -200    +300 Hz   2,506  1      0      0
-6.25 kbaud   +200    +300 Hz   2,620  0      0      0
+12.5 kbaud   -200    +300 Hz   2,505  2      0      0
+6.25 kbaud   +200    +300 Hz   2,641  0      0      0
 6.25 kbaud   -200    -300 Hz   none
-6.25 kbaud   +200    -300 Hz   1,901  0      0      0
-6.25 kbaud   -200    +300 Hz   3,296  1      0      0
+6.25 kbaud   +200    -300 Hz   2,316  0      0      0
+6.25 kbaud   -200    +300 Hz   3,282  1      0      0
 ===========  ======  ========  =====  =====  =====  =====
 
-Eight of the 12 cases set both flags within 5,000 symbols, from symbol 1,901
+Eight of the 12 cases set both flags within 5,000 symbols, from symbol 2,072
 to 3,825. Four of them hold both flags from then on without a slip, which
 passes the rule of the test with a 5,000-symbol limit. Three clear a flag
 once or twice after lock while the carrier stays held, and one slips. The
@@ -409,9 +412,9 @@ flags never cleared.
 Mod         Symbol rate  Rate    Carrier   Step        Fade
 ==========  ===========  ======  ========  ==========  ==========
 QPSK 10 dB  25 kbaud     +200    +300 Hz   0           164
-QPSK 10 dB  6.25 kbaud   -200    -300 Hz   247         144
-8PSK 16 dB  25 kbaud     +200    -300 Hz   855         76
-8PSK 16 dB  6.25 kbaud   -200    +300 Hz   806         112
+QPSK 10 dB  6.25 kbaud   -200    -300 Hz   247         124
+8PSK 16 dB  25 kbaud     +200    -300 Hz   855         94
+8PSK 16 dB  6.25 kbaud   -200    +300 Hz   806         114
 ==========  ===========  ======  ========  ==========  ==========
 
 The 8PSK step clears the carrier flag within 253 records, and the count then
@@ -431,7 +434,7 @@ Engine section, Lock Detectors). The test ``burst_after_silence`` runs 8 QPSK
 channels (25 and 6.25 kbaud, the four offset pairs) whose first 64 symbols
 carry only noise 30 dB below the burst, with a lock limit of 364 records from
 the restart. On the RTL no timing flag clears after it was first set, and the
-channels lock at records 148 to 186. Without the hold, the model clears the
+channels lock at records 149 to 224. Without the hold, the model clears the
 timing flag after its first set in 13 of 24 such channels (the 8 of the test
 and 16 more with other seeds), in runs outside the make targets.
 
@@ -456,8 +459,8 @@ its set level, leave no room in 300 symbols.
 Noise alone, in every modulation setting and rate column (15 channels), and
 an 8PSK signal read as QPSK at 10 and 16 dB (24 cases) set no carrier lock
 flag in 2,000 symbols. A QPSK signal read as 8PSK sets carrier lock in the 12
-cases at 16 dB and in 1 of the 12 at 10 dB (12.5 kbaud, -200 ppm, +300 Hz,
-66 records), as the Symbol Engine section, Lock Detectors, allows.
+cases at 16 dB and in none at 10 dB, as the Symbol Engine section, Lock
+Detectors, allows.
 
 4 Bit Error Rate
 ================
@@ -471,15 +474,15 @@ measured curve.
 =======  =======  ========  ========  ===========
 Es/N0    Eb/N0    Bits      BER       Theory
 =======  =======  ========  ========  ===========
-8.8 dB   5.79 dB  158,376   4.19e-3   2.94e-3
-9.8 dB   6.79 dB  158,514   1.29e-3   1.00e-3
-10.8 dB  7.79 dB  159,060   4.59e-4   2.63e-4
-11.8 dB  8.79 dB  158,942   8.18e-5   5.00e-5
+8.8 dB   5.79 dB  158,354   4.24e-3   2.94e-3
+9.8 dB   6.79 dB  158,526   1.31e-3   1.00e-3
+10.8 dB  7.79 dB  159,060   4.65e-4   2.63e-4
+11.8 dB  8.79 dB  158,998   8.18e-5   5.00e-5
 =======  =======  ========  ========  ===========
 
-BER 1e-3 is reached at Eb/N0 of 7.04 dB, a loss of 0.25 dB against the 0.5 dB
+BER 1e-3 is reached at Eb/N0 of 7.05 dB, a loss of 0.26 dB against the 0.5 dB
 allowed. At Es/N0 of 10.30 dB (test ``ber``), sixteen channels of 2,500
-symbols gave 57 errors in 76,380 bits (7.46e-4), below the 1e-3 limit.
+symbols gave 57 errors in 76,368 bits (7.46e-4), below the 1e-3 limit.
 
 5 Known Issues
 ==============
@@ -501,17 +504,18 @@ before the schedule were tried on the model and acquired no case: the FLL at
 ``fll_shift`` 0 to 8 with acquisition gears of ``pll_kp_shift`` 2 to 5, and a
 phase detector on the angle of a running mean of the folded vector over 4 to
 16 symbols. Best figures: 0 of 12 within 300 symbols, 8 of 12 within 5,000
-symbols (4 of 12 without a drop or slip), earliest lock at symbol 1,901.
+symbols (4 of 12 without a drop or slip), earliest lock at symbol 2,072.
 
 The pi/4-QPSK and DQPSK cases that locked late in the earlier loop (symbols
-455, 307 and 365) lock by symbol 243 with the timing flip and the timing
+455, 307 and 365) lock by symbol 223 with the timing flip and the timing
 acquisition gear, and ``lock_pi4qpsk`` and ``lock_dqpsk`` pass.
 
 **Rare late lock over the timing phases.** Of the 1,024 runs of 8PSK at
-16 dB and 6.25 kbaud in the sweep of section 3, 3 hold both flags only from
-after record 300, one of them not within 600 records, and of the 2,048 runs
-of QPSK at 10 dB 2 from records 302 and 343 (``python3
-dv/model/acquisition_study.py --phase-sweep`` with ``--first-seed`` 0 and 8).
+16 dB and 6.25 kbaud in the sweep of section 3, 2 hold both flags only from
+after record 300, one of them not within 600 records, of the 1,024 at
+25 kbaud 1 from record 306, and of the 2,048 runs of QPSK at 10 dB 1 from
+record 302 (``python3 dv/model/acquisition_study.py --phase-sweep`` with
+``--first-seed`` 0 and 8).
 
 6 Commands
 ==========

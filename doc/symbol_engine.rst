@@ -260,8 +260,12 @@ While ``timing_lock`` is 1 the filter runs in its tracking gear, with
 ``tkp = timing_kp_shift`` and ``tki = timing_ki_shift``. While it is 0 it runs
 in its acquisition gear, with ``tkp = max(0, timing_kp_shift -
 TIMING_ACQUIRE_KP)`` and ``tki = max(0, timing_ki_shift - TIMING_ACQUIRE_KI)``,
-where ``TIMING_ACQUIRE_KP`` is 1 and ``TIMING_ACQUIRE_KI`` is 2, so twice the
-proportional and four times the integral gain pull the timing in. The flag is
+where ``TIMING_ACQUIRE_KP`` is 1 and ``TIMING_ACQUIRE_KI`` is 0, so twice the
+proportional gain pulls the timing in. The integral gain is left as it is:
+four times the integral gain locked faster on the model, but after silence
+before a burst it wound the integrator up further, and the narrower tracking
+gear then took so long to unwind it that the timing lock flag of QPSK
+channel 21 of the loopback testbench cleared after lock. The flag is
 the one the record carries, as it stands before the record's lock update
 (section 9); a threshold of 0, which holds the flag at 0, leaves the filter in
 its acquisition gear.
@@ -711,7 +715,6 @@ Field                       Reset       Effect
 ``timing_kp_shift``         4           Proportional gain of the timing filter
                                         with timing lock, twice it without
 ``timing_ki_shift``         13          Integral gain of the timing filter
-                                        with timing lock, four times it without
 ``pll_kp_shift``            2           Proportional gain 2^-2 in gear 0
 ``pll_ki_shift``            6           Integral gain 2^-6 in gear 0
 ``fll_shift``               4           FLL gain 2^-4 in gear 0, 0 switches
@@ -722,7 +725,7 @@ Field                       Reset       Effect
 
 The package constants used above are ``AGC_W`` (18), ``GAIN_W`` (22),
 ``ANGLE_W`` (16), ``CORDIC_STEPS`` (12), ``LOCK_METRIC_SHIFT`` (5),
-``TIMING_ACQUIRE_KP`` (1), ``TIMING_ACQUIRE_KI`` (2),
+``TIMING_ACQUIRE_KP`` (1), ``TIMING_ACQUIRE_KI`` (0),
 ``LOCK_DWELL`` (64), ``TIMING_RANGE`` (2^14), ``ACQUIRE_W`` (12) and
 ``REACQUIRE_COUNT`` (512), with the gear tables of section 7.
 

@@ -23,7 +23,7 @@ TIMING_RANGE = 1 << 14
 # Timing acquisition gear: offsets taken from the timing filter shifts while
 # the timing lock flag is clear
 TIMING_ACQUIRE_KP = 1
-TIMING_ACQUIRE_KI = 2
+TIMING_ACQUIRE_KI = 0
 
 # Folded-angle carrier loop
 ANGLE_W           = 16
