@@ -51,7 +51,7 @@ package gdc_symbol_pkg;
 
   // Offsets taken from the timing filter shifts while the timing lock flag is clear
   localparam int TIMING_ACQUIRE_KP = 1;
-  localparam int TIMING_ACQUIRE_KI = 2;
+  localparam int TIMING_ACQUIRE_KI = 0;
   localparam int LOCK_METRIC_W   = 16;
   localparam int DWELL_W         = $clog2(LOCK_DWELL);
 
