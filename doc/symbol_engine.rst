@@ -840,7 +840,7 @@ acquisition_no_fll    8PSK at 10 dB through every gear with ``fll_shift`` 0
 ====================  ============================================================
 
 Lock time and bit error rate are not measured by these tests. The half-symbol
-flip of section 6 occurs 96 times over the tests, in 13 of the 19, and 5 flips
+flip of section 6 occurs 96 times over the tests, in 13 of the 19, and 3 flips
 are still pending at the end of a job, so that ``flip`` passes through the
 context.
 
