@@ -221,13 +221,16 @@ states in the four-state simulator, beside ``top/reset_x``. ``dv/loops``
 resets only once, before its traffic, for one clock in ``lock_qpsk_16`` and
 ``relock_step`` and for eight in its other tests. ``dv/ram`` has no reset.
 
-The bound checkers resume one clock after reset. In the first clock after
-it, ``$past`` and the checkers' own registers still show the state from
-before the reset edge, so each checker keeps ``rst_n`` delayed by one clock
-(``settled``) and disables its assertions while either is low. The
-assertions that check the state after a reset clock (for example
-``a_stopped_after_reset`` of the run control checker) have no disable
-condition.
+In the first clock after a reset, ``$past`` and the checkers' unreset
+registers still show the state from before the reset edge. Each checker keeps
+``rst_n`` delayed by one clock (``reset_done``), as the transmitter's checkers
+do. An assertion that looks back (``$past``, ``$rose``, ``$fell``,
+``$stable``, ``|=>`` or a sequence over several clocks) or reads an unreset
+checker register is disabled while the sampled ``rst_n`` or ``reset_done`` is
+low. Every other assertion is disabled only while the sampled ``rst_n`` is
+low, so it is checked in the first clock after reset. The assertions that
+check the state after a reset clock (for example ``a_stopped_after_reset`` of
+the run control checker) have no disable condition.
 
 4 Target Measurements
 =====================

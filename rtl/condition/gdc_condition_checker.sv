@@ -31,19 +31,15 @@ module gdc_condition_checker
   input logic                        out_first
 );
 
-  // Checks resume one clock after reset, because in the first clock after it
-  // $past and the checker's own registers still show the state from before
-  // the reset edge
-  logic settled;
+  // Checks that look back or read unreset state skip the first clock after reset
+  logic reset_done;
 
-  always_ff @(posedge clk) begin
-    settled <= rst_n;
-  end
+  always_ff @(posedge clk) reset_done <= rst_n;
 
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!$sampled(rst_n && settled));
+  default disable iff (!$sampled(rst_n));
 
   // ===========================================================================
   // Matched-filter stream
@@ -53,7 +49,7 @@ module gdc_condition_checker
 
   a_mf_last_index : assert property (mf_valid |-> (mf_last == (mf_index == 7'd127)));
 
-  a_mf_consecutive : assert property (
+  a_mf_consecutive : assert property (disable iff (!$sampled(rst_n && reset_done))
     mf_valid && !mf_last |=> mf_valid && (mf_index == $past(mf_index) + 7'd1));
 
   // A job must start with sample 0
@@ -109,7 +105,7 @@ module gdc_condition_checker
   // Context store
   // ===========================================================================
 
-  a_store_held : assert property (
+  a_store_held : assert property (disable iff (!$sampled(rst_n && reset_done))
     store_valid && !store_ready |=> store_valid && $stable(store_index) && $stable(store_channel)
                                     && $stable(store_data));
 

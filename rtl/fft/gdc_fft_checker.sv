@@ -23,14 +23,10 @@ module gdc_fft_checker #(
   input logic [$clog2(TAG_DEPTH):0] tag_count
 );
 
-  // Checks resume one clock after reset, because in the first clock after it
-  // $past and the checker's own registers still show the state from before
-  // the reset edge
-  logic settled;
+  // Checks that look back or read unreset state skip the first clock after reset
+  logic reset_done;
 
-  always_ff @(posedge clk) begin
-    settled <= rst_n;
-  end
+  always_ff @(posedge clk) reset_done <= rst_n;
 
   localparam int LEVELS   = $clog2(POINTS);
   localparam int STAMPS   = 4;
@@ -105,39 +101,39 @@ module gdc_fft_checker #(
   // Input framing
   // ===========================================================================
 
-  input_first: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  input_first: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     in_valid |-> (in_first == (in_seen == '0)));
 
-  input_last: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  input_last: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     in_valid |-> (in_last == (in_seen == LEVELS'(POINTS - 1))));
 
   // ===========================================================================
   // Output framing, count and index
   // ===========================================================================
 
-  output_first: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  output_first: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     out_valid |-> (out_first == (out_seen == '0)));
 
-  output_last: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  output_last: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     out_valid |-> (out_last == (out_seen == LEVELS'(POINTS - 1))));
 
-  output_index: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  output_index: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     out_valid |-> (out_index == expected_index));
 
-  output_has_input: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  output_has_input: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     out_valid && out_last |-> (stamp_count != '0));
 
   // ===========================================================================
   // Flush bound and tag queue
   // ===========================================================================
 
-  output_latency: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  output_latency: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     out_valid && out_last |-> (elapsed == STAMP_W'(LATENCY)));
 
-  output_overdue: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  output_overdue: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     (stamp_count != '0) |-> (elapsed <= STAMP_W'(LATENCY)));
 
-  tag_queue_bound: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  tag_queue_bound: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     tag_count <= ($clog2(TAG_DEPTH) + 1)'(TAG_DEPTH));
 
 endmodule

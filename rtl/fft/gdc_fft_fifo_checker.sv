@@ -15,19 +15,15 @@ module gdc_fft_fifo_checker #(
   input logic [COUNT_W-1:0] count
 );
 
-  // Checks resume one clock after reset, because in the first clock after it
-  // $past and the checker's own registers still show the state from before
-  // the reset edge
-  logic settled;
+  // Checks that look back or read unreset state skip the first clock after reset
+  logic reset_done;
 
-  always_ff @(posedge clk) begin
-    settled <= rst_n;
-  end
+  always_ff @(posedge clk) reset_done <= rst_n;
 
-  no_overflow: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  no_overflow: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     store && !from_memory |-> (count < COUNT_W'(DEPTH)));
 
-  no_underflow: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  no_underflow: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     pop |-> head_valid);
 
 endmodule

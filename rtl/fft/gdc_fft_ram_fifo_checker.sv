@@ -18,22 +18,18 @@ module gdc_fft_ram_fifo_checker #(
   input logic [WORD_COUNT_W-1:0] ram_words
 );
 
-  // Checks resume one clock after reset, because in the first clock after it
-  // $past and the checker's own registers still show the state from before
-  // the reset edge
-  logic settled;
+  // Checks that look back or read unreset state skip the first clock after reset
+  logic reset_done;
 
-  always_ff @(posedge clk) begin
-    settled <= rst_n;
-  end
+  always_ff @(posedge clk) reset_done <= rst_n;
 
-  pending_not_lost: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  pending_not_lost: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     push && half_valid && pending_valid |-> do_write);
 
-  ram_no_overflow: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  ram_no_overflow: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     do_write && !do_read |-> (ram_words < WORD_COUNT_W'(WORDS)));
 
-  no_underflow: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  no_underflow: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     pop |-> head_valid);
 
 endmodule

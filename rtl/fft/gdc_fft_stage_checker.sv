@@ -13,22 +13,18 @@ module gdc_fft_stage_checker #(
   input logic [$clog2(SPAN + 1)-1:0] drain_count
 );
 
-  // Checks resume one clock after reset, because in the first clock after it
-  // $past and the checker's own registers still show the state from before
-  // the reset edge
-  logic settled;
+  // Checks that look back or read unreset state skip the first clock after reset
+  logic reset_done;
 
-  always_ff @(posedge clk) begin
-    settled <= rst_n;
-  end
+  always_ff @(posedge clk) reset_done <= rst_n;
 
   // The partner of every second-half point must be at the FIFO head, and the
   // previous block must have drained, or the stage would mix two blocks
-  butterfly_has_partner: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  butterfly_has_partner: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     do_butterfly |-> head_valid && (drain_count == '0));
 
   // A difference that is due never waits for the FIFO, so the drain time is fixed
-  drain_not_stalled: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  drain_not_stalled: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     (drain_count != '0) && !do_butterfly |-> do_drain);
 
 endmodule

@@ -16,14 +16,10 @@ module gdc_event_queue_checker #(
   input logic                           lost_pulse
 );
 
-  // Checks resume one clock after reset, because in the first clock after it
-  // $past and the checker's own registers still show the state from before
-  // the reset edge
-  logic settled;
+  // Checks that look back or read unreset state skip the first clock after reset
+  logic reset_done;
 
-  always_ff @(posedge clk) begin
-    settled <= rst_n;
-  end
+  always_ff @(posedge clk) reset_done <= rst_n;
 
   localparam int COUNT_W = $clog2(DEPTH + 1);
 
@@ -35,29 +31,29 @@ module gdc_event_queue_checker #(
   // Occupancy
   // ===========================================================================
 
-  a_count_bound : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_count_bound : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     32'(count) <= DEPTH);
 
-  a_accept_room : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_accept_room : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     32'(count) + $countones(accept) <= DEPTH);
 
-  a_accept_posted : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_accept_posted : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     (accept & ~post_valid) == '0);
 
-  a_no_pop_when_empty : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_no_pop_when_empty : assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     count == '0 |=> $stable(head));
 
   // ===========================================================================
   // Lost flag
   // ===========================================================================
 
-  a_full_loses : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_full_loses : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     (post_valid != '0) && full |-> lost_pulse);
 
-  a_lost_set : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_lost_set : assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     lost_pulse |=> lost);
 
-  c_event_queue_full : cover property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  c_event_queue_full : cover property (@(posedge clk) disable iff (!$sampled(rst_n))
     (post_valid != '0) && full);
 
 endmodule

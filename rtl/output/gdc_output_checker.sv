@@ -31,14 +31,10 @@ module gdc_output_checker #(
   input logic                   buf_pop
 );
 
-  // Checks resume one clock after reset, because in the first clock after it
-  // $past and the checker's own registers still show the state from before
-  // the reset edge
-  logic settled;
+  // Checks that look back or read unreset state skip the first clock after reset
+  logic reset_done;
 
-  always_ff @(posedge clk) begin
-    settled <= rst_n;
-  end
+  always_ff @(posedge clk) reset_done <= rst_n;
 
   // ===========================================================================
   // Stream handshake
@@ -46,42 +42,42 @@ module gdc_output_checker #(
 
   a_no_valid_in_reset : assert property (@(posedge clk) !rst_n |-> !out_valid);
 
-  a_valid_held : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_valid_held : assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     out_valid && !out_ready |=> out_valid);
 
-  a_data_stable : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_data_stable : assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     out_valid && !out_ready |=> $stable(out_data));
 
   // ===========================================================================
   // Occupancy
   // ===========================================================================
 
-  a_held_bound : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_held_bound : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     held <= HELD_W'(DEPTH));
 
-  a_drop_only_full : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_drop_only_full : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     in_drop |-> (held == HELD_W'(DEPTH)) && in_valid);
 
-  a_accept_not_full : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_accept_not_full : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     accept |-> (held < HELD_W'(DEPTH)));
 
-  a_held_total : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_held_total : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     32'(held) == 32'(out_valid) + 32'(buf_count) + 2 * 32'(in_flight)
                + 2 * 32'(ram_pairs) + 2 * 32'(pair_valid) + 32'(low_valid));
 
-  a_ram_bound : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_ram_bound : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     32'(ram_pairs) <= DEPTH / 2);
 
-  a_ram_no_underflow : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_ram_no_underflow : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     ram_read |-> (ram_pairs != '0) && !pair_valid);
 
-  a_buffer_bound : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_buffer_bound : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     32'(buf_count) <= OUT_DEPTH);
 
-  a_buffer_no_underflow : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_buffer_no_underflow : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     buf_pop |-> (buf_count != '0));
 
-  a_one_pair_pending : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_one_pair_pending : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     pair_valid |-> !(to_ram && low_valid));
 
   // ===========================================================================
@@ -110,12 +106,12 @@ module gdc_output_checker #(
     end
   end
 
-  a_record_count : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_record_count : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     32'(held) == expected_count);
 
-  a_record_in_turn : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_record_in_turn : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     out_fire |-> (expected_count != 0) && (out_data == expected_head));
 
-  c_drop : cover property (@(posedge clk) disable iff (!$sampled(rst_n && settled)) in_drop);
+  c_drop : cover property (@(posedge clk) disable iff (!$sampled(rst_n)) in_drop);
 
 endmodule

@@ -29,14 +29,10 @@ module gdc_pfb_checker
   input logic                      fold_last
 );
 
-  // Checks resume one clock after reset, because in the first clock after it
-  // $past and the checker's own registers still show the state from before
-  // the reset edge
-  logic settled;
+  // Checks that look back or read unreset state skip the first clock after reset
+  logic reset_done;
 
-  always_ff @(posedge clk) begin
-    settled <= rst_n;
-  end
+  always_ff @(posedge clk) reset_done <= rst_n;
 
   int         issue_count;
   logic [7:0] expected_index;
@@ -55,11 +51,11 @@ module gdc_pfb_checker
   );
 
   a_fifo_push : assert property (
-    @(posedge clk) disable iff (!$sampled(rst_n && settled)) take |-> !fifo_full
+    @(posedge clk) disable iff (!$sampled(rst_n)) take |-> !fifo_full
   );
 
   a_fifo_pop : assert property (
-    @(posedge clk) disable iff (!$sampled(rst_n && settled)) line_write |-> !fifo_empty
+    @(posedge clk) disable iff (!$sampled(rst_n)) line_write |-> !fifo_empty
   );
 
   // ===========================================================================
@@ -67,15 +63,15 @@ module gdc_pfb_checker
   // ===========================================================================
 
   a_no_overwrite : assert property (
-    @(posedge clk) disable iff (!$sampled(rst_n && settled)) line_write |-> frames_ahead < PFB_FRAME_W'(2)
+    @(posedge clk) disable iff (!$sampled(rst_n)) line_write |-> frames_ahead < PFB_FRAME_W'(2)
   );
 
   a_bank_free : assert property (
-    @(posedge clk) disable iff (!$sampled(rst_n && settled)) line_write && issuing |-> write_upper == phase
+    @(posedge clk) disable iff (!$sampled(rst_n)) line_write && issuing |-> write_upper == phase
   );
 
   a_coef_port_free : assert property (
-    @(posedge clk) disable iff (!$sampled(rst_n && settled)) coef_port_busy |-> !issuing
+    @(posedge clk) disable iff (!$sampled(rst_n)) coef_port_busy |-> !issuing
   );
 
   // MAC budget
@@ -90,7 +86,7 @@ module gdc_pfb_checker
   end
 
   a_mac_budget : assert property (
-    @(posedge clk) disable iff (!$sampled(rst_n && settled)) $fell(issuing) |-> issue_count == PFB_MAC_BUDGET
+    @(posedge clk) disable iff (!$sampled(rst_n && reset_done)) $fell(issuing) |-> issue_count == PFB_MAC_BUDGET
   );
 
   // ===========================================================================
@@ -98,15 +94,15 @@ module gdc_pfb_checker
   // ===========================================================================
 
   a_done_with_request : assert property (
-    @(posedge clk) disable iff (!$sampled(rst_n && settled)) access_done |-> $past(access_req)
+    @(posedge clk) disable iff (!$sampled(rst_n && reset_done)) access_done |-> $past(access_req)
   );
 
   a_done_pulse : assert property (
-    @(posedge clk) disable iff (!$sampled(rst_n && settled)) access_done |=> !access_done
+    @(posedge clk) disable iff (!$sampled(rst_n && reset_done)) access_done |=> !access_done
   );
 
   a_write_only_stopped : assert property (
-    @(posedge clk) disable iff (!$sampled(rst_n && settled))
+    @(posedge clk) disable iff (!$sampled(rst_n && reset_done))
       access_done && !access_error && $past(access_write) |-> $past(!run && stopped)
   );
 
@@ -125,20 +121,20 @@ module gdc_pfb_checker
   end
 
   a_fold_order : assert property (
-    @(posedge clk) disable iff (!$sampled(rst_n && settled)) fold_valid |-> fold_index == expected_index
+    @(posedge clk) disable iff (!$sampled(rst_n)) fold_valid |-> fold_index == expected_index
   );
 
   a_fold_first : assert property (
-    @(posedge clk) disable iff (!$sampled(rst_n && settled)) fold_valid |-> fold_first == (fold_index == 8'd0)
+    @(posedge clk) disable iff (!$sampled(rst_n)) fold_valid |-> fold_first == (fold_index == 8'd0)
   );
 
   a_fold_last : assert property (
-    @(posedge clk) disable iff (!$sampled(rst_n && settled))
+    @(posedge clk) disable iff (!$sampled(rst_n))
       fold_valid |-> fold_last == (fold_index == 8'd255)
   );
 
   a_fold_start_closed : assert property (
-    @(posedge clk) disable iff (!$sampled(rst_n && settled)) fold_valid && fold_first |-> !fold_open
+    @(posedge clk) disable iff (!$sampled(rst_n)) fold_valid && fold_first |-> !fold_open
   );
 
 endmodule

@@ -20,39 +20,35 @@ module gdc_stream_fifo_checker #(
   input logic             valid_q
 );
 
-  // Checks resume one clock after reset, because in the first clock after it
-  // $past and the checker's own registers still show the state from before
-  // the reset edge
-  logic settled;
+  // Checks that look back or read unreset state skip the first clock after reset
+  logic reset_done;
 
-  always_ff @(posedge clk) begin
-    settled <= rst_n;
-  end
+  always_ff @(posedge clk) reset_done <= rst_n;
 
   // ===========================================================================
   // Occupancy
   // ===========================================================================
 
   // Every word taken in and not yet given out is in exactly one stage
-  a_held_sum : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_held_sum : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     held == ram_count + in_flight + buf_count + 32'(valid_q));
 
-  a_no_overwrite : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_no_overwrite : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     in_valid |-> ram_count < DEPTH);
 
-  a_buffer_room : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_buffer_room : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     buf_count + in_flight <= OUT_DEPTH);
 
   // ===========================================================================
   // Output stream
   // ===========================================================================
 
-  a_out_held : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_out_held : assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     out_valid && !out_ready |=> out_valid && $stable(out_data));
 
   a_no_valid_in_reset : assert property (@(posedge clk) !rst_n |-> !out_valid);
 
-  c_buffer_full : cover property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  c_buffer_full : cover property (@(posedge clk) disable iff (!$sampled(rst_n))
     buf_count == OUT_DEPTH);
 
 endmodule

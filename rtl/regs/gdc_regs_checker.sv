@@ -12,16 +12,12 @@ module gdc_regs_checker #(
   input logic [IRQ_BITS-1:0] irq_enable
 );
 
-  // Checks resume one clock after reset, because in the first clock after it
-  // $past and the checker's own registers still show the state from before
-  // the reset edge
-  logic settled;
+  // Checks that look back or read unreset state skip the first clock after reset
+  logic reset_done;
 
-  always_ff @(posedge clk) begin
-    settled <= rst_n;
-  end
+  always_ff @(posedge clk) reset_done <= rst_n;
 
-  a_irq_follows : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_irq_follows : assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     irq == $past(|(irq_status & irq_enable)));
 
 endmodule

@@ -22,14 +22,10 @@ module gdc_scheduler_admit_checker
   input logic [TIME_W-1:0] ready_time
 );
 
-  // Checks resume one clock after reset, because in the first clock after it
-  // $past and the checker's own registers still show the state from before
-  // the reset edge
-  logic settled;
+  // Checks that look back or read unreset state skip the first clock after reset
+  logic reset_done;
 
-  always_ff @(posedge clk) begin
-    settled <= rst_n;
-  end
+  always_ff @(posedge clk) reset_done <= rst_n;
 
   localparam int DURATION = 4 * SLOTS + 16;
   localparam int AGE_W    = $clog2(DURATION + 2);
@@ -79,31 +75,31 @@ module gdc_scheduler_admit_checker
   // Properties
   // ===========================================================================
 
-  a_admit_start_idle: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_admit_start_idle: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     start |-> idle);
 
-  a_admit_release_order: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_admit_release_order: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     release_sorted);
 
-  a_admit_carried_order: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_admit_carried_order: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     carried_sorted);
 
-  a_admit_engine_after_release: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_admit_engine_after_release: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     engine_free >= release_time[POOL-1]);
 
-  a_admit_no_wrap: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_admit_no_wrap: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     !engine_free[TIME_W-1] && !release_time[POOL-1][TIME_W-1]);
 
-  a_admit_slot_times: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_admit_slot_times: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     stepping |-> ready_time - claim_time == TIME_W'(ADMIT_READY_CLOCKS - ADMIT_CLAIM_CLOCKS));
 
-  a_admit_carried_at_clamp: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_admit_carried_at_clamp: assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     carried_changed |-> $past(clamping));
 
-  a_admit_duration: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_admit_duration: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     age <= AGE_W'(DURATION));
 
-  a_admit_done_pulse: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_admit_done_pulse: assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     done |=> !done);
 
 endmodule

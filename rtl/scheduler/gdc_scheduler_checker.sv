@@ -67,14 +67,10 @@ module gdc_scheduler_checker
   input logic [$clog2(SPEC_POOL):0] walk_count
 );
 
-  // Checks resume one clock after reset, because in the first clock after it
-  // $past and the checker's own registers still show the state from before
-  // the reset edge
-  logic settled;
+  // Checks that look back or read unreset state skip the first clock after reset
+  logic reset_done;
 
-  always_ff @(posedge clk) begin
-    settled <= rst_n;
-  end
+  always_ff @(posedge clk) reset_done <= rst_n;
 
   // ===========================================================================
   // Checker state
@@ -184,30 +180,30 @@ module gdc_scheduler_checker
   // Jobs and credits
   // ===========================================================================
 
-  a_job_stable: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_job_stable: assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     job_valid && !job_ready |=> job_valid && $stable(job_desc));
 
-  a_no_two_in_flight: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_no_two_in_flight: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     handshake |-> !issued[job_desc.channel]);
 
-  a_credit_of_issued: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_credit_of_issued: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     credit_valid |-> issued[credit_channel]);
 
-  a_credit_count: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_credit_count: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     outstanding <= ENGINE_SLOTS);
 
-  a_job_from_complete_spectrum: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_job_from_complete_spectrum: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     handshake |-> spectrum_ready[job_desc.spectrum]);
 
-  a_job_frame_order: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_job_frame_order: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     handshake && frame_seen[job_desc.channel]
     |-> $signed(job_desc.frame - last_frame[job_desc.channel]) > 0);
 
-  a_credit_returned: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_credit_returned: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     credit_wait < CREDIT_BOUND);
 
   // The retry margin of the load check assumes this hold bound
-  a_credit_hold: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_credit_hold: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     credit_valid && issued[credit_channel]
     |-> clock_count - issue_clock[credit_channel] <= CREDIT_HOLD_CLOCKS);
 
@@ -215,32 +211,32 @@ module gdc_scheduler_checker
   // Epochs and restarts
   // ===========================================================================
 
-  a_activation_boundary: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_activation_boundary: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     activate |-> activate_at_boundary || (!run && issue_idle));
 
-  a_boundary_is_slot_zero: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_boundary_is_slot_zero: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     activate && activate_at_boundary |-> slot_start && (slot_number == '0));
 
-  a_epoch_of_job: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_epoch_of_job: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     handshake && old_valid
     |-> ($signed(job_desc.frame - activation_frame) >= 0) == (job_plan == active_buffer));
 
-  a_restart_once: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_restart_once: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     handshake && job_desc.restart |-> restart_expected);
 
-  a_restart_taken: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_restart_taken: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     handshake && restart_expected |-> job_desc.restart);
 
-  c_commit_in_flight: cover property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  c_commit_in_flight: cover property (@(posedge clk) disable iff (!$sampled(rst_n))
     activate && ((changed & issued) != '0));
 
-  c_restart_after_change: cover property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  c_restart_after_change: cover property (@(posedge clk) disable iff (!$sampled(rst_n))
     handshake && job_desc.restart && change_restart[job_desc.channel]);
 
-  a_build_after_release: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_build_after_release: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     build_start || entry_write |-> !plan_busy[build_buffer] && !(old_valid && !activate));
 
-  a_build_buffer_free: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_build_buffer_free: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     entry_write |-> !(walk_entry_read && (walk_entry_buffer == build_buffer))
                  && !(walk_list_read && (walk_list_buffer == build_buffer)));
 
@@ -248,49 +244,49 @@ module gdc_scheduler_checker
   // Queues
   // ===========================================================================
 
-  a_forward_queue: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_forward_queue: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     forward_count <= (FWD_QUEUE_DEPTH + 1)'(FWD_QUEUE_DEPTH));
 
-  a_forward_no_underflow: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_forward_no_underflow: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     spectrum_complete || spectrum_overrun |-> forward_count != '0);
 
-  a_one_spectrum_event: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_one_spectrum_event: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     !(spectrum_complete && spectrum_overrun));
 
-  a_spectrum_matches: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_spectrum_matches: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     spectrum_complete |-> (spectrum_subband == forward_subband)
                        && (spectrum_frame == forward_frame));
 
-  a_walk_queue: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_walk_queue: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     32'(walk_count) <= SPEC_POOL);
 
   // A retry is decided only for a channel that an earlier pass left behind
-  c_retried_channel: cover property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  c_retried_channel: cover property (@(posedge clk) disable iff (!$sampled(rst_n))
     retry_issue);
 
   // ===========================================================================
   // Contexts and access
   // ===========================================================================
 
-  a_cond_load_in_flight: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_cond_load_in_flight: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     cond_load_req |-> issued[cond_load_channel]);
 
-  a_cond_store_in_flight: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_cond_store_in_flight: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     cond_store_valid |-> issued[cond_store_channel]);
 
-  a_sym_load_in_flight: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_sym_load_in_flight: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     sym_load_req |-> issued[sym_load_channel]);
 
-  a_sym_store_in_flight: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_sym_store_in_flight: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     sym_store_valid |-> issued[sym_store_channel]);
 
-  a_chan_done_pulse: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_chan_done_pulse: assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     chan_done |=> !chan_done);
 
-  a_status_done_pulse: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_status_done_pulse: assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     status_done |=> !status_done);
 
-  a_issue_only_at_start: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_issue_only_at_start: assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     slot_issue |-> $past(slot_start));
 
 endmodule

@@ -28,48 +28,47 @@ module gdc_scheduler_commit_checker #(
   input logic [1:0] plan_busy
 );
 
-  logic settled;
+  // Checks that look back or read unreset state skip the first clock after reset
+  logic reset_done;
   logic old_busy;
 
   assign old_busy = active_buffer ? plan_busy[0] : plan_busy[1];
 
-  always_ff @(posedge clk) begin
-    settled <= rst_n;
-  end
+  always_ff @(posedge clk) reset_done <= rst_n;
 
   // ===========================================================================
   // Commit
   // ===========================================================================
 
-  a_one_outcome : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_one_outcome : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     !(commit_applied && commit_rejected));
 
-  a_build_when_pending : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_build_when_pending : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     (build_requested || built_valid) |-> commit_pending);
 
-  a_pending_held : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_pending_held : assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     commit_pending && !activate && !(build_done && build_rejected) |=> commit_pending);
 
-  a_build_after_release : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_build_after_release : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     build_start |-> !old_valid && !built_valid);
 
   // ===========================================================================
   // Activation
   // ===========================================================================
 
-  a_activate_built : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_activate_built : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     activate |-> built_valid && (boundary || immediate));
 
-  a_buffer_switch : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_buffer_switch : assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     activate |=> active_valid && (active_buffer != $past(active_buffer)));
 
-  a_buffer_held : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_buffer_held : assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     !$past(activate) |-> $stable(active_buffer));
 
-  a_old_from_boundary : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_old_from_boundary : assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     $rose(old_valid) |-> $past(activate && boundary && active_valid));
 
-  a_old_released_free : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_old_released_free : assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     $fell(old_valid) |-> !$past(old_busy));
 
   // ===========================================================================
@@ -77,25 +76,25 @@ module gdc_scheduler_commit_checker #(
   // ===========================================================================
 
   if (RECHECK) begin : g_recheck
-    a_no_stale_activation : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+    a_no_stale_activation : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       activate |-> !(idle_checked && running));
 
-    a_recheck_requests : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+    a_recheck_requests : assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
       recheck |=> build_requested && !built_valid);
 
-    c_recheck : cover property (@(posedge clk) disable iff (!$sampled(rst_n && settled)) recheck);
+    c_recheck : cover property (@(posedge clk) disable iff (!$sampled(rst_n)) recheck);
   end else begin : g_no_recheck
-    a_never_recheck : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+    a_never_recheck : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       !recheck);
   end
 
-  c_boundary_activation : cover property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  c_boundary_activation : cover property (@(posedge clk) disable iff (!$sampled(rst_n))
     activate && boundary);
 
-  c_immediate_activation : cover property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  c_immediate_activation : cover property (@(posedge clk) disable iff (!$sampled(rst_n))
     activate && !boundary);
 
-  c_request_while_pending : cover property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  c_request_while_pending : cover property (@(posedge clk) disable iff (!$sampled(rst_n))
     commit_request && commit_pending);
 
 endmodule

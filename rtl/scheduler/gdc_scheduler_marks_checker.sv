@@ -20,11 +20,12 @@ module gdc_scheduler_marks_checker
   input logic [CHANNELS-1:0]  status_armed
 );
 
-  logic                settled;
+  // Checks that look back or read unreset state skip the first clock after reset
+  logic                reset_done;
   logic [CHANNELS-1:0] activated_changes;
 
   always_ff @(posedge clk) begin
-    settled           <= rst_n;
+    reset_done        <= rst_n;
     activated_changes <= activate ? changed : '0;
   end
 
@@ -32,37 +33,37 @@ module gdc_scheduler_marks_checker
   // Restart marks
   // ===========================================================================
 
-  a_new_from_change : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_new_from_change : assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     (restart_new & ~$past(restart_new) & ~activated_changes) == '0);
 
-  a_old_from_mark : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_old_from_mark : assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     (restart_old & ~$past(restart_old)
      & ~($past(activate) ? $past(restart_new) : '0)
      & ~($past(restart_all) ? $past(active_enabled) : '0)) == '0);
 
-  a_restart_all : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_restart_all : assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     restart_all |=> (restart_old & $past(active_enabled)) == $past(active_enabled));
 
-  a_restart_taken : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_restart_taken : assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     issue_load && !activate && !restart_all |=> !restart_old[$past(issue_channel)]);
 
-  a_new_taken_by_active : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_new_taken_by_active : assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     issue_load && issue_active && !activate |=> !restart_new[$past(issue_channel)]);
 
   // ===========================================================================
   // STATUS blank
   // ===========================================================================
 
-  a_blank_from_change : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_blank_from_change : assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     (status_blank & ~$past(status_blank) & ~activated_changes) == '0);
 
-  a_armed_while_blank : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_armed_while_blank : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     (status_armed & ~status_blank) == '0);
 
-  c_restart_taken : cover property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  c_restart_taken : cover property (@(posedge clk) disable iff (!$sampled(rst_n))
     issue_load && restart_old[issue_channel]);
 
-  c_blank_cleared : cover property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  c_blank_cleared : cover property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     ((~status_blank & $past(status_blank)) != '0));
 
 endmodule

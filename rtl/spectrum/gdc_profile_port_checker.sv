@@ -16,31 +16,27 @@ module gdc_profile_port_checker #(
   input logic error
 );
 
-  // Checks resume one clock after reset, because in the first clock after it
-  // $past and the checker's own registers still show the state from before
-  // the reset edge
-  logic settled;
+  // Checks that look back or read unreset state skip the first clock after reset
+  logic reset_done;
 
-  always_ff @(posedge clk) begin
-    settled <= rst_n;
-  end
+  always_ff @(posedge clk) reset_done <= rst_n;
 
-  a_reads_first : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_reads_first : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     start |-> !read_valid);
 
-  a_start_waiting : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_start_waiting : assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     start |-> waiting);
 
-  a_done_pulse : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_done_pulse : assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     done |=> !done);
 
-  a_write_answer : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_write_answer : assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     start && (write || !in_range) |=> done && (error == !$past(in_range)));
 
-  a_read_answer : assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_read_answer : assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     start && !write && in_range |=> !done [*READ_LATENCY] ##1 done && !error);
 
-  c_held_off : cover property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  c_held_off : cover property (@(posedge clk) disable iff (!$sampled(rst_n))
     waiting && read_valid);
 
 endmodule

@@ -24,14 +24,10 @@ module gdc_spectrum_select_checker
   input logic                  profile_done
 );
 
-  // Checks resume one clock after reset, because in the first clock after it
-  // $past and the checker's own registers still show the state from before
-  // the reset edge
-  logic settled;
+  // Checks that look back or read unreset state skip the first clock after reset
+  logic reset_done;
 
-  always_ff @(posedge clk) begin
-    settled <= rst_n;
-  end
+  always_ff @(posedge clk) reset_done <= rst_n;
 
   // A read waits out the current window, takes one free clock and returns
   // after the RAM latency
@@ -41,7 +37,7 @@ module gdc_spectrum_select_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!$sampled(rst_n && settled));
+  default disable iff (!$sampled(rst_n));
 
   // ===========================================================================
   // Ownership seen at the pool interface
@@ -87,7 +83,8 @@ module gdc_spectrum_select_checker
   // Descriptor handshake
   // ===========================================================================
 
-  a_desc_held : assert property (job_valid && !job_ready |=> job_valid && $stable(job_desc));
+  a_desc_held : assert property (disable iff (!$sampled(rst_n && reset_done))
+    job_valid && !job_ready |=> job_valid && $stable(job_desc));
 
   // ===========================================================================
   // Profile access
@@ -103,9 +100,11 @@ module gdc_spectrum_select_checker
     end
   end
 
-  a_profile_req_held : assert property (profile_req && !profile_done |=> profile_req);
+  a_profile_req_held : assert property (disable iff (!$sampled(rst_n && reset_done))
+    profile_req && !profile_done |=> profile_req);
 
-  a_profile_done_pulse : assert property (profile_done |=> !profile_done);
+  a_profile_done_pulse : assert property (disable iff (!$sampled(rst_n && reset_done))
+    profile_done |=> !profile_done);
 
   a_profile_done_on_req : assert property (profile_done |-> profile_req);
 

@@ -35,14 +35,10 @@ module gdc_subband_checker
   input logic                      out_last
 );
 
-  // Checks resume one clock after reset, because in the first clock after it
-  // $past and the checker's own registers still show the state from before
-  // the reset edge
-  logic settled;
+  // Checks that look back or read unreset state skip the first clock after reset
+  logic reset_done;
 
-  always_ff @(posedge clk) begin
-    settled <= rst_n;
-  end
+  always_ff @(posedge clk) reset_done <= rst_n;
 
   logic [7:0] expected_in_index;
   logic [9:0] expected_out_index;
@@ -61,19 +57,19 @@ module gdc_subband_checker
   end
 
   a_input_order : assert property (
-    @(posedge clk) disable iff (!$sampled(rst_n && settled)) in_valid |-> in_index == expected_in_index
+    @(posedge clk) disable iff (!$sampled(rst_n)) in_valid |-> in_index == expected_in_index
   );
 
   a_input_first : assert property (
-    @(posedge clk) disable iff (!$sampled(rst_n && settled)) in_valid |-> in_first == (in_index == 8'd0)
+    @(posedge clk) disable iff (!$sampled(rst_n)) in_valid |-> in_first == (in_index == 8'd0)
   );
 
   a_input_last : assert property (
-    @(posedge clk) disable iff (!$sampled(rst_n && settled)) in_valid |-> in_last == (in_index == 8'd255)
+    @(posedge clk) disable iff (!$sampled(rst_n)) in_valid |-> in_last == (in_index == 8'd255)
   );
 
   c_odd_subband_odd_frame : cover property (
-    @(posedge clk) disable iff (!$sampled(rst_n && settled))
+    @(posedge clk) disable iff (!$sampled(rst_n))
       in_valid && in_index[0] && in_odd_frame && (int'(in_index) < SUBBANDS)
   );
 
@@ -82,27 +78,27 @@ module gdc_subband_checker
   // ===========================================================================
 
   a_start_pulse : assert property (
-    @(posedge clk) disable iff (!$sampled(rst_n && settled)) start |=> !start
+    @(posedge clk) disable iff (!$sampled(rst_n && reset_done)) start |=> !start
   );
 
   a_start_running : assert property (
-    @(posedge clk) disable iff (!$sampled(rst_n && settled)) start |-> run
+    @(posedge clk) disable iff (!$sampled(rst_n)) start |-> run
   );
 
   a_issue_after_start : assert property (
-    @(posedge clk) disable iff (!$sampled(rst_n && settled)) issue |-> $past(start)
+    @(posedge clk) disable iff (!$sampled(rst_n && reset_done)) issue |-> $past(start)
   );
 
   a_issue_primed : assert property (
-    @(posedge clk) disable iff (!$sampled(rst_n && settled)) issue |-> $past(primed)
+    @(posedge clk) disable iff (!$sampled(rst_n && reset_done)) issue |-> $past(primed)
   );
 
   a_issue_idle : assert property (
-    @(posedge clk) disable iff (!$sampled(rst_n && settled)) issue |-> !job_active
+    @(posedge clk) disable iff (!$sampled(rst_n)) issue |-> !job_active
   );
 
   a_job_starts : assert property (
-    @(posedge clk) disable iff (!$sampled(rst_n && settled)) issue |-> job_begin
+    @(posedge clk) disable iff (!$sampled(rst_n)) issue |-> job_begin
   );
 
   always_ff @(posedge clk) begin
@@ -114,7 +110,7 @@ module gdc_subband_checker
   end
 
   a_done_once : assert property (
-    @(posedge clk) disable iff (!$sampled(rst_n && settled)) done |-> outstanding == 1
+    @(posedge clk) disable iff (!$sampled(rst_n)) done |-> outstanding == 1
   );
 
   // ===========================================================================
@@ -132,13 +128,13 @@ module gdc_subband_checker
     assign distance        = written_slot - job_ring;
 
     a_queue_room : assert property (
-      @(posedge clk) disable iff (!$sampled(rst_n && settled))
+      @(posedge clk) disable iff (!$sampled(rst_n))
         bank_push[bank] |-> !bank_full[bank] || bank_pop[bank]
     );
 
     // A slot of the job's sub-band may be rewritten only after the job read it
     a_no_overwrite : assert property (
-      @(posedge clk) disable iff (!$sampled(rst_n && settled))
+      @(posedge clk) disable iff (!$sampled(rst_n))
         bank_pop[bank] && job_active && (written_subband == job_subband)
         |-> distance < job_count
     );
@@ -157,24 +153,24 @@ module gdc_subband_checker
   end
 
   a_job_order : assert property (
-    @(posedge clk) disable iff (!$sampled(rst_n && settled)) out_valid |-> out_index == expected_out_index
+    @(posedge clk) disable iff (!$sampled(rst_n)) out_valid |-> out_index == expected_out_index
   );
 
   a_job_first : assert property (
-    @(posedge clk) disable iff (!$sampled(rst_n && settled)) out_valid |-> out_first == (out_index == 10'd0)
+    @(posedge clk) disable iff (!$sampled(rst_n)) out_valid |-> out_first == (out_index == 10'd0)
   );
 
   a_job_last : assert property (
-    @(posedge clk) disable iff (!$sampled(rst_n && settled))
+    @(posedge clk) disable iff (!$sampled(rst_n))
       out_valid |-> out_last == (out_index == 10'(JOB_LENGTH - 1))
   );
 
   a_job_gapless : assert property (
-    @(posedge clk) disable iff (!$sampled(rst_n && settled)) out_valid && !out_last |=> out_valid
+    @(posedge clk) disable iff (!$sampled(rst_n && reset_done)) out_valid && !out_last |=> out_valid
   );
 
   a_done_with_last : assert property (
-    @(posedge clk) disable iff (!$sampled(rst_n && settled)) done == (out_valid && out_last)
+    @(posedge clk) disable iff (!$sampled(rst_n)) done == (out_valid && out_last)
   );
 
 endmodule

@@ -69,14 +69,10 @@ module gdc_symbol_checker
   input logic                        store_active
 );
 
-  // Checks resume one clock after reset, because in the first clock after it
-  // $past and the checker's own registers still show the state from before
-  // the reset edge
-  logic settled;
+  // Checks that look back or read unreset state skip the first clock after reset
+  logic reset_done;
 
-  always_ff @(posedge clk) begin
-    settled <= rst_n;
-  end
+  always_ff @(posedge clk) reset_done <= rst_n;
 
   // ===========================================================================
   // Sample stream
@@ -95,16 +91,16 @@ module gdc_symbol_checker
     end
   end
 
-  a_free_slot: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_free_slot: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     fill_first |-> (is_free != '0));
 
-  a_first_opens_job: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_first_opens_job: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     sample_valid |-> (sample_first == !in_job));
 
-  a_index_order: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_index_order: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     sample_valid && !sample_first |-> (sample_index == next_index));
 
-  a_first_index: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_first_index: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     sample_valid && sample_first |-> (sample_index == '0));
 
   // ===========================================================================
@@ -128,44 +124,44 @@ module gdc_symbol_checker
     end
   end
 
-  a_load_requested: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_load_requested: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     load_valid |-> (loads_open > 0) || (load_req && context_store_ready));
 
-  a_load_order: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_load_order: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     load_valid |-> (load_index == beat_expected));
 
-  a_load_into_waiting_slot: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_load_into_waiting_slot: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     state_load |-> is_wait[state_slot]);
 
-  a_store_from_stored_slot: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_store_from_stored_slot: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     store_active |-> is_store[store_slot]);
 
-  a_store_held: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_store_held: assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     context_store_valid && !context_store_ready |=> context_store_valid &&
     (context_store_index == $past(context_store_index)));
 
-  a_status_held: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_status_held: assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     status_store_valid && !status_store_ready |=> status_store_valid);
 
-  a_credit_after_status: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_credit_after_status: assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     credit_valid |-> $past(status_store_valid && status_store_ready));
 
   // ===========================================================================
   // Records
   // ===========================================================================
 
-  a_record_reserved: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_record_reserved: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     record_valid |-> !record_reserved && (record_flags_reserved == '0));
 
   // A restart clears both flags, and the first record carries them cleared
-  a_restart_unlocked: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_restart_unlocked: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     record_valid && record_restart |-> !record_timing_lock && !record_carrier_lock);
 
-  a_timing_lock_off: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_timing_lock_off: assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     record_valid && $stable(timing_threshold) && (timing_threshold == '0) |->
     !record_timing_lock);
 
-  a_carrier_lock_off: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_carrier_lock_off: assert property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     record_valid && $stable(carrier_threshold) && (carrier_threshold == '0) |->
     !record_carrier_lock);
 
@@ -195,7 +191,7 @@ module gdc_symbol_checker
     end
   end
 
-  a_symbol_spacing: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_symbol_spacing: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     symbol_valid && symbol_seen[symbol_slot] |->
     (clock_count - symbol_clock[symbol_slot] >= SYMBOL_SPACING));
 
@@ -226,10 +222,10 @@ module gdc_symbol_checker
     end
   end
 
-  a_soft_follows_symbol: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_soft_follows_symbol: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     soft_valid == symbol_line_valid[SOFT_DELAY-1]);
 
-  a_soft_slot: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_soft_slot: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     soft_valid |-> (soft_slot == symbol_line_slot[SOFT_DELAY-1]));
 
   // ===========================================================================
@@ -264,10 +260,10 @@ module gdc_symbol_checker
     end
   end
 
-  a_gain_update_from_visit: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_gain_update_from_visit: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     gain_update == visit_line_valid[GAIN_UPDATE_DELAY-1]);
 
-  a_gain_update_slot: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_gain_update_slot: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     gain_update |-> (gain_update_slot == visit_line_slot[GAIN_UPDATE_DELAY-1]));
 
   // ===========================================================================
@@ -275,12 +271,12 @@ module gdc_symbol_checker
   // ===========================================================================
 
   // The loop frequency stays within half the point spacing per symbol
-  a_frequency_range: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_frequency_range: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     frequency_write |->
     (frequency_value < (CARRIER_W'(1) <<< (CARRIER_W - 1 - int'(frequency_order)))) &&
     (frequency_value >= -(CARRIER_W'(1) <<< (CARRIER_W - 1 - int'(frequency_order)))));
 
-  a_fll_off_in_tracking: assert property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  a_fll_off_in_tracking: assert property (@(posedge clk) disable iff (!$sampled(rst_n))
     fll_stage_valid && fll_stage_locked |-> (fll_term == '0));
 
   // ===========================================================================
@@ -304,11 +300,11 @@ module gdc_symbol_checker
     decision_step_size <= nco_step_size;
   end
 
-  c_farrow_skip_limit: cover property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  c_farrow_skip_limit: cover property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     nco_step && !nco_interpolate
     && (decision_step_size <= SKIP_HIGH) && (decision_step_size > SKIP_LOW));
 
-  c_farrow_stuff_limit: cover property (@(posedge clk) disable iff (!$sampled(rst_n && settled))
+  c_farrow_stuff_limit: cover property (@(posedge clk) disable iff (!$sampled(rst_n && reset_done))
     nco_step && nco_stuff && (decision_step_size >= STUFF_LOW));
 
 endmodule
