@@ -1096,7 +1096,9 @@ module tb_top;
     pop_events(int'(EVENT_ADC_OVERLOAD), found);
     write_reg("IRQ_ENABLE", 0);
     write_reg("CTRL", 0);
-=======
+  endtask
+
+  // ===========================================================================
   // Reset of one clock with an interrupt raised
   // ===========================================================================
 
