@@ -40,9 +40,13 @@ Python transaction model bit for bit.
 - Per-channel 24-bit NCO, up to two 23-tap half-band stages, log-domain AGC
   with Mitchell logarithm and antilogarithm, cubic Farrow timing recovery with
   a Gardner detector, and a carrier loop for BPSK, QPSK, 8PSK, pi/4-QPSK and
-  DQPSK. The carrier loop folds the symbol angle by the number of
-  constellation points, pulls in with an FLL and a wide loop, and shifts to a
-  narrow loop on lock. 8PSK that has not locked by symbol 320 steps through a
+  DQPSK. The timing loop doubles its proportional gain until it locks, and
+  moves half a symbol when its lock metric shows the mid interpolants on the
+  symbols. The carrier loop folds the symbol angle by the number of
+  constellation points, pulls in with an FLL and a wide loop, halves the FLL
+  gain at symbol 128 (8PSK starts at twice the gain and drops to it there),
+  and shifts to a narrow loop while its lock dwell counts and on lock. 8PSK
+  that has not locked by symbol 320 steps through a
   schedule of gears by symbol count, first with a cross-product FLL on the
   on-time and mid-symbol interpolants, then with second-order loops that
   narrow in four steps. The timing and carrier lock detectors use a dwell
@@ -72,22 +76,22 @@ target that measured it.
 | Throughput, 2,048 channels at 25 kbaud, ready low half the time, four frames | no sample dropped, no record lost | 0 samples dropped, 0 records lost, 0 overruns, every record bit-exact, every channel within one symbol of time times rate | `make test` (`top_load/throughput`) |
 | Selectivity, 64 positions 12.5 kHz or more beyond the band edge | 75 dB | 89.8 dB worst on the RTL, 89.5 dB worst on the model | `make test` (`top_load/selectivity`), `make model-measure` |
 | Accuracy, -50 to -6 dBFS                 | 55 dB                    | 64.5 dB at -50 dBFS and 65.2 dB at -6 dBFS on the RTL, 58.4 dB worst on the model | `make test` (`top_load/accuracy`), `make model-measure` |
-| QPSK lock, 10 and 16 dB, 200 ppm, 300 Hz | 300 symbols              | 284 symbols worst                                    | `make test` (`loops/lock_qpsk_10`, `loops/lock_qpsk_16`), `make model-loops` |
-| 8PSK lock, 16 dB, 200 ppm, 300 Hz        | 300 symbols              | 292 symbols worst                                    | `make test` (`loops/lock_8psk_16`), `make model-loops` |
-| 8PSK lock, 10 dB, 200 ppm, 300 Hz        | 300 symbols              | not met, none of the 12 cases locks within 300 symbols; 7 of 12 lock within 5,000 (symbols 2,073 to 3,296) | `make test` (`loops/lock_8psk_10`, `loops/lock_8psk_10_long`), `make model-loops` |
+| QPSK lock, 10 and 16 dB, 200 ppm, 300 Hz | 300 symbols              | 278 symbols worst of 24 cases, 264 worst of 384 cases over 16 initial timing phases; on the model 1 of 2,048 sweep runs at 10 dB holds lock only from symbol 302 | `make test` (`loops/lock_qpsk_10`, `loops/lock_qpsk_16`, `loops/sweep_qpsk_10`, `loops/sweep_qpsk_16`), `make model-loops`, `python3 dv/model/acquisition_study.py --phase-sweep` |
+| 8PSK lock, 16 dB, 200 ppm, 300 Hz        | 300 symbols              | 205 symbols worst of 12 cases, 269 worst of 192 cases over 16 initial timing phases; not met in every realization, on the model 3 of 2,048 sweep runs hold lock only from symbols 306 and 366 or not within 600 | `make test` (`loops/lock_8psk_16`, `loops/sweep_8psk_16`), `make model-loops`, `python3 dv/model/acquisition_study.py --phase-sweep` |
+| 8PSK lock, 10 dB, 200 ppm, 300 Hz        | 300 symbols              | not met, none of the 12 cases locks within 300 symbols; 8 of 12 lock within 5,000 (symbols 2,072 to 3,825) | `make test` (`loops/lock_8psk_10`, `loops/lock_8psk_10_long`), `make model-loops` |
 | QPSK BER at 1e-3                         | within 0.5 dB of theory  | 0.26 dB                                              | `make test` (`loops/ber_curve`), `make model-loops` |
 | Line and branch coverage of the RTL      | 90%                      | 99.2% of lines and 99.2% of branches overall with the transmitter in the last CI run, `gdc_carrier.sv` alone below 90% of its branches (80.0%), every cover point hit | `make coverage` |
-| Full-size synthesis at 384 MHz, slow corner | no negative slack     | 475,363 cells, 807,579 um2, +0.02 ps estimated, -291.8 ps on the bare netlist (Gardner term of the timing loop) | `make synth` |
+| Full-size synthesis at 384 MHz, slow corner | no negative slack     | 477,391 cells, 808,453 um2, +5 ps estimated, -383.2 ps on the bare netlist (a power square of the AGC) | `make synth` |
 
-BPSK locks within 174 symbols at 10 dB in all 12 cases. pi/4-QPSK and DQPSK,
-for which the requirements set no lock time, lock within 300 symbols in 11
-and 10 of their 12 cases at 10 dB. Lock times and BER are measured on the
+BPSK locks within 102 symbols at 10 dB in all 12 cases. pi/4-QPSK and DQPSK,
+for which the requirements set no lock time, lock within 154 and 223 symbols
+in all 12 of their cases at 10 dB. Lock times and BER are measured on the
 symbol engine's own testbench. Noise-only channels and channels read with the
 wrong modulation set no lock in 2,000 symbols (`loops/no_lock_noise`,
 `loops/no_lock_8psk_as_qpsk`). A channel whose carrier lock flag stays clear
 for 512 records after a lock held past record 3,584 starts its acquisition
-again. After a +300 Hz carrier step QPSK at 10 dB relocks within 255 records
-and 8PSK at 16 dB within 860, and after 256 symbols of fade within 243 and 93
+again. After a +300 Hz carrier step QPSK at 10 dB relocks within 247 records
+and 8PSK at 16 dB within 855, and after 256 symbols of fade within 164 and 114
 (`loops/relock_step`, `loops/relock_fade`).
 
 ## Sign-off
@@ -96,10 +100,13 @@ and 8PSK at 16 dB within 860, and after 256 symbols of fade within 243 and 93
 one SDC for each block, because the reduced receiver is about 340,000 cells.
 All eleven receiver units reach GDS with every net routed, no router DRC violation and no negative
 setup or hold slack at the WC and BC corners, and the equivalence checker
-proves every routed netlist equal to its RTL. The least margins are +17.8 ps
-of setup at WC and +6.1 ps of hold at BC, both in the scheduler, which is
-placed at a lower density than the other units so that its hold repair
-finds room. The figures of each unit are in the synthesis and layout
+proves every routed netlist equal to its RTL. Every unit was laid out on the
+present RTL, or has had no change that reaches its synthesis since its
+layout (the sub-band buffer, conditioning and the output formatter). The
+least margins are +3.1 ps of setup at WC, on a port-to-port path of its
+wrapper, and +10.3 ps of hold at BC, both in the scheduler, which is placed
+at a lower density than the other units so that its hold repair finds
+room. The figures of each unit are in the synthesis and layout
 section of the specification.
 
 The transmitter's nine units are laid out the same way, in its reduced build
@@ -112,7 +119,7 @@ figures are in the transmitter synthesis and layout section.
 
 | Unit           | Setup WC | Hold BC | Make target              |
 |----------------|----------|---------|--------------------------|
-| `tx_regs`      | +328.9   | +29.6   | `make pnr-tx_regs`       |
+| `tx_regs`      | +265.2   | +29.8   | `make pnr-tx_regs`       |
 | `tx_input`     | +550.8   | +22.7   | `make pnr-tx_input`      |
 | `tx_scheduler` | +473.4   | +14.9   | `make pnr-tx_scheduler`  |
 | `tx_place`     | +412.2   | +22.1   | `make pnr-tx_place`      |
@@ -123,8 +130,7 @@ figures are in the transmitter synthesis and layout section.
 | `tx_fft1024`   | +526.1   | +25.0   | `make pnr-tx_fft1024`    |
 
 `make synth` synthesizes the full-size receiver. The estimate of the layout
-meets the clock with 0.02 ps to spare, on a half-band product of channel
-conditioning. Each bank of the sub-band buffer (64 macros) is distributed,
+meets the clock with 5 ps to spare, on a MAC lane product of the front end. Each bank of the sub-band buffer (64 macros) is distributed,
 so the sub-band buffer has no endpoint below +200 ps on the bare netlist,
 where it showed -575.8 ps before. The bare netlist still misses the clock on datapath operands with
 large fan-out (see the known issues).
@@ -227,11 +233,22 @@ not fail CI.
   saturation arms are reached by no test, and the three package files get no
   coverage points (`make coverage`). The whole design, with the transmitter,
   was at 99.2% of lines and 99.2% of branches in the last CI run.
-- At full size the bare netlist misses the clock by up to 291.8 ps, on the
-  Gardner term of the timing loop, and in six other instances on datapath
+- At full size the bare netlist misses the clock by up to 383.2 ps (TNS
+  -120,307 ps), on a power square of the AGC whose operand comes from the
+  symbol engine's buffer macro, and in six other instances on datapath
   operands with large fan-out, while the estimate of the layout meets it with
-  0.02 ps to spare (`make synth`). The same paths meet the clock in the
-  layouts of the reduced units.
+  5 ps to spare (`make synth`). The same paths meet the clock in the layouts
+  of the reduced units.
+- 8PSK at 16 dB locks within 300 symbols in every case of the tests (205
+  symbols worst over 12 cases, 269 over the 192 cases of 16 initial timing
+  phases), but not in every realization. On the model 3 of 2,048 runs over 16
+  phases, both offset signs, 16 noise seeds and 25 and 6.25 kbaud hold both
+  flags only from symbols 306 and 366 or not within 600, and 1 of 2,048 runs
+  of QPSK at 10 dB only from symbol 302 (`python3
+  dv/model/acquisition_study.py --phase-sweep`, seeds 0 and 8). At 6.25 kbaud
+  the 300 Hz offset turns the folded angle by 138 degrees per symbol, near the
+  180 degrees at which the folded frequency detector has no slope, so a
+  frequency pushed the wrong way by noise before timing lock returns slowly.
 - The reduced build has no admission test, because by the model its load
   check can never reject a plan of 256 channels.
 - Only `reset_x` and `registers` run on the synthesized netlist. The other
@@ -312,17 +329,16 @@ make target that measured it.
 | Loopback into the receiver, all five modulations | every symbol returned after lock | 10 channels lock within 96 to 225 records and hold both flags from then on, 0 symbol errors over 260 to 606 symbols each after lock, every record equal to the models' | `make test` (`tx_loopback/loopback_all`, reduced builds) |
 | Accuracy of the model's chosen widths, -50 to -6 dBFS | 55 dB | 66.5 dB worst | `make model-tx-study` |
 | Sub-band buffer in macros of 2,048 x 39 bits | 85% of their bits used | 192 macros, 97% used (384 at 56% with 22-bit samples) | `make model-tx-study` |
-| Full-size synthesis at 384 MHz, slow corner | no negative slack | 508,399 cells, 866,541 um2, +15 ps estimated (a profile product of the placement unit), -350.4 ps on the bare netlist (the same profile product) | `make synth-tx` |
+| Full-size synthesis at 384 MHz, slow corner | no negative slack | 519,043 cells, 867,475 um2, +20 ps estimated (a walk of the scheduler's plan buffer), -119.2 ps on the bare netlist (a profile product of the placement unit) | `make synth-tx` |
 
 The transmitter's own known issues are listed below, each with its best
 figure and the make target that measured it, or the reason it has none.
 
-- At full size the estimate meets the clock with 15 ps to spare, and the
-  bare netlist misses it by up to 350.4 ps (TNS -102,679 ps, 1,952
-  endpoints) on the profile product of the placement unit, which no change
-  touched and which stood at +5.5 ps in the run before, and by up to 73.7 ps
-  in the 1,024-point transform, mostly on the writes of one flop FIFO from a
-  valid signal of large fan-out (`make synth-tx`). The modulator's slope
+- At full size the estimate meets the clock with 20 ps to spare, and the
+  bare netlist misses it by up to 119.2 ps (TNS -474.7 ps) on the profile
+  product of the placement unit, whose operand comes from the read stage of
+  the profile RAM, and by up to 39.6 ps on the twiddle products of the
+  1,024-point transform (`make synth-tx`). The modulator's slope
   products and the bank's lane sums, which missed by 257.7 ps and 193.4 ps,
   were split and have no endpoint below 0 ps. Synthesized alone, the
   modulator (+162.0 ps) and the bank (+116.8 ps) meet the clock on the bare
