@@ -137,11 +137,12 @@ large fan-out (see the known issues).
 
 `make gate` synthesizes the reduced top and runs the top-level tests
 `reset_x` and `registers` on the netlist in the four-state simulator from an
-unknown state. Every control output is known after reset, and the register
-test passes (87,819 clocks, about 5 minutes). It does the same for the
-reduced transmitter with its `registers` test, which checks in every clock
-after reset that every control output is known, and passes (85,153 clocks,
-on a netlist of 373,057 cells of the present RTL).
+unknown state. On the present RTL (362,067 cells) every control output is
+known after reset, and the register test passes (87,819 clocks, about 5
+minutes). It does the same for the reduced transmitter with its `registers`
+test, which checks in every clock after reset that every control output is
+known, and passes (85,152 clocks, on a netlist of 369,186 cells of the
+present RTL).
 
 `make formal` proves without a depth limit that records are neither lost nor
 duplicated from the symbol engine's record port to the output stream, and
