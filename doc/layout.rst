@@ -11,9 +11,9 @@ Synthesis and Layout
 
 The receiver is synthesized at full size and laid out in its reduced build
 (32 sub-bands, 256 channels) on ASAP7, with one clock of 384 MHz (2,604 ps).
-The reduced receiver synthesizes to about 340,000 cells, which is past the
-40,000 cells of one layout run, so each unit is laid out alone behind its
-flat-port synthesis wrapper. Every unit takes the same layout settings and the
+The reduced receiver synthesizes to far more than the 40,000 cells of one
+layout run (section 6), so each unit is laid out alone behind its flat-port
+synthesis wrapper. Every unit takes the same layout settings and the
 same SDC, and the RAM wrappers map every array over 4,096 bits onto the
 platform's fakeram and fakeregfile macros.
 
@@ -68,14 +68,14 @@ Unit           Cells    Macros  Area um2  Setup WC  Hold WC  Setup BC  Hold BC  
 ``fft256``     56,405   6       9,442     +696.1    +76.4    +1192.3   +26.1    0    proved
 ``fft1024``    69,137   8       12,045    +633.0    +73.8    +1144.4   +25.9    0    proved
 ``fft128``     60,580   2       8,905     +316.3    +79.1    +1081.7   +24.2    0    proved
-``pfb``        23,043   28      12,390    +494.2    +61.7    +885.4    +23.6    0    proved
+``pfb``        23,009   28      12,333    +219.8    +60.5    +657.2    +24.0    0    proved
 ``subband``    15,334   16      55,332    +784.5    +78.6    +1186.4   +24.2    0    proved
 ``spectrum``   17,829   36      14,266    +404.0    +67.5    +678.4    +25.5    0    proved
 ``condition``  49,932   0       6,684     +295.4    +74.6    +1002.7   +24.3    0    proved
 ``scheduler``  100,189  19      74,542    +3.1      +36.9    +254.2    +10.3    0    proved
-``symbol``     119,511  8       17,916    +132.7    +48.8    +874.4    +25.2    0    proved
+``symbol``     121,332  8       18,145    +161.2    +59.6    +887.6    +25.8    0    proved
 ``output``     31,802   4       16,903    +48.7     +64.6    +271.2    +14.6    0    proved
-``regs``       3,140    0       344       +456.4    +44.4    +786.2    +29.3    0    proved
+``regs``       3,168    0       346       +547.4    +54.0    +842.8    +29.9    0    proved
 =============  =======  ======  ========  ========  =======  ========  =======  ===  ===========
 
 Slacks are in picoseconds. Every unit reached GDS with every net routed, no
@@ -92,22 +92,17 @@ wrapper, timed against both external delays. The hold path runs from a write
 data register of the conditioning context (``u_cond_context``) to one of its
 macros.
 
-The rows of ``fft256``, ``fft1024``, ``fft128``, ``spectrum`` and
-``scheduler`` were laid out on the present RTL. Nothing that the synthesis of
-``subband``, ``condition`` or ``output`` reads has changed since their rows
-were measured, so those rows also hold for the present RTL. The rows of
-``pfb``, ``symbol`` and ``regs`` were measured before the last changes to
-their RTL (the shared MAC lane, coefficient banks and run control of the
-front end, the carrier restart, lock hold and dwell and the two-clock Gardner
-product of the symbol engine, and the shared access module of the register
-file), and have not been measured again.
+Every unit but ``subband``, ``condition`` and ``output`` was laid out on the
+present RTL. Those three were not laid out again, because nothing that their
+synthesis reads has changed since their rows were measured, so every row of
+the table holds for the present RTL.
 
 The scheduler is placed at a density of 0.50 against 0.60 for the other
 units. Its hold repair inserted about 22,000 buffers when the density was
 chosen, and at 0.60 the repair ran short of room beside the input ports, so
 the path from ``sym_store_valid`` to ``u_sym_context.store_base_valid`` missed
 hold at BC by 13.4 ps (a second routing seed gave the same). On the present
-RTL the repair inserts 26,691 hold buffers at 0.50.
+RTL the repair inserts 26,691 hold buffers at 0.50 (``make pnr-scheduler``).
 
 5 Full-Size Synthesis
 =====================
@@ -117,50 +112,73 @@ channels) at the slow corner. Two figures are given. The estimate includes
 the wires, the clock tree and the buffers that layout adds, and is the figure
 to compare with a layout. The bare figure times the netlist with ideal clocks
 and unbuffered nets, so a net with a large fan-out shows there as far
-negative. The table gives the results.
+negative. The table gives the results of the present RTL.
 
 =====================================  ==========================================  ===============
 Figure                                 Result                                      Make target
 =====================================  ==========================================  ===============
-Cells, registers                       475,363, 107,837                            ``make synth``
-Area                                   807,579 um\ :sup:`2`                        ``make synth``
-Worst slack, estimate                  +0.02 ps (product of the first half-band    ``make synth``
-                                       stage of channel conditioning)
-Worst slack, bare netlist              -291.8 ps (Gardner term of the timing       ``make synth``
-                                       loop), not met
+Cells, registers                       477,391, 108,138                            ``make synth``
+Area                                   808,453.5 um\ :sup:`2`                      ``make synth``
+Worst slack, estimate                  +5 ps (lane sum of the first MAC lane of    ``make synth``
+                                       the front end)
+Worst slack, bare netlist              -383.2 ps (AGC square of the symbol         ``make synth``
+                                       engine), not met
+Total negative slack, bare netlist     -120,306.8 ps                               ``make synth``
+Endpoints below 0 ps, bare netlist     1,371                                       ``make synth``
 Sub-band buffer worst slack, bare      above +200 ps (no endpoint listed)          ``make synth``
+CPU time of the run                    86 s                                        ``make synth``
 =====================================  ==========================================  ===============
 
-The estimate path runs from ``u_condition.u_stage1.phase`` to
-``u_condition.u_stage1.product_re``. The bare path runs from
-``u_symbol.u_timing.middle_20`` to ``u_symbol.u_timing.term_re_21``, the
-product of the Gardner detector, whose operand register drives the partial
-products of several multipliers. Synthesis spends the slack of every path on
-area at this clock, so the estimate of the latest path lands within a few
-picoseconds of the clock whatever its depth, and the latest path moves from
-one run to the next (an earlier run of the same design before the carrier
-loop change gave +2 ps on the Farrow product).
+The estimate path runs from ``u_pfb.g_lane[0].u_lane.product_first`` to
+``u_pfb.g_lane[0].u_lane.recent_im``. The bare path runs from the read stage
+of the symbol engine's buffer macro (``u_symbol.u_buffer``) to
+``u_symbol.u_agc.square_im_1``. The previous run missed by 291.8 ps on the
+bare netlist, on the Gardner term before its split. Synthesis spends the
+slack of every path on area at this clock, so the estimate of the latest
+path lands within a few picoseconds of the clock whatever its depth, and the
+latest path moves from one run to the next.
 
 Each sub-band buffer bank tiles 64 macros and is distributed (design
 description, section 6). Its requests are registered into eight group
 copies, each loaded only for its own group so that synthesis keeps them
 apart, and no request register drives more than 8 macros. Before this the
 bank address net drove all 64 macros and showed -575.8 ps on the bare
-netlist. No sub-band buffer endpoint is now below +200 ps. Each context
-memory of the scheduler is split into banks of two macro rows with request
-registers of their own (Channel Scheduler and Context Manager, section 8.1),
-so no context net drives more than four macros.
+netlist. Each context memory of the scheduler is split into banks of two
+macro rows with request registers of their own (Channel Scheduler and
+Context Manager, section 8.1), so no context net drives more than four
+macros.
 
-The Gardner product now takes two clocks, the products of the upper ten and
+The bare netlist misses the clock in seven instances. The table gives the
+worst bare slack of each instance below 0 ps. Each is a product or a
+butterfly sum in a datapath, where an operand or a valid register drives tens
+of unbuffered loads, and each meets the clock by the estimate and in the
+layout of its reduced unit (section 4). They were not changed, so the bare
+figure is not met. The scheduler's worst bare endpoint lies at +75.4 ps.
+
+===============  ========
+Instance         Slack ps
+===============  ========
+``u_symbol``     -383.2
+``u_fft128``     -325.4
+``u_fft1024``    -261.0
+``u_condition``  -211.3
+``u_pfb``        -128.9
+``u_fft256``     -95.2
+``u_spectrum``   -91.9
+===============  ========
+
+The Gardner product takes two clocks, the products of the upper ten and
 lower nine bits of the gap and then their sum (Symbol Engine section,
-Pipeline). The loop's delay allows it with no change to the model, because the
-timing filter output is now written at clock 27 and first read by the NCO at
-clock 33, as before. The figures of the table above were measured before that
-change and have not been measured again for the whole receiver.
+Pipeline). The loop's delay allows it with no change to the model, because
+the timing filter output is written at clock 27 and first read by the NCO at
+clock 33, as before.
 
 ``make synth-symbol`` synthesizes the symbol engine alone at full size,
-behind its wrapper and with the same SDC, after the Gardner split and the
-timing lock dwell. The table gives its results.
+behind its wrapper and with the same SDC. It was last run after the Gardner
+split and the timing lock dwell, and was not run again after the present
+changes of the symbol engine (the half-symbol timing flip, the timing
+acquisition gear, the dwell tracking gear and the FLL rows at symbol 128).
+The table gives the results of that run.
 
 =====================================  ==========================================  ====================
 Figure                                 Result                                      Make target
@@ -177,31 +195,12 @@ Gardner term, bare netlist             +15.5 ps (``u_timing.term_im_22`` to     
                                        ``u_timing.detector_23``)
 =====================================  ==========================================  ====================
 
-The Gardner term no longer limits the unit. Its first clock shows +65.7 ps
-on the bare netlist (``u_timing.middle_20`` to ``u_timing.upper_im_21``).
-The same mid-interpolant register still drives the products of the
-cross-product frequency detector in the carrier loop, whose worst bare slack
-is -42.0 ps (``u_carrier.on_mid_im_im_21``). The worst bare paths are now the
-Farrow products and the AGC squares, which the estimate meets.
-
-The bare netlist still misses the clock in seven instances. The table gives
-the worst bare slack of each instance below 0 ps. Each is a product or a sum
-in a datapath, where an operand or a valid register drives tens of
-unbuffered loads, and each meets the clock by the estimate and in the layout
-of its reduced unit (section 4). They were not changed, so the bare figure is
-not met.
-
-===============  ========
-Instance         Slack ps
-===============  ========
-``u_symbol``     -291.8
-``u_fft128``     -251.5
-``u_fft1024``    -154.9
-``u_fft256``     -142.2
-``u_scheduler``  -79.3
-``u_condition``  -67.1
-``u_pfb``        -21.0
-===============  ========
+In that run the Gardner term no longer limited the unit. Its first clock
+showed +65.7 ps on the bare netlist (``u_timing.middle_20`` to
+``u_timing.upper_im_21``). The same mid-interpolant register also drives the
+products of the cross-product frequency detector in the carrier loop, whose
+worst bare slack was -42.0 ps (``u_carrier.on_mid_im_im_21``). The worst bare
+paths were the Farrow products and the AGC squares, which the estimate met.
 
 6 Gate-Level Test
 =================
@@ -228,21 +227,17 @@ events, and refuses a prototype write once ``CTRL.RUN`` is set and input
 flows. Its channel numbers are scaled to the 256 channels of the reduced
 build.
 
-Both tests pass on the netlist of 342,437 cells. The table gives the run
-times of the last ``make gate``, with synthesis on one thread
-(``SYNTH_THREADS=1``). Each test time includes the reading of the netlist,
-which takes less than the 20 s of ``reset_x``.
+The reduced receiver synthesizes to 362,067 cells (82,339 registers) on the
+present RTL. The table gives the results of ``make gate`` on this netlist.
 
-=====================================  ==============  ==================
-Step                                   Wall time       Make target
-=====================================  ==============  ==================
-Synthesis of the reduced top           1 min 55 s      ``make gate``
-``reset_x`` (3,034 clocks)             20 s            ``make gate``
-``registers`` (87,819 clocks)          5 min 16 s      ``make gate``
-Whole run                              7 min 31 s      ``make gate``
-=====================================  ==============  ==================
+=============  ======  ======  =============
+Test           Clocks  Result  Make target
+=============  ======  ======  =============
+``reset_x``    3,034   passed  ``make gate``
+``registers``  87,819  passed  ``make gate``
+=============  ======  ======  =============
 
-The netlist runs about 280 clocks per second. The other top-level tests need
+The wall times of this run were not recorded. The other top-level tests need
 the priming of 1,048 PFB frames, about a million clocks, before their first
-record, which is about an hour on the netlist at that rate, so they were not
-run there.
+record, more than ten times the length of ``registers``, so they were not
+run on the netlist.

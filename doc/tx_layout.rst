@@ -27,58 +27,57 @@ synthesized, with ideal clocks and unbuffered nets.
 
 The table gives the figures of the RTL before and after the changes of
 section 1.3, after the per-plan slot counts of the scheduler (section 1.6),
-after the scheduler's registered done report (section 2.3), and of the
-present RTL with the split slopes, sums and selects of section 1.4. The last
-two runs used ``SYNTH_THREADS=2``. The done report run was repeated on its
+after the scheduler's registered done report (section 2.3), with the split
+slopes, sums and selects of section 1.4, and of the present RTL. The last
+three runs used ``SYNTH_THREADS=2``. The done report run was repeated on its
 RTL with the same netlist, and its CPU time is that of the repeat.
 
-==================================  ============  ============  ============  ============  ============  ==================
-Figure                              Before        After         Slot counts   Done report   Present       Make target
-==================================  ============  ============  ============  ============  ============  ==================
-Cells                               479,150       499,559       494,387       511,127       508,399       ``make synth-tx``
-Registers                           113,956       119,223       117,049       117,415       118,028       ``make synth-tx``
-Area (um\ :sup:`2`)                 1,507,351     1,510,282     865,253       866,629       866,541       ``make synth-tx``
-Worst slack, estimate (ps)          -636          -892.5        +1            +20           +15           ``make synth-tx``
-Worst slack, bare netlist (ps)      -1,145.3      -1,223.8      -257.5        -257.7        -350.4        ``make synth-tx``
-Total negative slack, bare (ps)     -280,981      -206,841      -11,024       -4,993        -102,679      ``make synth-tx``
-Endpoints below 0 ps, bare          1,811         2,379         85            93            1,952         ``make synth-tx``
-CPU time of the run (s)             not recorded  not recorded  not recorded  240           209           ``make synth-tx``
-==================================  ============  ============  ============  ============  ============  ==================
+==================================  ============  ============  ============  ============  ============  ============  ==================
+Figure                              Before        After         Slot counts   Done report   Split         Present       Make target
+==================================  ============  ============  ============  ============  ============  ============  ==================
+Cells                               479,150       499,559       494,387       511,127       508,399       519,043       ``make synth-tx``
+Registers                           113,956       119,223       117,049       117,415       118,028       118,030       ``make synth-tx``
+Area (um\ :sup:`2`)                 1,507,351     1,510,282     865,253       866,629       866,541       867,475       ``make synth-tx``
+Worst slack, estimate (ps)          -636          -892.5        +1            +20           +15           +20           ``make synth-tx``
+Worst slack, bare netlist (ps)      -1,145.3      -1,223.8      -257.5        -257.7        -350.4        -119.2        ``make synth-tx``
+Total negative slack, bare (ps)     -280,981      -206,841      -11,024       -4,993        -102,679      -474.7        ``make synth-tx``
+Endpoints below 0 ps, bare          1,811         2,379         85            93            1,952         10            ``make synth-tx``
+CPU time of the run (s)             not recorded  not recorded  not recorded  240           209           75            ``make synth-tx``
+==================================  ============  ============  ============  ============  ============  ============  ==================
 
-The present RTL meets the clock by the estimate with 15 ps to spare, on the
-profile product of the placement unit. The modulator and the bank no longer
-miss on the bare netlist, and their worst endpoints lie at +34.0 ps and
-+91.9 ps on paths that section 1.4 did not change. The bare netlist misses
-the clock by 350.4 ps on the profile product of the placement unit, whose
-RTL has not changed, and by 73.7 ps in the 1,024-point transform (section
-1.5). Synthesis builds every path just fast enough for the estimate (section
-1.4), so the bare slack of a path that no change touched moves from one run
-to the next. The placement unit's profile product stood at +5.5 ps in the
-done report run.
+The present RTL meets the clock by the estimate with 20 ps to spare, on the
+path from ``u_scheduler.u_plans.walk_list_channel`` to
+``u_scheduler.u_issue.deferred_count``. The bare netlist misses the clock by
+119.2 ps on the profile product of the placement unit (``u_place.product_im``,
+from the read stage of its profile RAM) and by 39.6 ps on a twiddle partial
+product of the 1,024-point transform (section 1.5). Neither unit has changed
+since the split run. Synthesis builds every path just fast enough for the
+estimate (section 1.4), so the bare slack of a path that no change touched
+moves from one run to the next.
 
 The table gives the worst bare endpoint of each instance below +200 ps in
-the last two runs, with the endpoint of the present run. ``u_subband`` is at
-+152.2 ps in the done report run and above +200 ps in the present run.
+the last three runs, with the endpoint of the present run. ``u_subband`` is
+at +152.2 ps in the done report run and above +200 ps in the last two.
 
-===============  ================  ============  ================================================================
-Instance         Done report (ps)  Present (ps)  Endpoint of the present run
-===============  ================  ============  ================================================================
-``u_place``      +5.5              -350.4        ``product_re``, profile product
-``u_fft1024``    -69.6             -73.7         ``g_stage[4].u_stage.g_flops.u_fifo.g_memory.memory``, FIFO write
-``u_input``      +76.0             +22.8         ``done_status``
-``u_modulator``  -257.7            +34.0         ``u_shaper.gain_low_im``, gain partial product
-``u_pfb``        -193.4            +91.9         ``scaled_high_re``, output scale
-``u_fft128``     +87.0             +94.4         ``g_stage[3].g_twiddle.u_twiddle.lower_ii``
-``u_scheduler``  +183.1            +168.7        ``u_issue.deferred_count``
-===============  ================  ============  ================================================================
+===============  ================  ==========  ============  ================================================================
+Instance         Done report (ps)  Split (ps)  Present (ps)  Endpoint of the present run
+===============  ================  ==========  ============  ================================================================
+``u_place``      +5.5              -350.4      -119.2        ``product_im``, profile product
+``u_fft1024``    -69.6             -73.7       -39.6         ``g_stage[3].g_twiddle.u_twiddle.upper_ri``, twiddle product
+``u_fft128``     +87.0             +94.4       +13.5         ``g_stage[3].u_stage.g_flops.u_fifo.write_pointer``
+``u_scheduler``  +183.1            +168.7      +35.3         ``u_marks.status_blank``
+``u_modulator``  -257.7            +34.0       +70.6         ``u_shaper.gain_low_im``, gain partial product
+``u_pfb``        -193.4            +91.9       +99.6         ``u_fft.g_stage[1].u_stage.g_flops.u_fifo.g_memory.memory``
+``u_input``      +76.0             +22.8       above +200    none listed
+===============  ================  ==========  ============  ================================================================
 
 In the done report run the modulator's worst endpoint is
 ``u_shaper.u_sincos.sine_slope_3`` (8 endpoints below 0 ps), the bank's is
 ``g_lane[3].u_lane.recent_re`` from the lane's first flag (10 endpoints), and
 the 1,024-point transform has 75 endpoints below 0 ps, on the twiddle partial
 products of stages 1, 3, 5 and 7, the butterfly outputs of stages 3, 4, 5 and
-9 and the RAM FIFO of stage 1. The present run's 1,938 endpoints of the
-1,024-point transform below 0 ps are given in section 1.5.
+9 and the RAM FIFO of stage 1. The endpoints of the 1,024-point transform
+below 0 ps in the last two runs are given in section 1.5.
 
 1.2 Units
 ---------
@@ -103,6 +102,8 @@ present modulator, 143 ps in the present bank, 87 ps in the present
 1,024-point transform and 245 ps in the present 128-point transform. The
 present 1,024-point transform alone misses on the bare netlist by 20.0 ps, on
 a write of the flop FIFO of stage 3 from a copy of the rotation flag.
+``make synth-units`` was not run again, because nothing that the synthesis
+of these four units reads has changed since the present column was measured.
 
 1.3 Changes
 -----------
@@ -202,23 +203,27 @@ whose forwarding select drives every bit of the sum.
 ---------------
 
 The present full-size run misses the clock on the bare netlist in two
-instances. The placement unit misses by up to 350.4 ps (14 endpoints) on its
-profile product, the path that also sets the estimate. The 1,024-point
-transform misses by up to 73.7 ps on 1,938 endpoints, listed below. The
-writes of stage 4 start at the valid output of the twiddle multiplier before
-it, which enables 32 entries of 58 bits.
+instances, on 10 endpoints. The placement unit misses by up to 119.2 ps on
+four bits of its profile product, from the read stage of its profile RAM. The 1,024-point transform misses by up to 39.6 ps on six twiddle
+partial products. The table gives the endpoints below 0 ps of the split run
+and of the present run. In the split run the writes of stage 4 start at the
+valid output of the twiddle multiplier before it, which enables 32 entries
+of 58 bits.
 
-=================================================  =========  =============
-Endpoints                                          Count      Worst (ps)
-=================================================  =========  =============
-Flop FIFO writes of stage 4                        1,856      -73.7
-FIFO head and flop FIFO writes of stage 3          65         -51.9
-Twiddle partial products of stages 1, 3, 5, 7      7          -34.5
-Butterfly outputs of stage 3                       10         -4.3
-=================================================  =========  =============
+=================================================  =========  ==========  =========  ============
+Endpoints                                          Split      Split       Present    Present
+                                                   count      worst (ps)  count      worst (ps)
+=================================================  =========  ==========  =========  ============
+Profile product of the placement unit              14         -350.4      4          -119.2
+Flop FIFO writes of stage 4                        1,856      -73.7       0          none
+FIFO head and flop FIFO writes of stage 3          65         -51.9       0          none
+Twiddle partial products of stages 1, 3, 5, 7      7          -34.5       6          -39.6
+Butterfly outputs of stage 3                       10         -4.3        0          none
+=================================================  =========  ==========  =========  ============
 
 The placement unit, the FIFO writes and the twiddle partial products were
-not changed. The FIFO writes would need copies of the FIFO's write enable,
+not changed, and the FIFO writes have no endpoint below 0 ps in the present
+run. The FIFO writes would need copies of the FIFO's write enable,
 and the twiddle partial products a further split, which would add a clock to
 every twiddle multiplier and change the latencies of the transmitter's three
 transforms.
@@ -295,7 +300,7 @@ the equivalence alone.
 ================  =======  ======  ========  =======  ========  =======  ========  =======  ======  ===  ===========  ==========================
 Unit              Cells    Macros  Area um2  Density  Setup WC  Hold WC  Setup BC  Hold BC  TNS     DRC  Equivalence  Make target
 ================  =======  ======  ========  =======  ========  =======  ========  =======  ======  ===  ===========  ==========================
-``tx_regs``       18,323   0       2,366     0.51     +328.9    +70.3    +732.3    +29.6    0       0    proved       ``make pnr-tx_regs``
+``tx_regs``       18,618   0       2,390     0.52     +265.2    +81.6    +726.6    +29.8    0       0    proved       ``make pnr-tx_regs``
 ``tx_input``      20,551   8       10,502    0.48     +550.8    +72.5    +734.9    +22.7    0       0    proved       ``make pnr-tx_input``
 ``tx_place``      51,644   36      18,492    0.49     +412.2    +69.8    +667.5    +22.1    0       0    proved       ``make pnr-tx_place``
 ``tx_scheduler``  78,549   9       39,457    0.47     +473.4    +59.6    +1,051.5  +14.9    0       0    proved       ``make pnr-tx_scheduler``
@@ -308,15 +313,16 @@ Unit              Cells    Macros  Area um2  Density  Setup WC  Hold WC  Setup B
 
 Slacks are in picoseconds. Every unit in the table reached GDS with every net
 routed, no antenna violation and no global route overflow, and passes every
-sign-off check. The scheduler first passed at its third attempt (section
-2.3), and every other unit at its first, none of them needing a change of its RTL for
-layout. The symbol input's row was measured after its window state gained
-the late bits and its late queue, and the overlap-add buffer's after a
-block's end began to set the tail-valid bit of a later block of its sub-band
-already in the pipeline. The rows of the modulator, the bank and the
-1,024-point transform were measured on the present RTL (section 1.4), each at
-its first attempt, and so was the 128-point transform's row, because its
-stages took the copies of section 1.4 as well.
+sign-off check. The register file was laid out again on the present RTL. The
+other eight units were not laid out again, because nothing that their
+synthesis reads has changed since their rows were measured, so every row of
+the table holds for the present RTL. The scheduler first passed at its third
+attempt (section 2.3). The symbol input's row was measured after its window
+state gained the late bits and its late queue, and the overlap-add buffer's
+after a block's end began to set the tail-valid bit of a later block of its
+sub-band already in the pipeline. The rows of the modulator, the bank and
+the two transforms were measured after the changes of section 1.4, each at
+its first attempt.
 
 The least setup slacks at WC lie on port paths in the modulator (``fetch_valid`` to the
 block buffer) and the bank (``coef_index`` to a prototype RAM), on the twiddle
@@ -403,7 +409,7 @@ the input port ``inverse_ready`` to ``u_issue.inverse_count``, and the
 estimate's worst path from ``u_plans.walk_list_channel`` to
 ``u_issue.deferred_count``.
 
-The scheduler's row in section 2.1 comes from a later run of ``make
+The scheduler's row in section 2.2 comes from a later run of ``make
 pnr-tx_scheduler``, made after the drain before a rise of RUN became the
 parameter ``DRAIN_CLOCKS`` with the same default, which passed at its first
 attempt. Its synthesis step met the estimate with 20 ps to spare.
@@ -423,9 +429,7 @@ consumer underflows. The testbench asserts in every clock after reset that
 ``pslverr`` and ``irq`` are known, so a pass also shows that the transmitter
 leaves reset from X with every control output known.
 
-The reduced transmitter synthesizes to 373,057 cells (88,508 registers) on
-the present RTL, with the split slopes, sums and selects of section 1.4.
-``registers`` passes on this netlist after 85,153 clocks with no error, so
-every control output was known in every clock after reset (``make gate``).
-Before those changes the netlist had 364,123 cells and 87,648 registers, and
-the test passed after the same number of clocks.
+The reduced transmitter synthesizes to 369,186 cells (88,510 registers) on
+the present RTL. ``registers`` passes on this netlist after 85,152 clocks
+with no error, so every control output was known in every clock after reset
+(``make gate``).
