@@ -53,7 +53,7 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY     = $(or $(PLACE_DENSITY_$(PNR_UNIT)),0.60)
 export MACRO_PLACE_HALO  = 2 2
 
-# The scheduler is placed more loosely. Its hold repair inserts about 22,000
+# The scheduler is placed more loosely. Its hold repair inserts 26,691
 # buffers, and at 0.60 the rows beside its input ports were too full for them,
 # so one port path missed hold at BC.
 PLACE_DENSITY_scheduler = 0.50
