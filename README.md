@@ -97,7 +97,7 @@ and 8PSK at 16 dB within 855, and after 256 symbols of fade within 164 and 114
 ## Sign-off
 
 `make pnr` lays out the reduced build unit by unit from one configuration and
-one SDC for each block, because the reduced receiver is about 340,000 cells.
+one SDC for each block, because the reduced receiver is about 362,000 cells.
 All eleven receiver units reach GDS with every net routed, no router DRC violation and no negative
 setup or hold slack at the WC and BC corners, and the equivalence checker
 proves every routed netlist equal to its RTL. Every unit was laid out on the
@@ -138,8 +138,7 @@ large fan-out (see the known issues).
 `make gate` synthesizes the reduced top and runs the top-level tests
 `reset_x` and `registers` on the netlist in the four-state simulator from an
 unknown state. On the present RTL (362,067 cells) every control output is
-known after reset, and the register test passes (87,819 clocks, about 5
-minutes). It does the same for the reduced transmitter with its `registers`
+known after reset, and the register test passes (87,819 clocks). It does the same for the reduced transmitter with its `registers`
 test, which checks in every clock after reset that every control output is
 known, and passes (85,152 clocks, on a netlist of 369,186 cells of the
 present RTL).
