@@ -70,10 +70,8 @@ Step ``j`` performs, in order:
 2. Timing NCO (section 5). The step gives either no interpolant (a skip) or
    one interpolant ``q``, and sets ``hold`` for the next step.
 3. Interpolant. For an interpolant with ``parity`` 0, ``ymid <- q`` and
-   ``parity <- 1``. For ``parity`` 1 and ``flip`` 1, ``ymid <- q`` and
-   ``flip <- 0``, ``parity`` stays 1 and no record is formed (the half-symbol
-   flip of section 6). For ``parity`` 1 and ``flip`` 0, ``q`` is the symbol's
-   on-time interpolant. The Gardner detector and timing filter run (section 6), then
+   ``parity <- 1``. For ``parity`` 1, ``q`` is the symbol's on-time
+   interpolant. The Gardner detector and timing filter run (section 6), then
    ``yprev <- q``, the carrier loop derotates ``q`` and updates with its phase
    and frequency detectors (sections 7 and 8), a record is formed
    (section 10), the lock detectors update (section 9), and ``parity <- 0``.
@@ -94,17 +92,14 @@ Timing filter  ``integ``, ``ymid``, ``yprev``    1 step     Next interpolant
 Carrier loop   ``theta``, ``freq``               1 symbol   Derotation of the next symbol
 Differential   ``zprev``, ``psiprev``            1 symbol   Detectors of the next symbol
 Lock           Metrics, ``dwell`` and flags      1 symbol   Next record and gear shift
-Timing flip    ``flip`` set by a record          2 steps    Interpolant step (step 3)
 Schedule       ``acquire``                       1 symbol   Gear of the next record
 =============  ================================  =========  ====================================
 
-The timing filter output and the timing flip are the loops whose delay
-exceeds one step. The NCO of step ``j`` uses the ``v`` written by on-time
-interpolants of steps up to ``j - 2``, and step ``j`` sees a ``flip`` set by
-the records of steps up to ``j - 2``, while it sees at once a ``flip`` cleared
-by step ``j - 1``. An update made in the last step of a job, or in the step
-before it, is written into ``v`` and ``flip`` before the context is stored, so
-the next job's first step uses it.
+The timing filter output is the one loop whose delay exceeds one step. The
+NCO of step ``j`` uses the ``v`` written by on-time interpolants of steps up to
+``j - 2``. An update made in the last step of a job, or in the step before it,
+is written into ``v`` before the context is stored, so the next job's first
+step uses it.
 
 3 Channel State and Context
 ===========================
@@ -120,7 +115,6 @@ Field                Bits     Format      Restart      Meaning
 ``eta``              26       unsigned    0            NCO register, 2^-24 units
 ``hold``             1                    0            Next step reads no sample
 ``parity``           1                    0            Next interpolant is on-time
-``flip``             1                    0            Next on-time interpolant is taken as mid
 ``sequence``         12       unsigned    0            Sequence number of the next record
 ``restart_pending``  1                    1            Next record carries the restart flag
 ``integ``            22       signed      0            Timing filter integrator, 2^-24 units
@@ -151,7 +145,7 @@ The context holds the state in ``SYM_CTX_BEATS`` (8) beats of ``CTX_BEAT_W``
 Beat  Bits
 ====  =========================================================================================
 0     ``G`` [21:0], ``eta`` [47:22], ``hold`` [48], ``parity`` [49], ``sequence`` [61:50],
-      ``restart_pending`` [62], ``flip`` [63]
+      ``restart_pending`` [62]
 1     ``integ`` [21:0], ``v`` [43:22], ``skip_seen`` [44], ``stuff_seen`` [45],
       ``dropped`` [61:46]
 2     ``h0`` [35:0], ``theta`` [59:36], ``timing_lock`` [60], ``tdwell`` [2:0] at [63:61]
@@ -251,48 +245,13 @@ At an on-time interpolant ``q`` the detector output is
 
 and the proportional-integral filter computes
 
-``integ <- sat(integ + rq(et, tki, 22), 22)``
+``integ <- sat(integ + rq(et, timing_ki_shift, 22), 22)``
 
-``v <- sat(integ + rq(et, tkp, 22), 22)``
+``v <- sat(integ + rq(et, timing_kp_shift, 22), 22)``
 
 with ``integ`` written at once and ``v`` written with the delay of section 2.
-While ``timing_lock`` is 1 the filter runs in its tracking gear, with
-``tkp = timing_kp_shift`` and ``tki = timing_ki_shift``. While it is 0 it runs
-in its acquisition gear, with ``tkp = max(0, timing_kp_shift -
-TIMING_ACQUIRE_KP)`` and ``tki = max(0, timing_ki_shift - TIMING_ACQUIRE_KI)``,
-where ``TIMING_ACQUIRE_KP`` is 1 and ``TIMING_ACQUIRE_KI`` is 0, so twice the
-proportional gain pulls the timing in. The integral gain is left as it is:
-four times the integral gain locked faster on the model, but after silence
-before a burst it wound the integrator up further, and the narrower tracking
-gear then took so long to unwind it that the timing lock flag of QPSK
-channel 21 of the loopback testbench cleared after lock. The flag is
-the one the record carries, as it stands before the record's lock update
-(section 9); a threshold of 0, which holds the flag at 0, leaves the filter in
-its acquisition gear.
 The timing lock detector of section 9 uses the same ``q`` and the ``ymid``
 read here, before ``ymid`` is replaced by the next symbol.
-
-**Half-symbol flip.** The detector has a second zero half a symbol from the
-correct timing, where ``ymid`` falls on the symbols and ``q`` between them.
-That zero is unstable, but a loop started near it leaves it only as fast as
-its small slope and the noise push it, which took over 500 records at 10 dB
-in the earlier loop. There the timing lock metric of section 9, which
-compares ``q`` with ``ymid``, is negative. A record whose new ``tmetric`` is
-below ``-(L >> 2)``, with ``L = timing_lock_threshold`` not 0, while
-``timing_lock`` is 0 (the flag as it stands before the record's update), is a
-flip record:
-
-* ``tmetric <- sat(-tmetric, 20)``, with the new ``tmetric``, and the timing
-  lock flag and ``tdwell`` are not updated by the record (both are 0), and
-* ``flip <- 1``, with the delay of section 2, so that the first on-time
-  interpolant of step ``k + 2`` or later is taken as a mid interpolant
-  (section 2, step 3) and the symbols move half a symbol.
-
-A record that is not a flip record updates the timing lock flag as in
-section 9. The flip drops one interpolant, so the record that follows comes
-one and a half symbols after the flip record. After the flip the loop starts
-near its stable zero, and the negated metric, which stays below ``L``, lets the
-flag set only once the metric has risen to ``L`` again.
 
 7 Carrier Loop
 ==============
@@ -381,14 +340,10 @@ record 4,096, and a channel that never locks starts its schedule again every
 4,096 records. A flag that is set again before the wrap brings the count back
 to 3,584 at most, which is still the last row of every order.
 
-While ``carrier_lock`` is 0 and ``dwell`` is 0 the record runs in the
-acquisition gear of the row, and while ``carrier_lock`` is 1 or ``dwell`` is
-not 0 in the tracking gear of the row, where ``carrier_lock`` and ``dwell``
-are as they stand before the record's own lock update (section 9). A
-``dwell`` other than 0 with the flag clear counts records at or above the set
-level, so the tracking gear must hold the carrier for the 64 records of the
-dwell before the flag sets, and a channel whose metric falls back below the
-set level in it returns to the acquisition gear. Each gear adds its offsets to the loop settings of section 11, so
+While ``carrier_lock`` is 0 the record runs in the acquisition gear of the
+row, and while it is 1 in the tracking gear of the row, where
+``carrier_lock`` is the flag as it stands before the record's own lock update
+(section 9). Each gear adds its offsets to the loop settings of section 11, so
 the gain shifts are
 
 ``kp = pll_kp_shift + Dp``, ``ki = pll_ki_shift + Di`` in the acquisition gear
@@ -397,48 +352,33 @@ the gain shifts are
 
 and an acquisition gear whose ``Di`` is marked none has no integral term. The
 FLL column names the frequency detector of the acquisition gear's FLL term
-(section 8), whose shift is ``fll_shift + Df``; ``Df`` of -1 doubles the FLL
-gain of the reset settings. The tracking gears have no
+(section 8), whose shift is ``fll_shift + Df``. The tracking gears have no
 FLL. The rows are listed below.
 
 =====  ===  ============  ====  ====  =============  ====  ====  ====
 m      Row  First record  Dp    Di    FLL detector   Df    Tp    Ti
 =====  ===  ============  ====  ====  =============  ====  ====  ====
 1, 2   0    0             0     0     Folded         0     1     2
-1, 2   1    128           0     0     Folded         1     1     2
-3      0    0             0     0     Folded         -1    0     1
-3      1    128           0     0     Folded         0     0     1
-3      2    320           1     none  Cross product  3     1     2
-3      3    704           1     none  Cross product  6     1     2
-3      4    1792          0     1     none           0     3     5
-3      5    2240          1     2     none           0     3     5
-3      6    2816          2     3     none           0     3     5
-3      7    3392          3     5     none           0     3     5
+3      0    0             0     0     Folded         0     1     2
+3      1    320           1     none  Cross product  3     1     2
+3      2    704           1     none  Cross product  6     1     2
+3      3    1792          0     1     none           0     3     5
+3      4    2240          1     2     none           0     3     5
+3      5    2816          2     3     none           0     3     5
+3      6    3392          3     5     none           0     3     5
 =====  ===  ============  ====  ====  =============  ====  ====  ====
 
-BPSK, QPSK, pi/4-QPSK and DQPSK have two rows, and their tracking gear has
-half the proportional and a quarter of the integral gain of the acquisition
-gear. From record 128 their FLL gain halves, which lets the tracking gear take
-over at a frequency nearer the carrier: at Es/N0 of 10 dB the wide FLL moves
-``freq`` by up to 90 Hz in one record at 25 kbaud. 8PSK starts in the loop of
-the other orders with twice its FLL gain, which
-pulls in the frequency at 6.25 kbaud and 300 Hz, where the folded step lies
-at 138 degrees and the triangle of section 8 gives the folded detector
-little slope, and from record 128 with the FLL gain of the other orders. The
-tracking gear of rows 0 and 1 has the acquisition gear's proportional gain and
-half its integral gain, which holds the frequency that the wide FLL left at
-16 dB. A channel that has not locked by record 320 then pulls its frequency in
-with the cross-product FLL and a first-order loop, and narrows its
-second-order loop in four steps to the gear that holds the 8PSK carrier at
-10 dB. From row 4 on the tracking gear of 8PSK is that last gear, because the
-carrier lock metric of a wider loop falls below the clear level at 10 dB.
-Before row 4 it is a wider gear, in which a channel locked at 16 dB settles
-its frequency before the narrow gear takes over at record 1,792. An
-acquisition gear without integral term holds the lock flag at 0 (section 9).
-A channel whose ``dwell`` still counts when its count reaches row 2 runs in
-that row's tracking gear, which has an integral term, and can still set the
-flag; once its ``dwell`` is 0 it runs in the acquisition gear, and the flag
-stays 0 until row 4.
+BPSK, QPSK, pi/4-QPSK and DQPSK keep one row, and their tracking gear has half
+the proportional and a quarter of the integral gain of the acquisition gear.
+8PSK starts in the same row, which acquires it at 16 dB. A channel that has
+not locked by record 320 then pulls its frequency in with the cross-product
+FLL and a first-order loop, and narrows its second-order loop in four steps to
+the gear that holds the 8PSK carrier at 10 dB. From row 3 on the tracking gear
+of 8PSK is that last gear, because the carrier lock metric of a wider loop
+falls below the clear level at 10 dB. Before row 3 it is the wider tracking
+gear of the other orders, in which a channel locked at 16 dB settles its
+frequency before the narrow gear takes over at record 1,792. An acquisition
+gear without integral term holds the lock flag at 0 (section 9).
 
 **Loop filter.** The second-order loop is
 
@@ -547,8 +487,7 @@ result is used in the gears that name it.
   ``fll_shift`` is 0,
 
 with the gear of section 7. A term whose shift is 24 or more is 0, and the
-shift ``fll_shift + Df`` may take any value from 0 (``fll_shift`` 1 and ``Df``
-of -1) to 261. The term enters ``freq``
+shift ``fll_shift + Df`` may take any value up to 261. The term enters ``freq``
 in the same update as the integral term, so its delay is the carrier loop
 delay of one symbol. ``fll_shift`` of 0 switches the FLL off in every gear.
 
@@ -577,9 +516,7 @@ level is ``Lc = L - (L >> 2)``, and the new ``tmetric`` is compared with them.
 
 The flag therefore sets on the first record at its level and clears only
 after ``LOCK_DWELL`` (64) successive records below ``Lc``. A threshold of 0
-holds ``timing_lock`` and ``tdwell`` at 0. A flip record (section 6), whose
-new metric lies below ``-(L >> 2)`` while the flag is clear, negates
-``tmetric`` instead and leaves the flag and ``tdwell`` at 0.
+holds ``timing_lock`` and ``tdwell`` at 0.
 
 A record in which any part of ``q`` or ``ymid`` has a magnitude of
 ``TIMING_RANGE`` (2^14, twice the AGC output level) or more, or of
@@ -713,7 +650,6 @@ Field                       Reset       Effect
 ``agc_reference``           0x6800      Output power 2^26 (log2 26.0)
 ``agc_shift``               5           Time constant 32 samples
 ``timing_kp_shift``         4           Proportional gain of the timing filter
-                                        with timing lock, twice it without
 ``timing_ki_shift``         13          Integral gain of the timing filter
 ``pll_kp_shift``            2           Proportional gain 2^-2 in gear 0
 ``pll_ki_shift``            6           Integral gain 2^-6 in gear 0
@@ -725,7 +661,6 @@ Field                       Reset       Effect
 
 The package constants used above are ``AGC_W`` (18), ``GAIN_W`` (22),
 ``ANGLE_W`` (16), ``CORDIC_STEPS`` (12), ``LOCK_METRIC_SHIFT`` (5),
-``TIMING_ACQUIRE_KP`` (1), ``TIMING_ACQUIRE_KI`` (0),
 ``LOCK_DWELL`` (64), ``TIMING_RANGE`` (2^14), ``ACQUIRE_W`` (12) and
 ``REACQUIRE_COUNT`` (512), with the gear tables of section 7.
 
@@ -751,8 +686,7 @@ Differential ``zprev``            28      28       Next on-time interpolant
 Folded angle ``psiprev``          42      42       Next on-time interpolant
 Timing lock flag, ``tdwell``      19, 25  25       Next on-time interpolant
 Carrier lock flag, ``dwell``      19, 47  47       Next on-time interpolant
-Timing metric ``tmetric``         22      24, 25   Next on-time interpolant
-Timing flip ``flip``              3       3, 25    Step ``k + 1`` (clear), ``k + 2`` (set)
+Timing metric ``tmetric``         22      24       Next on-time interpolant
 Carrier metric ``lmetric``        43, 45  45       Next on-time interpolant
 ================================  ======  =======  ==============================================
 
@@ -765,15 +699,8 @@ CORDIC takes the sign of ``z.re`` at clock 29 and one clock per step, so
 frequency detector gives ``d`` at clock 43 and ``fe`` at clock 44. The phase
 terms are ready at clock 44 and the FLL term at clock 46, the sum of the
 frequency terms at clock 47, and the frequency before the wrap at clock 48. The
-carrier metric is updated at clock 45 and the flag at clock 47. The timing
-metric is written at clock 24 and, in a flip record, negated at clock 25,
-where the timing lock flag is updated and ``flip`` is set. The NCO stage reads
-``flip`` with ``parity`` at clock 3 and clears it there, so a flip set by the
-record of step ``k`` is first seen at clock 35 by step ``k + 2``. The tracking
-gear is chosen from the ``carrier_lock`` and ``dwell`` read at clock 19, and
-the timing filter's gear from the ``timing_lock`` read at clock 19, which sets
-its shifts at clock 24. The
-soft symbol is ready at clock 33. Every stage holds one multiply or one add, except
+carrier metric is updated at clock 45 and the flag at clock 47. The soft
+symbol is ready at clock 33. Every stage holds one multiply or one add, except
 the Gardner product, which takes clocks 21 and 22 as the products of the upper
 ten and lower nine bits of the gap and their sum, and the phase update, which adds ``freq`` and the proportional term to ``theta`` in
 one 24-bit stage as in the earlier release. The last write lands at clock 49,
@@ -839,8 +766,5 @@ acquisition_settings  8PSK at 10 dB through every gear with ``pll_kp_shift`` 3,
 acquisition_no_fll    8PSK at 10 dB through every gear with ``fll_shift`` 0
 ====================  ============================================================
 
-Lock time and bit error rate are not measured by these tests. The half-symbol
-flip of section 6 occurs 96 times over the tests, in 13 of the 19, and 3 flips
-are still pending at the end of a job, so that ``flip`` passes through the
-context.
+Lock time and bit error rate are not measured by these tests.
 

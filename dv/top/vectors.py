@@ -1147,7 +1147,7 @@ def overload_case(p, coef, profiles):
 def lock_case(p, coef, profiles):
     """Lock-set events of opened channels and lock-clear events of a removed signal."""
     rng = np.random.default_rng(51)
-    frames = 12
+    frames = 10
     removal = 6
     specs = []
     for index, slot in enumerate((0, 2, 5, 8, 13, 19, 25)):
@@ -1167,10 +1167,7 @@ def lock_case(p, coef, profiles):
     first = records(x_re, x_im, [Epoch(0, plan)], removal, coef, profiles, p=p)
 
     # The carrier lock flag needs a dwell of 64 records after acquisition, so
-    # the signals are removed only after six frames (192 symbols at 25 kbaud).
-    # A flag clears only after its metric has decayed below the clear level and
-    # a further dwell of 64 records, about 110 to 150 records, so six frames
-    # (192 symbols) follow the removal
+    # the signals are removed only after six frames (192 symbols at 25 kbaud)
     removed = [ch for ch in sorted(plan) if locked_by(first, ch, removal - 1)][:2]
     assert removed, f"no channel locked by the end of frame {removal - 1}"
     stop = slot_sample(removal, 0, p)

@@ -31,13 +31,6 @@ module gdc_carrier
   output logic                      soft_timing_lock,
   output logic                      soft_carrier_lock,
 
-  // Timing lock flag of the on-time interpolant's slot, in its clock
-  output logic                      symbol_timing_lock,
-
-  // Half-symbol timing flip of a slot whose timing metric shows a hang-up
-  output logic                      flip_valid,
-  output slot_t                     flip_slot,
-
   // Slot state load and store
   input  logic                      load_valid,
   input  slot_t                     load_slot,
@@ -75,7 +68,6 @@ module gdc_carrier
     schedule_row_t row;
     logic          timing_lock;
     logic          carrier_lock;
-    logic          tracking;
   } carry_t;
 
   function automatic logic signed [AGC_W-1:0] round_sample(
@@ -182,9 +174,7 @@ module gdc_carrier
 
   logic                        timing_lock;
   logic                        carrier_lock;
-  logic                        lock_counting;
 
-  assign symbol_timing_lock    = timing_lock;
   assign store_state.phase     = phase[store_slot];
   assign store_state.frequency = frequency[store_slot];
   assign store_state.previous  = previous[store_slot];
@@ -214,8 +204,7 @@ module gdc_carrier
   always_ff @(posedge clk) begin
     carry_at[FIRST] <= '{slot: symbol_slot, meta: symbol_meta, mode: symbol_mode,
                          row: schedule_row(symbol_mode.order, acquire[symbol_slot]),
-                         timing_lock: timing_lock, carrier_lock: carrier_lock,
-                         tracking: carrier_lock || lock_counting};
+                         timing_lock: timing_lock, carrier_lock: carrier_lock};
     for (int stage = FIRST + 1; stage <= LAST; stage++) begin
       carry_at[stage] <= carry_at[stage-1];
     end
@@ -451,9 +440,9 @@ module gdc_carrier
   gear_setting_t                   setting_41;
   logic                            integral_42;
   fll_detector_e                   detector_42;
-  logic signed [3:0]               fll_offset_42;
+  logic [2:0]                      fll_offset_42;
   fll_detector_e                   detector_43;
-  logic signed [3:0]               fll_offset_43;
+  logic [2:0]                      fll_offset_43;
   logic signed [ANGLE_W-1:0]       phase_error_42;
   logic [SHIFT_W-1:0]              kp_42;
   logic [SHIFT_W-1:0]              ki_42;
@@ -465,10 +454,8 @@ module gdc_carrier
   logic signed [CARRIER_W-1:0]     proportional_line [44:49];
   logic signed [CARRIER_W-1:0]     integral_line [44:46];
 
-  // The tracking gear runs while the flag is set and while the dwell counts
-  // towards setting it
   assign setting_41 = carrier_gear(carry_at[41].mode.order, carry_at[41].row,
-                                   carry_at[41].tracking);
+                                   carry_at[41].carrier_lock);
 
   always_ff @(posedge clk) begin
     kp_42         <= SHIFT_W'(kp_shift) + SHIFT_W'(setting_41.kp_offset);
@@ -617,9 +604,6 @@ module gdc_carrier
     .flag_slot             (symbol_slot),
     .timing_lock           (timing_lock),
     .carrier_lock          (carrier_lock),
-    .carrier_counting      (lock_counting),
-    .flip_valid            (flip_valid),
-    .flip_slot             (flip_slot),
     .load_valid            (load_valid),
     .load_slot             (load_slot),
     .load_timing_metric    (load_state.timing_metric),

@@ -29,11 +29,6 @@ module gdc_lock
   input  slot_t                              flag_slot,
   output logic                               timing_lock,
   output logic                               carrier_lock,
-  output logic                               carrier_counting,
-
-  // Half-symbol timing flip, from the timing metric of a slot without lock
-  output logic                               flip_valid,
-  output slot_t                              flip_slot,
 
   // Slot state load and store
   input  logic                               load_valid,
@@ -84,7 +79,6 @@ module gdc_lock
 
   assign timing_lock            = timing_flag[flag_slot];
   assign carrier_lock           = carrier_flag[flag_slot];
-  assign carrier_counting       = (dwell[flag_slot] != '0);
   assign store_timing_metric    = timing_metric[store_slot];
   assign store_lock_metric      = lock_metric[store_slot];
   assign store_dwell            = dwell[store_slot];
@@ -99,7 +93,6 @@ module gdc_lock
   logic                            timing_enable;
   logic signed [THRESHOLD_W-1:0]   timing_set;
   logic signed [THRESHOLD_W-1:0]   timing_clear;
-  logic signed [THRESHOLD_W-1:0]   timing_flip;
   logic                            carrier_enable;
   logic signed [LEVEL_W-1:0]       four_set;
   logic signed [LEVEL_W-1:0]       four_clear;
@@ -120,7 +113,6 @@ module gdc_lock
   always_ff @(posedge clk) begin
     timing_set   <= THRESHOLD_W'(timing_threshold);
     timing_clear <= THRESHOLD_W'(timing_threshold) - THRESHOLD_W'(timing_threshold >> 2);
-    timing_flip  <= -THRESHOLD_W'(timing_threshold >> 2);
     four_set     <= LEVEL_W'(carrier_threshold);
     four_clear   <= LEVEL_W'(carrier_threshold) - LEVEL_W'(carrier_threshold >> 2);
     eight_set    <= LEVEL_W'(carrier_threshold >> 1);
@@ -212,24 +204,6 @@ module gdc_lock
     timing_next_6 <= timing_next;
   end
 
-  // A slot without timing lock whose new metric lies below -L/4 samples the
-  // symbols at its mid interpolants: the metric is negated and the timing
-  // loop moves half a symbol. Its flag stays clear, as the metric is below L.
-  logic                               flip_6;
-  logic signed [TIMING_METRIC_W-1:0]  timing_negated_6;
-
-  localparam logic signed [TIMING_METRIC_W-1:0] TIMING_MIN =
-      TIMING_METRIC_W'(-(1 << (TIMING_METRIC_W - 1)));
-  localparam logic signed [TIMING_METRIC_W-1:0] TIMING_MAX =
-      TIMING_METRIC_W'((1 << (TIMING_METRIC_W - 1)) - 1);
-
-  assign flip_6           = timing_valid_6 && timing_enable && in_range_6 &&
-                            !timing_flag[timing_slot_6] &&
-                            (THRESHOLD_W'(timing_next_6) < timing_flip);
-  assign timing_negated_6 = (timing_next_6 == TIMING_MIN) ? TIMING_MAX : -timing_next_6;
-  assign flip_valid       = flip_6;
-  assign flip_slot        = timing_slot_6;
-
   // ===========================================================================
   // Carrier metric
   // ===========================================================================
@@ -319,9 +293,6 @@ module gdc_lock
   always_ff @(posedge clk) begin
     if (timing_valid_5 && in_range_5) begin
       timing_metric[timing_slot_5] <= timing_next;
-    end
-    if (flip_6) begin
-      timing_metric[timing_slot_6] <= timing_negated_6;
     end
     if (carrier_valid_3) begin
       lock_metric[carrier_slot_3] <= lock_next;

@@ -223,7 +223,6 @@ module gdc_symbol_engine
       load_timing.parity          = staging[0][49];
       load_timing.sequence_number = staging[0][61:50];
       load_timing.restart_pending = staging[0][62];
-      load_timing.flip            = staging[0][63];
       load_timing.integral        = staging[1][21:0];
       load_timing.control         = staging[1][43:22];
       load_timing.skip_seen       = staging[1][44];
@@ -298,9 +297,6 @@ module gdc_symbol_engine
   slot_t                    soft_slot;
   logic signed [SOFT_W-1:0] soft_i;
   logic signed [SOFT_W-1:0] soft_q;
-  logic                     flip_valid;
-  logic                     symbol_timing_lock;
-  slot_t                    flip_slot;
   symbol_meta_t             soft_meta;
   logic                     soft_timing_lock;
   logic                     soft_carrier_lock;
@@ -341,9 +337,6 @@ module gdc_symbol_engine
     .symbol        (symbol),
     .symbol_middle (symbol_middle),
     .symbol_meta   (symbol_meta),
-    .symbol_timing_lock (symbol_timing_lock),
-    .flip_valid    (flip_valid),
-    .flip_slot     (flip_slot),
     .load_valid    (state_load),
     .load_slot     (state_slot),
     .load_state    (load_timing),
@@ -372,9 +365,6 @@ module gdc_symbol_engine
     .soft_meta         (soft_meta),
     .soft_timing_lock  (soft_timing_lock),
     .soft_carrier_lock (soft_carrier_lock),
-    .symbol_timing_lock (symbol_timing_lock),
-    .flip_valid        (flip_valid),
-    .flip_slot         (flip_slot),
     .load_valid        (state_load),
     .load_slot         (state_slot),
     .load_state        (load_carrier),
@@ -485,8 +475,7 @@ module gdc_symbol_engine
   always_comb begin
     store_data = '0;
     case (store_beat[BEAT_W-1:0])
-      BEAT_W'(0): store_data = {store_timing.flip, store_timing.restart_pending,
-                                store_timing.sequence_number,
+      BEAT_W'(0): store_data = {1'b0, store_timing.restart_pending, store_timing.sequence_number,
                                 store_timing.parity, store_timing.hold, store_timing.eta,
                                 store_gain};
       BEAT_W'(1): store_data = {2'b00, dropped[store_slot], store_timing.stuff_seen,

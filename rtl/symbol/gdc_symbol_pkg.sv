@@ -44,14 +44,9 @@ package gdc_symbol_pkg;
     agc_sample_t [WINDOW_TAPS-1:0] window;
     agc_sample_t                   middle;
     agc_sample_t                   previous;
-    logic                          flip;
   } timing_state_t;
 
   localparam int TIMING_METRIC_W = 20;
-
-  // Offsets taken from the timing filter shifts while the timing lock flag is clear
-  localparam int TIMING_ACQUIRE_KP = 1;
-  localparam int TIMING_ACQUIRE_KI = 0;
   localparam int LOCK_METRIC_W   = 16;
   localparam int DWELL_W         = $clog2(LOCK_DWELL);
 
@@ -161,7 +156,7 @@ package gdc_symbol_pkg;
     logic [2:0]    ki_offset;
     logic          integral;
     fll_detector_e detector;
-    logic signed [3:0] fll_offset;
+    logic [2:0]    fll_offset;
   } gear_setting_t;
 
   // A row of the schedule takes effect at its first record since the
@@ -172,32 +167,25 @@ package gdc_symbol_pkg;
     gear_setting_t        tracking;
   } gear_row_t;
 
-  localparam int EIGHT_ROWS = 8;
+  localparam int EIGHT_ROWS = 7;
 
   typedef logic [$clog2(EIGHT_ROWS)-1:0] schedule_row_t;
 
-  localparam gear_setting_t FOLDED_FAST  = '{2'd0, 3'd0, 1'b1, FLL_FOLDED, -4'sd1};
-  localparam gear_setting_t FOLDED_WIDE  = '{2'd0, 3'd0, 1'b1, FLL_FOLDED, 4'sd0};
-  localparam gear_setting_t FOLDED_SLOW  = '{2'd0, 3'd0, 1'b1, FLL_FOLDED, 4'sd1};
-  localparam gear_setting_t CROSS_WIDE   = '{2'd1, 3'd0, 1'b0, FLL_CROSS,  4'sd3};
-  localparam gear_setting_t CROSS_NARROW = '{2'd1, 3'd0, 1'b0, FLL_CROSS,  4'sd6};
-  localparam gear_setting_t TRACK_FIRST  = '{2'd0, 3'd1, 1'b1, FLL_OFF,    4'sd0};
-  localparam gear_setting_t TRACK_WIDE   = '{2'd1, 3'd2, 1'b1, FLL_OFF,    4'sd0};
-  localparam gear_setting_t TRACK_NARROW = '{2'd3, 3'd5, 1'b1, FLL_OFF,    4'sd0};
+  localparam gear_setting_t FOLDED_WIDE  = '{2'd0, 3'd0, 1'b1, FLL_FOLDED, 3'd0};
+  localparam gear_setting_t CROSS_WIDE   = '{2'd1, 3'd0, 1'b0, FLL_CROSS,  3'd3};
+  localparam gear_setting_t CROSS_NARROW = '{2'd1, 3'd0, 1'b0, FLL_CROSS,  3'd6};
+  localparam gear_setting_t TRACK_WIDE   = '{2'd1, 3'd2, 1'b1, FLL_OFF,    3'd0};
+  localparam gear_setting_t TRACK_NARROW = '{2'd3, 3'd5, 1'b1, FLL_OFF,    3'd0};
 
-  // Schedule of 8PSK. The other orders take FOLDED_WIDE to OTHER_SECOND and
-  // FOLDED_SLOW from it, and track in TRACK_WIDE.
-  localparam logic [ACQUIRE_W-1:0] OTHER_SECOND = 12'd128;
-
+  // Schedule of 8PSK, row 0 being that of the other orders
   localparam gear_row_t [EIGHT_ROWS-1:0] EIGHT_SCHEDULE = {
-    gear_row_t'{12'd3392, '{2'd3, 3'd5, 1'b1, FLL_OFF, 4'sd0}, TRACK_NARROW},
-    gear_row_t'{12'd2816, '{2'd2, 3'd3, 1'b1, FLL_OFF, 4'sd0}, TRACK_NARROW},
-    gear_row_t'{12'd2240, '{2'd1, 3'd2, 1'b1, FLL_OFF, 4'sd0}, TRACK_NARROW},
-    gear_row_t'{12'd1792, '{2'd0, 3'd1, 1'b1, FLL_OFF, 4'sd0}, TRACK_NARROW},
-    gear_row_t'{12'd704,  CROSS_NARROW,                        TRACK_WIDE},
-    gear_row_t'{12'd320,  CROSS_WIDE,                          TRACK_WIDE},
-    gear_row_t'{12'd128,  FOLDED_WIDE,                         TRACK_FIRST},
-    gear_row_t'{12'd0,    FOLDED_FAST,                         TRACK_FIRST}
+    gear_row_t'{12'd3392, '{2'd3, 3'd5, 1'b1, FLL_OFF, 3'd0}, TRACK_NARROW},
+    gear_row_t'{12'd2816, '{2'd2, 3'd3, 1'b1, FLL_OFF, 3'd0}, TRACK_NARROW},
+    gear_row_t'{12'd2240, '{2'd1, 3'd2, 1'b1, FLL_OFF, 3'd0}, TRACK_NARROW},
+    gear_row_t'{12'd1792, '{2'd0, 3'd1, 1'b1, FLL_OFF, 3'd0}, TRACK_NARROW},
+    gear_row_t'{12'd704,  CROSS_NARROW,                       TRACK_WIDE},
+    gear_row_t'{12'd320,  CROSS_WIDE,                         TRACK_WIDE},
+    gear_row_t'{12'd0,    FOLDED_WIDE,                        TRACK_WIDE}
   };
 
   // Last row whose first record is at most the count
@@ -213,8 +201,6 @@ package gdc_symbol_pkg;
           row = schedule_row_t'(index);
         end
       end
-    end else if (count >= OTHER_SECOND) begin
-      row = schedule_row_t'(1);
     end
     return row;
   endfunction
@@ -224,10 +210,12 @@ package gdc_symbol_pkg;
     input schedule_row_t row,
     input logic          locked
   );
-    if (order != ORDER_EIGHT) begin
-      return locked ? TRACK_WIDE : ((row == '0) ? FOLDED_WIDE : FOLDED_SLOW);
-    end
-    return locked ? EIGHT_SCHEDULE[row].tracking : EIGHT_SCHEDULE[row].acquisition;
+    schedule_row_t index;
+
+    // A row past the schedule, which the count never selects, reads as row 0
+    // so that no state of the row register leaves the table
+    index = ((order == ORDER_EIGHT) && (row < schedule_row_t'(EIGHT_ROWS))) ? row : '0;
+    return locked ? EIGHT_SCHEDULE[index].tracking : EIGHT_SCHEDULE[index].acquisition;
   endfunction
 
   // Record fields that travel with an on-time interpolant

@@ -28,15 +28,6 @@ module gdc_timing
   output agc_sample_t              symbol_middle,
   output symbol_meta_t             symbol_meta,
 
-  // Timing lock flag of the on-time interpolant's slot as it stands, in the
-  // same clock, which selects the acquisition gear of the filter
-  input  logic                     symbol_timing_lock,
-
-  // Half-symbol flip of a slot, from its timing metric, 25 clocks after the
-  // visit of a record's step, so that step k + 2 is the first to see it
-  input  logic                     flip_valid,
-  input  slot_t                    flip_slot,
-
   // Slot state load and store
   input  logic                     load_valid,
   input  slot_t                    load_slot,
@@ -93,7 +84,6 @@ module gdc_timing
 
   logic [ETA_W-1:0]              eta [ENGINE_SLOTS];
   logic [ENGINE_SLOTS-1:0]       parity;
-  logic [ENGINE_SLOTS-1:0]       flip;
   logic [SEQUENCE_W-1:0]         sequence_number [ENGINE_SLOTS];
   logic [ENGINE_SLOTS-1:0]       restart_pending;
   logic signed [TIMING_W-1:0]    integral [ENGINE_SLOTS];
@@ -108,7 +98,6 @@ module gdc_timing
     store_state.eta             = eta[store_slot];
     store_state.hold            = hold[store_slot];
     store_state.parity          = parity[store_slot];
-    store_state.flip            = flip[store_slot];
     store_state.sequence_number = sequence_number[store_slot];
     store_state.restart_pending = restart_pending[store_slot];
     store_state.integral        = integral[store_slot];
@@ -182,7 +171,6 @@ module gdc_timing
   logic                     interpolate;
   logic                     stuff;
   logic                     on_time;
-  logic                     flipped;
   logic signed [DIFF_W-1:0] next_difference;
   logic [ETA_W-1:0]         next_eta;
   logic [MU_PROD_W-19:0]    mu_rounded;
@@ -191,9 +179,7 @@ module gdc_timing
   assign interpolate     = difference_3 < 0;
   assign next_difference = difference_3 + DIFF_W'(ONE);
   assign stuff           = interpolate && (next_difference < 0);
-  // A pending flip turns the next on-time interpolant into a mid interpolant
-  assign flipped         = interpolate && parity[slot_3] && flip[slot_3];
-  assign on_time         = interpolate && parity[slot_3] && !flip[slot_3];
+  assign on_time         = interpolate && parity[slot_3];
   assign mu_rounded      = (MU_PROD_W - 18)'(mu_product_3[MU_PROD_W-19:1]) +
                            (MU_PROD_W - 18)'(mu_product_3[0]);
 
@@ -222,18 +208,14 @@ module gdc_timing
     if (!rst_n) begin
       hold            <= '0;
       parity          <= '0;
-      flip            <= '0;
       restart_pending <= '0;
       skip_seen       <= '0;
       stuff_seen      <= '0;
     end else begin
       if (step_3) begin
         hold[slot_3] <= stuff;
-        if (interpolate && !flipped) begin
+        if (interpolate) begin
           parity[slot_3] <= !parity[slot_3];
-        end
-        if (flipped) begin
-          flip[slot_3] <= 1'b0;
         end
         if (on_time) begin
           restart_pending[slot_3] <= 1'b0;
@@ -244,13 +226,9 @@ module gdc_timing
           stuff_seen[slot_3] <= stuff_seen[slot_3] || stuff;
         end
       end
-      if (flip_valid) begin
-        flip[flip_slot] <= 1'b1;
-      end
       if (load_valid) begin
         hold[load_slot]            <= load_state.hold;
         parity[load_slot]          <= load_state.parity;
-        flip[load_slot]            <= load_state.flip;
         restart_pending[load_slot] <= load_state.restart_pending;
         skip_seen[load_slot]       <= load_state.skip_seen;
         stuff_seen[load_slot]      <= load_state.stuff_seen;
@@ -426,7 +404,6 @@ module gdc_timing
   logic signed [GAP_W-1:0] gap_re_20;
   logic signed [GAP_W-1:0] gap_im_20;
   agc_sample_t             middle_20;
-  logic                    acquiring_20;
 
   assign reference = previous[slot_19];
 
@@ -456,7 +433,6 @@ module gdc_timing
     gap_re_20 <= GAP_W'(interpolant.re) - GAP_W'(reference.re);
     gap_im_20 <= GAP_W'(interpolant.im) - GAP_W'(reference.im);
     middle_20 <= middle[slot_19];
-    acquiring_20 <= !symbol_timing_lock;
   end
 
   logic                        detect_21;
@@ -475,13 +451,6 @@ module gdc_timing
   logic                        detect_24;
   slot_t                       slot_24;
   logic signed [ERROR_W-1:0]   error_24;
-  logic                        acquiring_21;
-  logic                        acquiring_22;
-  logic                        acquiring_23;
-  logic [SHIFT_W-1:0]          kp_24;
-  logic [SHIFT_W-1:0]          ki_24;
-  logic [SHIFT_W-1:0]          kp_acquire;
-  logic [SHIFT_W-1:0]          ki_acquire;
   logic signed [TED_W-1:0]     detector_rounded;
 
   assign detector_rounded = (detector_23 + TED_W'(1 << (TED_SHIFT - 1))) >>> TED_SHIFT;
@@ -504,11 +473,6 @@ module gdc_timing
   // part of the gap
   always_ff @(posedge clk) begin
     slot_21     <= slot_20;
-    acquiring_21 <= acquiring_20;
-    acquiring_22 <= acquiring_21;
-    acquiring_23 <= acquiring_22;
-    kp_24        <= acquiring_23 ? kp_acquire : kp_shift;
-    ki_24        <= acquiring_23 ? ki_acquire : ki_shift;
     upper_re_21 <= PARTIAL_W'(middle_20.re) * PARTIAL_W'(gap_re_20 >>> LOWER_W);
     lower_re_21 <= PARTIAL_W'(middle_20.re) * $signed(PARTIAL_W'(gap_re_20[LOWER_W-1:0]));
     upper_im_21 <= PARTIAL_W'(middle_20.im) * PARTIAL_W'(gap_im_20 >>> LOWER_W);
@@ -561,21 +525,12 @@ module gdc_timing
     end
   end
 
-  // Acquisition gear: the shifts less TIMING_ACQUIRE_KP and
-  // TIMING_ACQUIRE_KI, at least 0, while the record's timing lock flag is clear
-  always_ff @(posedge clk) begin
-    kp_acquire <= (kp_shift > SHIFT_W'(TIMING_ACQUIRE_KP)) ?
-                  kp_shift - SHIFT_W'(TIMING_ACQUIRE_KP) : '0;
-    ki_acquire <= (ki_shift > SHIFT_W'(TIMING_ACQUIRE_KI)) ?
-                  ki_shift - SHIFT_W'(TIMING_ACQUIRE_KI) : '0;
-  end
-
   always_ff @(posedge clk) begin
     slot_25               <= slot_24;
-    half_integral_25      <= half_shift(error_24, ki_24);
-    half_proportional_25  <= half_shift(error_24, kp_24);
-    round_integral_25     <= (ki_24 != '0);
-    round_proportional_25 <= (kp_24 != '0);
+    half_integral_25      <= half_shift(error_24, ki_shift);
+    half_proportional_25  <= half_shift(error_24, kp_shift);
+    round_integral_25     <= (ki_shift != '0);
+    round_proportional_25 <= (kp_shift != '0);
     slot_26               <= slot_25;
     integral_term_26      <= saturate_timing((ERROR_W + 2)'(
         (half_integral_25 + $signed((ERROR_W + 1)'(round_integral_25))) >>> 1));

@@ -20,11 +20,6 @@ MOD_DQPSK   = 4
 TMETRIC_W    = 20
 TIMING_RANGE = 1 << 14
 
-# Timing acquisition gear: offsets taken from the timing filter shifts while
-# the timing lock flag is clear
-TIMING_ACQUIRE_KP = 1
-TIMING_ACQUIRE_KI = 0
-
 # Folded-angle carrier loop
 ANGLE_W           = 16
 ANGLE_MODULO      = 1 << ANGLE_W
@@ -50,15 +45,11 @@ FLL_CROSS  = 2
 
 # Gears per order exponent m: first record, kp and ki offsets (None: no
 # integral term), FLL detector and FLL shift offset, then the kp and ki
-# offsets of the tracking gear, which also runs while the carrier lock
-# dwell counts towards setting the flag
+# offsets of the tracking gear
 CARRIER_GEARS = {
-    1: ((0,    0, 0,    FLL_FOLDED, 0, 1, 2),
-        (128,  0, 0,    FLL_FOLDED, 1, 1, 2)),
-    2: ((0,    0, 0,    FLL_FOLDED, 0, 1, 2),
-        (128,  0, 0,    FLL_FOLDED, 1, 1, 2)),
-    3: ((0,    0, 0,    FLL_FOLDED, -1, 0, 1),
-        (128,  0, 0,    FLL_FOLDED, 0,  0, 1),
+    1: ((0,    0, 0,    FLL_FOLDED, 0, 1, 2),),
+    2: ((0,    0, 0,    FLL_FOLDED, 0, 1, 2),),
+    3: ((0,    0, 0,    FLL_FOLDED, 0, 1, 2),
         (320,  1, None, FLL_CROSS,  3, 1, 2),
         (704,  1, None, FLL_CROSS,  6, 1, 2),
         (1792, 0, 1,    FLL_OFF,    0, 3, 5),
@@ -184,8 +175,6 @@ class SymbolState:
         self.timing_lock = 0
         self.trace = None
         self.carrier_lock = 0
-        self.flip = 0
-        self.flip_set = 0
 
     def status_words(self):
         """STATUS_DATA0 and STATUS_DATA1 after the channel's latest job."""
@@ -354,14 +343,6 @@ def differential(z, zprev, p=FULL):
     return (w_re, w_im), (w_re - w_im, w_re + w_im)
 
 
-def timing_shifts(locked, cfg):
-    """Timing filter shifts, in the acquisition gear while the flag is clear."""
-    if locked:
-        return cfg.timing_kp_shift, cfg.timing_ki_shift
-    return (max(0, cfg.timing_kp_shift - TIMING_ACQUIRE_KP),
-            max(0, cfg.timing_ki_shift - TIMING_ACQUIRE_KI))
-
-
 def timing_lock_update(flag, dwell, tmetric, threshold):
     """Flag and dwell after one record, from the record's new tmetric.
 
@@ -410,14 +391,10 @@ def symbol_job(state, samples, channel, rate_step, overload, restart,
     reads = 0
     count = len(samples)
 
-    # The NCO sees v two steps late within a job, and the whole of it at a job
-    # start; a flip set by a record lands before step k + 2 reads it
+    # The NCO sees v two steps late within a job, and the whole of it at a job start
     v_lag1 = v_lag2 = state.v
-    flip_lag1 = flip_lag2 = 0
 
     while reads < count:
-        if flip_lag2:
-            state.flip = 1
         # Read
         if not state.hold:
             sample = samples[reads]
@@ -445,26 +422,16 @@ def symbol_job(state, samples, channel, rate_step, overload, restart,
             state.eta -= step
             state.hold = 0
 
-        # Interpolant; a pending flip turns an on-time interpolant into a mid one
-        flip_set = 0
+        # Interpolant
         if interpolant is not None:
             if state.parity == 0:
                 state.ymid = interpolant
                 state.parity = 1
-            elif state.flip:
-                state.ymid = interpolant
-                state.flip = 0
             else:
                 records.append(_on_time(state, interpolant, channel, overload, cfg, p, mod))
                 state.parity = 0
-                flip_set = state.flip_set
-                state.flip_set = 0
 
         v_lag2, v_lag1 = v_lag1, state.v
-        flip_lag2, flip_lag1 = flip_lag1, flip_set
-
-    if flip_lag1 or flip_lag2:
-        state.flip = 1
 
     return records
 
@@ -480,9 +447,8 @@ def _on_time(state, q, channel, overload, cfg, p, mod):
     error = (state.ymid[0] * (q[0] - state.yprev[0])
              + state.ymid[1] * (q[1] - state.yprev[1]))
     error = rq(error, 4, 24)
-    kp_shift, ki_shift = timing_shifts(state.timing_lock, cfg)
-    state.integ = sat(state.integ + rq(error, ki_shift, 22), 22)
-    state.v = sat(state.integ + rq(error, kp_shift, 22), 22)
+    state.integ = sat(state.integ + rq(error, cfg.timing_ki_shift, 22), 22)
+    state.v = sat(state.integ + rq(error, cfg.timing_kp_shift, 22), 22)
     state.yprev = q
 
     # Derotation
@@ -505,9 +471,7 @@ def _on_time(state, q, channel, overload, cfg, p, mod):
     frequency_error = triangle(step) >> exponent
 
     # Loop filter in the gear of the flag and the record count as they stand
-    # Tracking gear while locked and while the dwell counts towards setting the flag
-    tracking = state.carrier_lock or state.dwell != 0
-    kp, ki, detector, fll_shift = carrier_gear(exponent, state.acquire, tracking, cfg)
+    kp, ki, detector, fll_shift = carrier_gear(exponent, state.acquire, state.carrier_lock, cfg)
     state.acquire = next_acquire(state.acquire, state.carrier_lock)
     integral = 0 if ki is None else loop_term(phase_error, ki)
     fll = 0
@@ -541,15 +505,8 @@ def _on_time(state, q, channel, overload, cfg, p, mod):
             and abs(state.ymid[0]) < timing_range and abs(state.ymid[1]) < timing_range):
         timing = abs(q[0]) + abs(q[1]) - abs(state.ymid[0]) - abs(state.ymid[1])
         state.tmetric += rq(timing - state.tmetric, 6, TMETRIC_W)
-        # Hang-up: with the flag clear, a metric below -L/4 shows that the mid
-        # interpolants are the symbols, so the metric is negated and the timing
-        # moves half a symbol (section 6)
-        if level != 0 and not state.timing_lock and state.tmetric < -(level >> 2):
-            state.tmetric = sat(-state.tmetric, TMETRIC_W)
-            state.flip_set = 1
-        else:
-            state.timing_lock, state.tdwell = timing_lock_update(
-                state.timing_lock, state.tdwell, state.tmetric, level)
+        state.timing_lock, state.tdwell = timing_lock_update(state.timing_lock, state.tdwell,
+                                                             state.tmetric, level)
     elif level == 0:
         state.timing_lock, state.tdwell = 0, 0
 

@@ -206,7 +206,7 @@ def test_gear_table_matches_document():
     names = {"Folded": symbol.FLL_FOLDED, "Cross product": symbol.FLL_CROSS,
              "none": symbol.FLL_OFF}
     rows = re.findall(r"^(1, 2|3)\s+(\d)\s+(\d+)\s+(\d+)\s+(\d+|none)\s+"
-                      r"(Folded|Cross product|none)\s+(-?\d+)\s+(\d+)\s+(\d+)\s*$",
+                      r"(Folded|Cross product|none)\s+(\d+)\s+(\d+)\s+(\d+)\s*$",
                       DOC.read_text(), re.M)
     table = {1: [], 2: [], 3: []}
     for order, _, first, kp, ki, fll, df, tp, ti in rows:
@@ -220,21 +220,15 @@ def test_gear_table_matches_document():
 def test_gear_rows_by_count_and_flag():
     cfg = symbol.LoopConfig()
     gear = symbol.carrier_gear
-    assert gear(3, 0, 0, cfg) == (2, 6, symbol.FLL_FOLDED, 3)
-    assert gear(3, 0, 1, cfg) == (2, 7, symbol.FLL_OFF, 0)
-    assert gear(3, 127, 0, cfg) == (2, 6, symbol.FLL_FOLDED, 3)
-    assert gear(3, 128, 0, cfg) == (2, 6, symbol.FLL_FOLDED, 4)
+    assert gear(3, 0, 0, cfg) == (2, 6, symbol.FLL_FOLDED, 4)
     assert gear(3, 319, 0, cfg) == (2, 6, symbol.FLL_FOLDED, 4)
-    assert gear(3, 319, 1, cfg) == (2, 7, symbol.FLL_OFF, 0)
     assert gear(3, 320, 0, cfg) == (3, None, symbol.FLL_CROSS, 7)
     assert gear(3, 704, 0, cfg) == (3, None, symbol.FLL_CROSS, 10)
     assert gear(3, 1791, 1, cfg) == (3, 8, symbol.FLL_OFF, 0)
     assert gear(3, 1792, 0, cfg) == (2, 7, symbol.FLL_OFF, 4)
     assert gear(3, 1792, 1, cfg) == (5, 11, symbol.FLL_OFF, 0)
     assert gear(3, 4095, 0, cfg) == (5, 11, symbol.FLL_OFF, 4)
-    assert gear(2, 127, 0, cfg) == (2, 6, symbol.FLL_FOLDED, 4)
-    assert gear(2, 128, 0, cfg) == (2, 6, symbol.FLL_FOLDED, 5)
-    assert gear(2, 4095, 0, cfg) == (2, 6, symbol.FLL_FOLDED, 5)
+    assert gear(2, 4095, 0, cfg) == (2, 6, symbol.FLL_FOLDED, 4)
     assert gear(1, 4095, 1, cfg) == (3, 8, symbol.FLL_OFF, 0)
     assert gear(3, 500, 0, symbol.LoopConfig(fll_shift=0))[2] == symbol.FLL_OFF
 
@@ -261,10 +255,7 @@ def test_count_holds_locked_and_wraps_unlocked_and_first_order_gears_hold_the_fl
     records = symbol.symbol_job(state, samples[:per_job], 0, rate_step, False, True,
                                 mod=case.mod)
     start = state.acquire
-    # A dwell still counting at record 320 would keep the channel in the
-    # tracking gear of row 2, which can lock; start the row with none
     state.acquire = 320
-    state.dwell = 0
     for begin in range(per_job, len(samples), per_job):
         records += symbol.symbol_job(state, samples[begin:begin + per_job], 0, rate_step,
                                      False, False, mod=case.mod)

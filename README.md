@@ -177,8 +177,8 @@ not fail CI.
 - 8PSK at Es/N0 10 dB locks in none of its 12 cases within 300 symbols
   (`loops/lock_8psk_10`, `make test`), and the model locks none within 300
   symbols at any carrier offset from 0 to 300 Hz (`make model-loops`). Over
-  5,000 symbols 8 of the 12 cases lock (symbols 2,072 to 3,825), 4 of them
-  without a drop or slip, and 4 never lock (`loops/lock_8psk_10_long`). At
+  5,000 symbols 7 of the 12 cases lock (symbols 2,073 to 3,296), 3 of them
+  without a drop or slip, and 5 never lock (`loops/lock_8psk_10_long`). At
   this level the cross-product frequency estimate needs about 7,900 symbols
   for 1 degree per symbol RMS. On the model a spectral FLL on the channel's
   bin window locks at most 1 of the 12 cases within 300 symbols, a search
@@ -186,6 +186,9 @@ not fail CI.
   frequency only 4, because timing lock also comes late and the lock metric
   stands little above its set level (`python3 dv/model/acquisition_study.py`).
   Neither candidate is built.
+- pi/4-QPSK at 10 dB locks at symbol 455 in one case, and DQPSK at 10 dB at
+  symbols 307 and 365 in two 6.25 kbaud cases, because the timing loop locks
+  late there (`loops/lock_pi4qpsk`, `loops/lock_dqpsk`, `make test`).
 - A QPSK signal with 8PSK configured sets carrier lock at 16 dB, because QPSK
   points are 8PSK points and the decisions are correct
   (`loops/no_lock_qpsk_as_8psk`, `make test`).
