@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 # =============================================================================
-# acquisition_study.py : 8PSK acquisition candidates at Es/N0 10 dB
+# acquisition_study.py : 8PSK acquisition candidates at Es/N0 10 dB, and the
+# lock-time sweep over initial timing phases (--phase-sweep)
 # =============================================================================
 
 import argparse
@@ -301,6 +302,72 @@ def schedule_case(args):
 
 
 # -----------------------------------------------------------------------------
+# Lock time over initial timing phases
+# -----------------------------------------------------------------------------
+
+SWEEP_CONFIGS = (("8PSK 16 dB", symbol.MOD_8PSK, 16.0),
+                 ("QPSK 10 dB", symbol.MOD_QPSK, 10.0),
+                 ("QPSK 16 dB", symbol.MOD_QPSK, 16.0))
+SWEEP_RATES   = (("25k", 25000.0, 0), ("6k25", 6250.0, 2))
+SWEEP_PHASES  = 16
+
+
+def sweep_settled(args):
+    """First record from which both flags stay set, None if not by the end,
+    and the first record with the timing lock flag."""
+    case, start = args
+    samples, rate_step, per_job, _ = loops.stimulus(case, start=start)
+    records = loops.run_model(case, samples, rate_step, per_job)
+    both = np.array([r.timing_lock and r.carrier_lock for r in records])
+    timing = np.array([r.timing_lock for r in records])
+    unlocked = np.nonzero(~both)[0]
+    held = int(unlocked[-1]) + 1 if len(unlocked) else 0
+    return (held if held < len(both) else None,
+            int(np.argmax(timing)) if timing.any() else None)
+
+
+def sweep_cases(seeds, first_seed, symbols):
+    """Both signs of the rate and carrier offsets, SWEEP_PHASES initial timing
+    phases over one symbol and several noise seeds per configuration."""
+    cases = []
+    for name, mod, esn0 in SWEEP_CONFIGS:
+        for rate_name, baud, halfbands in SWEEP_RATES:
+            for ppm, carrier in loops.OFFSETS:
+                for seed in range(first_seed, first_seed + seeds):
+                    for phase in range(SWEEP_PHASES):
+                        number = (10000 + 1000 * seed + 37 * phase + 5 * (ppm > 0)
+                                  + 3 * (carrier > 0) + 11 * halfbands + int(esn0) + 101 * mod)
+                        case = loops.Case(f"{name} {rate_name}", mod, baud, halfbands, esn0, ppm,
+                                          carrier, symbols, number)
+                        cases.append((case, phase / SWEEP_PHASES))
+    return cases
+
+
+def phase_sweep_lines(pool, seeds, first_seed, symbols):
+    cases = sweep_cases(seeds, first_seed, symbols)
+    results = list(pool.map(sweep_settled, cases, chunksize=4))
+    groups = {}
+    for (case, phase), (held, timing) in zip(cases, results):
+        groups.setdefault(case.name, []).append((held, timing, case, phase))
+    lines = [f"{'configuration':<16} {'runs':>5} {'misses':>6} {'worst':>6} {'median':>6} "
+             f"{'worst timing lock':>17}"]
+    details = []
+    for name, rows in groups.items():
+        settled = [symbols if h is None else h for h, _, _, _ in rows]
+        timing = [symbols if t is None else t for _, t, _, _ in rows]
+        missed = [row for row in rows if row[0] is None or row[0] > loops.LOCK_TARGET]
+        worst = max(settled)
+        lines.append(f"{name:<16} {len(rows):>5} {len(missed):>6} "
+                     f"{'none' if worst >= symbols else worst:>6} {int(np.median(settled)):>6} "
+                     f"{max(timing):>17}")
+        for held, timing_lock, case, phase in missed:
+            details.append(f"  miss {name}: {case.ppm:+.0f} ppm {case.carrier_hz:+.0f} Hz "
+                           f"phase {phase:.4f} seed {case.seed}: settled "
+                           f"{'none' if held is None else held}, timing lock {timing_lock}")
+    return lines + details
+
+
+# -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
 
@@ -346,7 +413,21 @@ def main():
     parser.add_argument("--symbols", type=int, default=400)
     parser.add_argument("--skip-hypotheses", action="store_true",
                         help="leave out the hypothesis search, the longest run")
+    parser.add_argument("--phase-sweep", action="store_true",
+                        help="only the lock-time sweep of 8PSK 16 dB and QPSK 10 and 16 dB over "
+                             "initial timing phases, seeds and offset signs")
+    parser.add_argument("--seeds", type=int, default=8, help="noise seeds per sweep point")
+    parser.add_argument("--first-seed", type=int, default=0)
     args = parser.parse_args()
+
+    if args.phase_sweep:
+        symbols = max(args.symbols, 600)
+        with ProcessPoolExecutor(max_workers=args.jobs) as pool:
+            print(f"Records until both flags stay set, {SWEEP_PHASES} initial timing phases, "
+                  f"{args.seeds} seeds from {args.first_seed}, +/-200 ppm and +/-300 Hz, "
+                  f"{symbols} symbols; a miss settles after record {loops.LOCK_TARGET}")
+            print("\n".join(phase_sweep_lines(pool, args.seeds, args.first_seed, symbols)))
+        return 0
     cases = loops.long_cases(symbols=args.symbols)
 
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
