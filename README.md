@@ -40,13 +40,9 @@ Python transaction model bit for bit.
 - Per-channel 24-bit NCO, up to two 23-tap half-band stages, log-domain AGC
   with Mitchell logarithm and antilogarithm, cubic Farrow timing recovery with
   a Gardner detector, and a carrier loop for BPSK, QPSK, 8PSK, pi/4-QPSK and
-  DQPSK. The timing loop doubles its proportional gain until it locks, and
-  moves half a symbol when its lock metric shows the mid interpolants on the
-  symbols. The carrier loop folds the symbol angle by the number of
-  constellation points, pulls in with an FLL and a wide loop, halves the FLL
-  gain at symbol 128 (8PSK starts at twice the gain and drops to it there),
-  and shifts to a narrow loop while its lock dwell counts and on lock. 8PSK
-  that has not locked by symbol 320 steps through a
+  DQPSK. The carrier loop folds the symbol angle by the number of
+  constellation points, pulls in with an FLL and a wide loop, and shifts to a
+  narrow loop on lock. 8PSK that has not locked by symbol 320 steps through a
   schedule of gears by symbol count, first with a cross-product FLL on the
   on-time and mid-symbol interpolants, then with second-order loops that
   narrow in four steps. The timing and carrier lock detectors use a dwell
@@ -76,22 +72,22 @@ target that measured it.
 | Throughput, 2,048 channels at 25 kbaud, ready low half the time, four frames | no sample dropped, no record lost | 0 samples dropped, 0 records lost, 0 overruns, every record bit-exact, every channel within one symbol of time times rate | `make test` (`top_load/throughput`) |
 | Selectivity, 64 positions 12.5 kHz or more beyond the band edge | 75 dB | 89.8 dB worst on the RTL, 89.5 dB worst on the model | `make test` (`top_load/selectivity`), `make model-measure` |
 | Accuracy, -50 to -6 dBFS                 | 55 dB                    | 64.5 dB at -50 dBFS and 65.2 dB at -6 dBFS on the RTL, 58.4 dB worst on the model | `make test` (`top_load/accuracy`), `make model-measure` |
-| QPSK lock, 10 and 16 dB, 200 ppm, 300 Hz | 300 symbols              | 278 symbols worst of 24 cases, 264 worst of 384 cases over 16 initial timing phases; on the model 1 of 2,048 sweep runs at 10 dB holds lock only from symbol 302 | `make test` (`loops/lock_qpsk_10`, `loops/lock_qpsk_16`, `loops/sweep_qpsk_10`, `loops/sweep_qpsk_16`), `make model-loops`, `python3 dv/model/acquisition_study.py --phase-sweep` |
-| 8PSK lock, 16 dB, 200 ppm, 300 Hz        | 300 symbols              | 205 symbols worst of 12 cases, 269 worst of 192 cases over 16 initial timing phases; not met in every realization, on the model 3 of 2,048 sweep runs hold lock only from symbols 306 and 366 or not within 600 | `make test` (`loops/lock_8psk_16`, `loops/sweep_8psk_16`), `make model-loops`, `python3 dv/model/acquisition_study.py --phase-sweep` |
-| 8PSK lock, 10 dB, 200 ppm, 300 Hz        | 300 symbols              | not met, none of the 12 cases locks within 300 symbols; 8 of 12 lock within 5,000 (symbols 2,072 to 3,825) | `make test` (`loops/lock_8psk_10`, `loops/lock_8psk_10_long`), `make model-loops` |
+| QPSK lock, 10 and 16 dB, 200 ppm, 300 Hz | 300 symbols              | 284 symbols worst of 24 cases; over 16 initial timing phases not met at 10 dB, 12 of 192 cases miss (7 lock late or not in 480 symbols, 5 drop a flag after lock), and at 16 dB 0 of 192 miss (281 worst) | `make test` (`loops/lock_qpsk_10`, `loops/lock_qpsk_16`, `loops/sweep_qpsk_10`, `loops/sweep_qpsk_16`), `make model-loops` |
+| 8PSK lock, 16 dB, 200 ppm, 300 Hz        | 300 symbols              | 292 symbols worst of 12 cases; over 16 initial timing phases not met, 9 of 192 cases miss (4 never lock in 480 symbols, 1 locks at 304, 4 have a false-lock block after lock) | `make test` (`loops/lock_8psk_16`, `loops/sweep_8psk_16`), `make model-loops` |
+| 8PSK lock, 10 dB, 200 ppm, 300 Hz        | 300 symbols              | not met, none of the 12 cases locks within 300 symbols; 7 of 12 lock within 5,000 (symbols 2,073 to 3,296) | `make test` (`loops/lock_8psk_10`, `loops/lock_8psk_10_long`), `make model-loops` |
 | QPSK BER at 1e-3                         | within 0.5 dB of theory  | 0.26 dB                                              | `make test` (`loops/ber_curve`), `make model-loops` |
 | Line and branch coverage of the RTL      | 90%                      | 99.2% of lines and 99.2% of branches overall with the transmitter in the last CI run, `gdc_carrier.sv` alone below 90% of its branches (80.0%), every cover point hit | `make coverage` |
 | Full-size synthesis at 384 MHz, slow corner | no negative slack     | 477,391 cells, 808,453 um2, +5 ps estimated, -383.2 ps on the bare netlist (a power square of the AGC) | `make synth` |
 
-BPSK locks within 102 symbols at 10 dB in all 12 cases. pi/4-QPSK and DQPSK,
-for which the requirements set no lock time, lock within 154 and 223 symbols
-in all 12 of their cases at 10 dB. Lock times and BER are measured on the
+BPSK locks within 174 symbols at 10 dB in all 12 cases. pi/4-QPSK and DQPSK,
+for which the requirements set no lock time, lock within 300 symbols in 11
+and 10 of their 12 cases at 10 dB. Lock times and BER are measured on the
 symbol engine's own testbench. Noise-only channels and channels read with the
 wrong modulation set no lock in 2,000 symbols (`loops/no_lock_noise`,
 `loops/no_lock_8psk_as_qpsk`). A channel whose carrier lock flag stays clear
 for 512 records after a lock held past record 3,584 starts its acquisition
-again. After a +300 Hz carrier step QPSK at 10 dB relocks within 247 records
-and 8PSK at 16 dB within 855, and after 256 symbols of fade within 164 and 114
+again. After a +300 Hz carrier step QPSK at 10 dB relocks within 255 records
+and 8PSK at 16 dB within 860, and after 256 symbols of fade within 243 and 93
 (`loops/relock_step`, `loops/relock_fade`).
 
 ## Sign-off
@@ -242,16 +238,23 @@ not fail CI.
   operands with large fan-out, while the estimate of the layout meets it with
   5 ps to spare (`make synth`). The same paths meet the clock in the layouts
   of the reduced units.
-- 8PSK at 16 dB locks within 300 symbols in every case of the tests (205
-  symbols worst over 12 cases, 269 over the 192 cases of 16 initial timing
-  phases), but not in every realization. On the model 3 of 2,048 runs over 16
-  phases, both offset signs, 16 noise seeds and 25 and 6.25 kbaud hold both
-  flags only from symbols 306 and 366 or not within 600, and 1 of 2,048 runs
-  of QPSK at 10 dB only from symbol 302 (`python3
-  dv/model/acquisition_study.py --phase-sweep`, seeds 0 and 8). At 6.25 kbaud
-  the 300 Hz offset turns the folded angle by 138 degrees per symbol, near the
-  180 degrees at which the folded frequency detector has no slope, so a
-  frequency pushed the wrong way by noise before timing lock returns slowly.
+- 8PSK at 16 dB and QPSK at 10 dB miss the 300-symbol lock from some initial
+  timing phases. Over 16 phases, both offset signs and 3 noise seeds at
+  25 kbaud, 9 of 192 8PSK cases miss, 4 of them with no lock in 480 symbols,
+  and 12 of 192 QPSK cases, the late ones all from phases within a sixteenth
+  of a symbol of a symbol centre, where the Gardner detector starts near its
+  unstable zero (`loops/sweep_8psk_16`, `loops/sweep_qpsk_10`, `make test`).
+  On the model 16 of 512 8PSK runs miss at 25 kbaud and 70 of 512 at
+  6.25 kbaud, and 31 and 47 of 512 QPSK runs at 10 dB (`python3
+  dv/model/acquisition_study.py --phase-sweep`). A half-symbol flip of the
+  timing on a negative timing lock metric, with a wider first timing gear and
+  the carrier's tracking gear during its lock dwell, brought these to 1 in 500
+  runs or fewer on the model, but each flip drops one record, and with the
+  loop's own pull during acquisition a channel of `top_load/throughput` and
+  one of `top_load/admission_dense` delivered 126 symbols of 128, against the
+  rule of one symbol. A flip that adds a record puts two records of a channel
+  one step apart, which the carrier loop's pipeline cannot serve, so neither
+  is built.
 - The reduced build has no admission test, because by the model its load
   check can never reject a plan of 256 channels.
 - Only `reset_x` and `registers` run on the synthesized netlist. The other
