@@ -73,7 +73,7 @@ Unit           Cells    Macros  Area um2  Setup WC  Hold WC  Setup BC  Hold BC  
 ``spectrum``   17,829   36      14,266    +404.0    +67.5    +678.4    +25.5    0    proved
 ``condition``  49,932   0       6,684     +295.4    +74.6    +1002.7   +24.3    0    proved
 ``scheduler``  100,189  19      74,542    +3.1      +36.9    +254.2    +10.3    0    proved
-``symbol``     121,332  8       18,145    +161.2    +59.6    +887.6    +25.8    0    proved
+``symbol``     122,229  8       18,134    +86.8     +42.3    +858.7    +19.3    0    proved
 ``output``     31,802   4       16,903    +48.7     +64.6    +271.2    +14.6    0    proved
 ``regs``       3,168    0       346       +547.4    +54.0    +842.8    +29.9    0    proved
 =============  =======  ======  ========  ========  =======  ========  =======  ===  ===========
@@ -175,10 +175,8 @@ clock 33, as before.
 
 ``make synth-symbol`` synthesizes the symbol engine alone at full size,
 behind its wrapper and with the same SDC. It was last run after the Gardner
-split and the timing lock dwell, and was not run again after the present
-changes of the symbol engine (the half-symbol timing flip, the timing
-acquisition gear, the dwell tracking gear and the FLL rows at symbol 128).
-The table gives the results of that run.
+split and the timing lock dwell, on the present RTL of the symbol engine. The
+table gives the results of that run.
 
 =====================================  ==========================================  ====================
 Figure                                 Result                                      Make target
