@@ -117,23 +117,22 @@ negative. The table gives the results of the present RTL.
 =====================================  ==========================================  ===============
 Figure                                 Result                                      Make target
 =====================================  ==========================================  ===============
-Cells, registers                       477,391, 108,138                            ``make synth``
-Area                                   808,453.5 um\ :sup:`2`                      ``make synth``
-Worst slack, estimate                  +5 ps (lane sum of the first MAC lane of    ``make synth``
-                                       the front end)
-Worst slack, bare netlist              -383.2 ps (AGC square of the symbol         ``make synth``
-                                       engine), not met
-Total negative slack, bare netlist     -120,306.8 ps                               ``make synth``
-Endpoints below 0 ps, bare netlist     1,371                                       ``make synth``
+Cells, registers                       477,819, 108,057                            ``make synth``
+Area                                   808,502.4 um\ :sup:`2`                      ``make synth``
+Worst slack, estimate                  +29 ps (Farrow product of the timing loop)  ``make synth``
+Worst slack, bare netlist              -297.3 ps (Farrow product of the timing     ``make synth``
+                                       loop), not met
+Total negative slack, bare netlist     -106,097.3 ps                               ``make synth``
+Endpoints below 0 ps, bare netlist     1,389                                       ``make synth``
 Sub-band buffer worst slack, bare      above +200 ps (no endpoint listed)          ``make synth``
-CPU time of the run                    86 s                                        ``make synth``
+CPU time of the run                    109 s                                       ``make synth``
 =====================================  ==========================================  ===============
 
-The estimate path runs from ``u_pfb.g_lane[0].u_lane.product_first`` to
-``u_pfb.g_lane[0].u_lane.recent_im``. The bare path runs from the read stage
-of the symbol engine's buffer macro (``u_symbol.u_buffer``) to
-``u_symbol.u_agc.square_im_1``. The previous run missed by 291.8 ps on the
-bare netlist, on the Gardner term before its split. Synthesis spends the
+The estimate path runs from ``u_symbol.u_timing.u_farrow_re.rounded_10`` to
+``u_symbol.u_timing.u_farrow_re.product_11``. The bare path runs from
+``u_symbol.u_timing.u_farrow_re.mu_line`` to
+``u_symbol.u_timing.u_farrow_re.product_9``, a Farrow product whose
+fractional interval drives both interpolators. Synthesis spends the
 slack of every path on area at this clock, so the estimate of the latest
 path lands within a few picoseconds of the clock whatever its depth, and the
 latest path moves from one run to the next.
@@ -148,23 +147,26 @@ macro rows with request registers of their own (Channel Scheduler and
 Context Manager, section 8.1), so no context net drives more than four
 macros.
 
-The bare netlist misses the clock in seven instances. The table gives the
-worst bare slack of each instance below 0 ps. Each is a product or a
-butterfly sum in a datapath, where an operand or a valid register drives tens
-of unbuffered loads, and each meets the clock by the estimate and in the
+The bare netlist misses the clock in eight instances. The table gives the
+worst bare slack of each instance below 0 ps. Each but the scheduler's is a
+product or a butterfly sum in a datapath, where an operand or a valid
+register drives tens of unbuffered loads. The scheduler's is the count of
+deferred jobs, read from the plan buffer's walk (``u_scheduler.u_issue.deferred_count``),
+one endpoint of which misses. Each meets the clock by the estimate and in the
 layout of its reduced unit (section 4). They were not changed, so the bare
-figure is not met. The scheduler's worst bare endpoint lies at +75.4 ps.
+figure is not met.
 
 ===============  ========
 Instance         Slack ps
 ===============  ========
-``u_symbol``     -383.2
-``u_fft128``     -325.4
-``u_fft1024``    -261.0
-``u_condition``  -211.3
-``u_pfb``        -128.9
-``u_fft256``     -95.2
-``u_spectrum``   -91.9
+``u_symbol``     -297.3
+``u_fft128``     -272.1
+``u_fft1024``    -224.1
+``u_condition``  -222.5
+``u_pfb``        -187.7
+``u_fft256``     -121.7
+``u_spectrum``   -113.4
+``u_scheduler``  -32.1
 ===============  ========
 
 The Gardner product takes two clocks, the products of the upper ten and

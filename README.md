@@ -77,7 +77,7 @@ target that measured it.
 | 8PSK lock, 10 dB, 200 ppm, 300 Hz        | 300 symbols              | not met, none of the 12 cases locks within 300 symbols; 7 of 12 lock within 5,000 (symbols 2,073 to 3,296) | `make test` (`loops/lock_8psk_10`, `loops/lock_8psk_10_long`), `make model-loops` |
 | QPSK BER at 1e-3                         | within 0.5 dB of theory  | 0.26 dB                                              | `make test` (`loops/ber_curve`), `make model-loops` |
 | Line and branch coverage of the RTL      | 90%                      | 99.2% of lines and 99.2% of branches overall with the transmitter in the last CI run, `gdc_carrier.sv` alone below 90% of its branches (80.0%), every cover point hit | `make coverage` |
-| Full-size synthesis at 384 MHz, slow corner | no negative slack     | 477,391 cells, 808,453 um2, +5 ps estimated, -383.2 ps on the bare netlist (a power square of the AGC) | `make synth` |
+| Full-size synthesis at 384 MHz, slow corner | no negative slack     | 477,819 cells, 808,502 um2, +29 ps estimated, -297.3 ps on the bare netlist (a Farrow product of the timing loop) | `make synth` |
 
 BPSK locks within 174 symbols at 10 dB in all 12 cases. pi/4-QPSK and DQPSK,
 for which the requirements set no lock time, lock within 300 symbols in 11
@@ -126,7 +126,7 @@ figures are in the transmitter synthesis and layout section.
 | `tx_fft1024`   | +526.1   | +25.0   | `make pnr-tx_fft1024`    |
 
 `make synth` synthesizes the full-size receiver. The estimate of the layout
-meets the clock with 5 ps to spare, on a MAC lane product of the front end. Each bank of the sub-band buffer (64 macros) is distributed,
+meets the clock with 29 ps to spare, on a Farrow product of the timing loop. Each bank of the sub-band buffer (64 macros) is distributed,
 so the sub-band buffer has no endpoint below +200 ps on the bare netlist,
 where it showed -575.8 ps before. The bare netlist still misses the clock on datapath operands with
 large fan-out (see the known issues).
@@ -232,11 +232,10 @@ not fail CI.
   saturation arms are reached by no test, and the three package files get no
   coverage points (`make coverage`). The whole design, with the transmitter,
   was at 99.2% of lines and 99.2% of branches in the last CI run.
-- At full size the bare netlist misses the clock by up to 383.2 ps (TNS
-  -120,307 ps), on a power square of the AGC whose operand comes from the
-  symbol engine's buffer macro, and in six other instances on datapath
-  operands with large fan-out, while the estimate of the layout meets it with
-  5 ps to spare (`make synth`). The same paths meet the clock in the layouts
+- At full size the bare netlist misses the clock by up to 297.3 ps (TNS
+  -106,097 ps), on a Farrow product of the timing loop, and in seven other
+  instances on datapath operands with large fan-out, while the estimate of
+  the layout meets it with 29 ps to spare (`make synth`). The same paths meet the clock in the layouts
   of the reduced units.
 - 8PSK at 16 dB and QPSK at 10 dB miss the 300-symbol lock from some initial
   timing phases. Over 16 phases, both offset signs and 3 noise seeds at
