@@ -227,7 +227,7 @@ events, and refuses a prototype write once ``CTRL.RUN`` is set and input
 flows. Its channel numbers are scaled to the 256 channels of the reduced
 build.
 
-The reduced receiver synthesizes to 362,067 cells (82,339 registers) on the
+The reduced receiver synthesizes to 361,835 cells (82,258 registers) on the
 present RTL. The table gives the results of ``make gate`` on this netlist.
 
 =============  ======  ======  =============

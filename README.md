@@ -133,7 +133,7 @@ large fan-out (see the known issues).
 
 `make gate` synthesizes the reduced top and runs the top-level tests
 `reset_x` and `registers` on the netlist in the four-state simulator from an
-unknown state. On the present RTL (362,067 cells) every control output is
+unknown state. On the present RTL (361,835 cells) every control output is
 known after reset, and the register test passes (87,819 clocks). It does the same for the reduced transmitter with its `registers`
 test, which checks in every clock after reset that every control output is
 known, and passes (85,152 clocks, on a netlist of 369,186 cells of the
