@@ -67,11 +67,11 @@ branches.
 Unit            Lines                   Branches
 ==============  ======================  ======================
 condition       100.0% (807/807)        100.0% (573/573)
-fft             99.8% (1,645/1,649)     99.9% (1,446/1,448)
+fft             99.8% (1,646/1,649)     99.9% (1,447/1,448)
 output          100.0% (130/130)        100.0% (54/54)
 pfb             99.1% (315/318)         98.2% (108/110)
 ram             100.0% (92/92)          100.0% (36/36)
-regs            100.0% (234/234)        99.0% (98/99)
+regs            100.0% (242/242)        99.0% (98/99)
 scheduler       98.6% (780/791)         99.6% (260/261)
 spectrum        100.0% (160/160)        98.4% (62/63)
 subband         100.0% (134/134)        100.0% (56/56)
@@ -80,10 +80,10 @@ tx/input        100.0% (342/342)        97.2% (105/108)
 tx/modulator    99.8% (492/493)         98.7% (151/153)
 tx/pfb          100.0% (313/313)        100.0% (106/106)
 tx/place        100.0% (230/230)        100.0% (80/80)
-tx/regs         98.8% (169/171)         100.0% (68/68)
+tx/regs         98.9% (176/178)         100.0% (68/68)
 tx/scheduler    96.6% (395/409)         98.0% (144/147)
 tx/subband      100.0% (205/205)        96.2% (77/80)
-Total           99.2% (7,394/7,455)     99.2% (3,661/3,692)
+Total           99.2% (7,410/7,470)     99.2% (3,662/3,692)
 ==============  ======================  ======================
 
 One file misses the goal on its own. The branch figure of

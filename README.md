@@ -76,7 +76,7 @@ target that measured it.
 | 8PSK lock, 16 dB, 200 ppm, 300 Hz        | 300 symbols              | 292 symbols worst of 12 cases; over 16 initial timing phases not met, 9 of 192 cases miss (4 never lock in 480 symbols, 1 locks at 304, 4 have a false-lock block after lock) | `make test` (`loops/lock_8psk_16`, `loops/sweep_8psk_16`), `make model-loops` |
 | 8PSK lock, 10 dB, 200 ppm, 300 Hz        | 300 symbols              | not met, none of the 12 cases locks within 300 symbols; 7 of 12 lock within 5,000 (symbols 2,073 to 3,296) | `make test` (`loops/lock_8psk_10`, `loops/lock_8psk_10_long`), `make model-loops` |
 | QPSK BER at 1e-3                         | within 0.5 dB of theory  | 0.26 dB                                              | `make test` (`loops/ber_curve`), `make model-loops` |
-| Line and branch coverage of the RTL      | 90%                      | 99.2% of lines and 99.2% of branches overall with the transmitter in the last CI run, `gdc_carrier.sv` alone below 90% of its branches (80.0%), every cover point hit | `make coverage` |
+| Line and branch coverage of the RTL      | 90%                      | 99.2% of lines and 99.2% of branches overall with the transmitter in the last CI run (7,410 of 7,470 and 3,662 of 3,692), `gdc_carrier.sv` alone below 90% of its branches (80.0%), every cover point hit | `make coverage` |
 | Full-size synthesis at 384 MHz, slow corner | no negative slack     | 477,819 cells, 808,502 um2, +29 ps estimated, -297.3 ps on the bare netlist (a Farrow product of the timing loop) | `make synth` |
 
 BPSK locks within 174 symbols at 10 dB in all 12 cases. pi/4-QPSK and DQPSK,
@@ -258,13 +258,11 @@ not fail CI.
   check can never reject a plan of 256 channels.
 - Only `reset_x` and `registers` run on the synthesized netlist. The other
   top-level tests run millions of clocks (`make gate`).
-- `make ci` took 1,638 s on 8 idle cores, within its 30 minutes, with
-  12,235 s of CPU time, and replays at 102 minutes on 2 cores against its
-  90 (`python3 dv/timing.py --estimate 2`). A run of an earlier commit held
-  to 2 cores took 109 minutes. The CPU time must fall by about 1,500 s to
-  meet the 2-core target. The largest
-  pieces are the top-level tests with coverage, the proofs and the builds
-  (test plan, section 9.4).
+- The 2-core figure of `make ci` is a replay, not a run. The last run took
+  1,107 s on 8 cores and 7,849 s of CPU time, and replays at 3,929 s
+  (65 minutes) on 2 cores against its 90 (`python3 dv/timing.py --estimate
+  2`). A run of an earlier commit held to 2 cores took 109 minutes with
+  12,858 s of CPU time (test plan, section 9.4).
 
 ## Transmitter
 
@@ -465,13 +463,14 @@ count follows `nproc`, and the limits of tests and proofs are on CPU time.
 of the test plan gives the schedule, the limits and the CPU time of each
 piece.
 
-The CI aims at 30 minutes on 8 cores and 90 minutes on 2, and misses the
-second. The last run of `.ci/run` from a clean clone with an empty HOME, on
-an 8-core machine with nothing else running, took 1,638 s and 12,235 s of
-CPU time, and counted 861 checks passed and 0 failed, with 10 known issues
-marked known and coverage at 99.2% of lines and 99.2% of branches. Replayed
-on 2 cores it takes 6,125 s (102 minutes, `python3 dv/timing.py
---estimate 2`). An earlier run held to 2 cores took 6,521 s (109 minutes).
+The CI aims at 30 minutes on 8 cores and 90 minutes on 2. The last run of
+`.ci/run` from a clean clone with an empty HOME, on an 8-core machine on
+which a layout, a synthesis and a gate-level test ran beside it, took
+1,107 s and 7,849 s of CPU time, and counted 923 checks passed and 0
+failed, with 12 known issues marked known and coverage at 99.2% of lines and
+99.2% of branches. Replayed on 2 cores it takes 3,929 s (65 minutes,
+`python3 dv/timing.py --estimate 2`). No run of this commit was held to 2
+cores, and an earlier run held to 2 cores took 6,521 s (109 minutes).
 The test plan (sections 9.4 to 9.7) gives the pieces that were cut and by
 how much.
 The team's tool commands live in `tools/`, whose
