@@ -460,6 +460,24 @@ at symbol 132, and the carrier lock metric crosses its set level near symbol
 are complete. The late timing lock of the pi/4-QPSK case and of the second
 DQPSK case comes from the timing loop, whose gains were left as they were.
 
+**Initial timing phase** (``sweep_8psk_16``, 9 of 192 cases miss, and
+``sweep_qpsk_10``, 12 of 192). The sweeps start 25 kbaud channels at 16
+timing phases over one symbol, with both signs of the rate and carrier
+offsets and 3 noise seeds, for 480 symbols each. The late and missing locks
+start within a sixteenth of a symbol of a symbol centre, where the Gardner
+detector starts near its unstable zero and leaves it slowly, and 4 cases of
+each test lock in time and then clear a flag or lock falsely.
+``sweep_qpsk_16`` passes (281 symbols worst). On the model the same sweep
+with 8 seeds misses 16 of 512 8PSK runs at 25 kbaud and 70 at 6.25 kbaud,
+and 31 and 47 QPSK runs at 10 dB (``python3 dv/model/acquisition_study.py
+--phase-sweep``). A half-symbol flip of the timing on a negative timing
+lock metric, with a wider first timing gear, the tracking gear during the
+carrier lock dwell and early FLL rows, brought these to 1 in 500 runs or
+fewer, but every flip drops a record, and the symbol count of a channel
+then fell two short of elapsed time times rate in ``top_load`` tests. A flip
+that adds a record places two records of a channel one step apart, which the
+carrier loop's pipeline cannot serve, so the loops were left as they are.
+
 6 Commands
 ==========
 
