@@ -465,8 +465,8 @@ DQPSK case comes from the timing loop, whose gains were left as they were.
 timing phases over one symbol, with both signs of the rate and carrier
 offsets and 3 noise seeds, for 480 symbols each. The late and missing locks
 start within a sixteenth of a symbol of a symbol centre, where the Gardner
-detector starts near its unstable zero and leaves it slowly, and 4 cases of
-each test lock in time and then clear a flag or lock falsely.
+detector starts near its unstable zero and leaves it slowly, and 4 and 5 cases
+of the two tests lock in time and then clear a flag, slip or lock falsely.
 ``sweep_qpsk_16`` passes (281 symbols worst). On the model the same sweep
 with 8 seeds misses 16 of 512 8PSK runs at 25 kbaud and 70 at 6.25 kbaud,
 and 31 and 47 QPSK runs at 10 dB (``python3 dv/model/acquisition_study.py
