@@ -256,7 +256,9 @@ clock of reset, with ``penable`` high from the first clock after it, sees
 the first clock after reset is served normally, with the wait states of
 section 4.1 if it reaches into a unit. A transfer whose access phase is under
 way when ``rst_n`` falls is served after reset against the reset values, so an
-indirect access reaches the entry of the reset index. One clock of ``rst_n``
+indirect access reaches the entry of the reset index. A write to a table that
+reset does not clear can also have reached the entry it was addressed to
+before reset. One clock of ``rst_n``
 low resets the block. Reset sets every register to its reset value, empties
 the event queue and the record FIFO, and cancels a pending commit. After reset
 there is no active plan, ``CHAN_DATA`` reads every channel as disabled and
