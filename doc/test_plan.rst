@@ -398,6 +398,18 @@ unrelated to the sent symbols (0.5 for BPSK, 0.75 for four points and 0.875
 for 8PSK). A negative case misses when any record or the final status beat
 of the channel carries the carrier lock flag.
 
+Every test also checks the number of records of each channel, including any
+record that the model does not expect. A channel that carries a signal fails
+when its count differs by more than one symbol from the elapsed input time
+times its symbol rate. The elapsed time is the number of samples that the
+testbench fed the channel divided by its sample rate (50 kHz, halved by each
+half-band stage). The symbol rate is that of the signal, which is the nominal
+rate of the rate column, because the stimulus applies the rate offset to
+``rate_step``. Every case spans a whole number of symbols, so the expected
+count is an integer whatever the initial timing phase. A noise-only channel
+has no symbol rate for its timing loop to follow, so its count is printed and
+not checked.
+
 The tests are listed below. The rate columns are 25 kbaud with no half-band,
 12.5 kbaud with one and 6.25 kbaud with two, and the offsets take the four
 sign pairs of +/-200 ppm and +/-300 Hz. Every lock case runs for 800 symbols

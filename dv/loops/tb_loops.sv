@@ -12,6 +12,10 @@ module tb_loops;
   localparam real   PI           = 3.14159265358979323846;
   localparam real   LOSS_TARGET  = 0.5;
 
+  // Records of a channel against elapsed input time times symbol rate
+  localparam real   CHANNEL_RATE = 50.0e3;
+  localparam real   COUNT_SLACK  = 1.0;
+
   // Symbol alignment per block of records after lock
   localparam int    BLOCK        = 128;
   localparam int    MAX_DELAY    = 24;
@@ -63,6 +67,11 @@ module tb_loops;
     int    block_bit_errors;
     int    delay;
     int    rotation;
+    bit    signal;
+    real   symbol_rate;
+    int    samples;
+    int    halfbands;
+    int    seen;
   } channel_t;
 
   string       test_name;
@@ -98,6 +107,8 @@ module tb_loops;
     job_t      job;
     channel_t  entry;
     int        settings = 0;
+    int        rated    = 0;
+    real       rate;
 
     handle = $fopen({folder, "/jobs.txt"}, "r");
     if (handle == 0) $fatal(1, "cannot open %s/jobs.txt", folder);
@@ -116,15 +127,35 @@ module tb_loops;
                 timing_drops: 0, bits: 0,
                 bit_errors: 0, locked: 1'b0, carrier_records: 0, blocks: 0, slips: 0,
                 false_blocks: 0, block_errors: 0, block_bit_errors: 0, delay: -1,
-                rotation: -1};
+                rotation: -1, signal: 1'b0, symbol_rate: 0.0, samples: 0, halfbands: -1,
+                seen: 0};
       channels[a]      = entry;
       channel_order.push_back(a);
+    end
+
+    while ($fscanf(handle, "rate %d %f %d\n", a, rate, b) == 3) begin
+      if (!channels.exists(a)) $fatal(1, "%s: symbol rate of unknown channel %0d", test_name, a);
+      channels[a].symbol_rate = rate;
+      channels[a].signal      = bit'(b);
+      rated++;
+    end
+    if (rated != channels.num()) begin
+      $fatal(1, "%s: symbol rates of %0d of %0d channels", test_name, rated, channels.num());
     end
 
     while ($fscanf(handle, "job %d %d %d %d %d %d\n", job.channel, a, job.modulation,
                    job.rate_step, job.halfbands, job.count) == 6) begin
       job.restart      = bit'(a);
       job.first_sample = sample_re.size();
+      if (!channels.exists(job.channel)) begin
+        $fatal(1, "%s: job of unknown channel %0d", test_name, job.channel);
+      end
+      if (channels[job.channel].halfbands >= 0 && channels[job.channel].halfbands != job.halfbands)
+      begin
+        $fatal(1, "%s: channel %0d changes its half-band setting", test_name, job.channel);
+      end
+      channels[job.channel].halfbands = job.halfbands;
+      channels[job.channel].samples  += job.count;
       for (int k = 0; k < job.count; k++) begin
         code = $fscanf(handle, "%d %d\n", a, b);
         sample_re.push_back(a);
@@ -377,6 +408,7 @@ module tb_loops;
     if (rst_n && records.valid) begin
       record  = records.record;
       channel = int'(record.channel);
+      if (channels.exists(channel)) channels[channel].seen++;
       if (!expected.exists(channel) || expected[channel].size() == 0) begin
         errors++;
         if (errors < 20) $display("ERROR unexpected record %016h of channel %0d", record, channel);
@@ -508,6 +540,53 @@ module tb_loops;
     if (missed > 0) begin
       errors++;
       $display("ERROR %0d of %0d channels set carrier lock", missed, channel_order.size());
+    end
+  endtask
+
+  // A noise-only channel's count is printed and not checked, because its
+  // timing loop has no symbol rate to follow
+  task automatic check_counts();
+    real elapsed;
+    real want;
+    real offset;
+    real low        = 1.0e9;
+    real high       = -1.0e9;
+    real noise_low  = 1.0e9;
+    real noise_high = -1.0e9;
+    int  missed     = 0;
+    int  noise_only = 0;
+
+    foreach (channel_order[k]) begin
+      channel_t entry = channels[channel_order[k]];
+      elapsed = real'(entry.samples) / (CHANNEL_RATE / real'(1 << entry.halfbands));
+      want    = elapsed * entry.symbol_rate;
+      offset  = real'(entry.seen) - want;
+      if (!entry.signal) begin
+        noise_only++;
+        if (offset < noise_low) noise_low = offset;
+        if (offset > noise_high) noise_high = offset;
+        continue;
+      end
+      if (offset < low) low = offset;
+      if (offset > high) high = offset;
+      if (offset > COUNT_SLACK + 1.0e-6 || offset < -COUNT_SLACK - 1.0e-6) begin
+        missed++;
+        $display("ERROR %s: %0d records, expected %.3f (%0d samples over %.4f s at %.3f baud)",
+                 entry.name, entry.seen, want, entry.samples, elapsed, entry.symbol_rate);
+      end
+    end
+    if (noise_only < channel_order.size()) begin
+      $display("records minus elapsed time times rate: %.3f to %.3f over %0d channels", low,
+               high, channel_order.size() - noise_only);
+    end
+    if (noise_only > 0) begin
+      $display("records minus elapsed time times rate: %.3f to %.3f over %0d %s", noise_low,
+               noise_high, noise_only, "noise-only channels, not checked");
+    end
+    if (missed > 0) begin
+      errors++;
+      $display("ERROR %0d of %0d channels off elapsed time times rate by more than %.0f symbol",
+               missed, channel_order.size() - noise_only, COUNT_SLACK);
     end
   endtask
 
@@ -648,6 +727,7 @@ module tb_loops;
       end
     end
     $display("%0d cycles", cycles);
+    check_counts();
     report();
 
     if (errors == 0) $display("TEST PASSED %s", test_name);

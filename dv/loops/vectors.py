@@ -113,6 +113,11 @@ def write_test(name, cases, folder):
             handle.write(f"channel {case.channel} {case.mod} {int(case.negative)} "
                          f"{case.esn0_db:.2f} {theory_ber(case):.4e} "
                          f"{float(loops.theory_ser(case.mod, case.esn0_db)):.4e} {case.name}\n")
+
+        # Symbol rate of the signal, which the rate offset of rate_step leaves nominal
+        for case, *_ in results:
+            handle.write(f"rate {case.channel} {case.baud:.3f} {int(not case.noise_only)}\n")
+
         for job in range(longest):
             for case, rate_step, jobs, *_ in results:
                 if job < len(jobs):
