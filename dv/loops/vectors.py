@@ -20,6 +20,7 @@ from gdc_model import symbol  # noqa: E402
 QPSK = symbol.MOD_QPSK
 PSK8 = symbol.MOD_8PSK
 WORKERS = min(4, os.cpu_count() or 1)
+LOW_RATE_SEEDS = 2
 
 
 # -----------------------------------------------------------------------------
@@ -38,6 +39,11 @@ def wrong_mod(mod):
     return [case for case in loops.wrong_mod_cases() if case.mod == mod]
 
 
+def low_rate_sweep(mod, esn0, seed, channel, column):
+    return loops.phase_cases(mod, esn0, seed, channel, seeds=LOW_RATE_SEEDS,
+                             setting=loops.SETTINGS[column])
+
+
 # Eb/N0 of the QPSK curve at 1e-3 plus the allowed loss, as Es/N0
 BER_ESN0 = round(float(loops.qpsk_ebn0_at(loops.BER_TARGET)) + loops.LOSS_TARGET
                  + 10 * np.log10(2), 2)
@@ -54,6 +60,12 @@ TESTS = {
     "sweep_8psk_16":        lambda: loops.phase_cases(PSK8, 16.0, 5000, 1000),
     "sweep_qpsk_10":        lambda: loops.phase_cases(QPSK, 10.0, 5400, 1200),
     "sweep_qpsk_16":        lambda: loops.phase_cases(QPSK, 16.0, 5800, 1400),
+    "sweep_8psk_16_12k5":   lambda: low_rate_sweep(PSK8, 16.0, 6200, 1600, 1),
+    "sweep_8psk_16_6k25":   lambda: low_rate_sweep(PSK8, 16.0, 6400, 1728, 2),
+    "sweep_qpsk_10_12k5":   lambda: low_rate_sweep(QPSK, 10.0, 6600, 1856, 1),
+    "sweep_qpsk_10_6k25":   lambda: low_rate_sweep(QPSK, 10.0, 6800, 256, 2),
+    "sweep_qpsk_16_12k5":   lambda: low_rate_sweep(QPSK, 16.0, 7000, 640, 1),
+    "sweep_qpsk_16_6k25":   lambda: low_rate_sweep(QPSK, 16.0, 7200, 768, 2),
     "no_lock_noise":        lambda: loops.noise_cases(),
     "no_lock_8psk_as_qpsk": lambda: wrong_mod(QPSK),
     "no_lock_qpsk_as_8psk": lambda: wrong_mod(PSK8),

@@ -484,18 +484,21 @@ def sweep_cases(carrier_hz, symbols=SWEEP_SPAN, seed=900):
     return cases
 
 
-def phase_cases(mod, esn0, seed, channel, symbols=PHASE_SPAN, seeds=PHASE_SEEDS):
-    """25 kbaud with no half-band, the first sample at each of 16 timing phases of a symbol.
+def phase_cases(mod, esn0, seed, channel, symbols=PHASE_SPAN, seeds=PHASE_SEEDS,
+                setting=SETTINGS[0]):
+    """One rate column, the first sample at each of 16 timing phases of a symbol.
 
     Every phase runs with every sign pair of the rate and carrier offsets and
     with several noise seeds, a seed of its own for each case.
     """
+    rate_name, baud, halfbands = setting
     cases = []
     for phase in range(PHASES):
         for repeat in range(seeds):
             for ppm, carrier in OFFSETS:
-                name = case_name(mod, "25k", 0, esn0, ppm, carrier) + f"_t{phase:02d}_{repeat}"
-                cases.append(Case(name, mod, 25000.0, 0, esn0, ppm, carrier, symbols,
+                name = (case_name(mod, rate_name, halfbands, esn0, ppm, carrier)
+                        + f"_t{phase:02d}_{repeat}")
+                cases.append(Case(name, mod, baud, halfbands, esn0, ppm, carrier, symbols,
                                   seed + len(cases), channel=channel + len(cases),
                                   start=phase / PHASES))
     return cases

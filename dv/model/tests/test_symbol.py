@@ -326,6 +326,10 @@ def test_phase_cases_set_the_first_sample():
     case = dataclasses.replace(cases[-1], symbols=64)
     assert loops.stimulus(case)[0] == loops.stimulus(case, start=case.start)[0]
     assert loops.stimulus(case)[0] != loops.stimulus(dataclasses.replace(case, start=-1.0))[0]
+    slow = loops.phase_cases(symbol.MOD_8PSK, 16.0, 6400, 1728, seeds=2, setting=loops.SETTINGS[2])
+    assert len(slow) == loops.PHASES * 2 * len(loops.OFFSETS)
+    assert all(case.baud == 6250.0 and case.halfbands == 2 for case in slow)
+    assert slow[0].name == "8PSK_6k25_hb2_16dB_+200ppm_+300Hz_t00_0"
 
 
 def test_sweep_channels_are_their_own():
@@ -334,6 +338,10 @@ def test_sweep_channels_are_their_own():
     channels = {name: {case.channel for case in build()} for name, build in vectors.TESTS.items()}
     for name in ("sweep_8psk_16", "sweep_qpsk_10", "sweep_qpsk_16"):
         assert len(channels[name]) == loops.PHASES * loops.PHASE_SEEDS * len(loops.OFFSETS)
+    sweeps = [name for name in vectors.TESTS if name.startswith("sweep_")]
+    assert len(sweeps) == 9
+    for name in sweeps:
+        assert len(channels[name]) == len(vectors.TESTS[name]())
         assert max(channels[name]) < 2048
         for other, used in channels.items():
             assert other == name or not channels[name] & used
