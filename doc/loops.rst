@@ -506,11 +506,14 @@ Command                                            Result
 The loop tests are ``lock_qpsk_10``, ``lock_qpsk_16``, ``lock_8psk_10``,
 ``lock_8psk_10_long``, ``lock_8psk_16``, ``lock_bpsk``, ``lock_pi4qpsk``,
 ``lock_dqpsk``, ``sweep_8psk_16``, ``sweep_qpsk_10``, ``sweep_qpsk_16``,
-``no_lock_noise``, ``no_lock_8psk_as_qpsk``,
-``no_lock_qpsk_as_8psk``, ``burst_after_silence``, ``relock_step``,
-``relock_fade``, ``ber`` and ``ber_curve``, as described in the Test
-Plan, Loop Tests. Other
-loop settings are given to the model as ``--config FIELD=VALUE``, for example
+``sweep_8psk_16_12k5``, ``sweep_8psk_16_6k25``, ``sweep_qpsk_10_12k5``,
+``sweep_qpsk_10_6k25``, ``sweep_qpsk_16_12k5``, ``sweep_qpsk_16_6k25``,
+``no_lock_noise``, ``no_lock_8psk_as_qpsk``, ``no_lock_qpsk_as_8psk``,
+``burst_after_silence``, ``relock_step``, ``relock_fade``, ``ber`` and
+``ber_curve``, as described in the Test Plan, Loop Tests. Every one of them
+also checks that each channel carrying a signal delivers the elapsed input
+time times its symbol rate in records, within one symbol. Other loop
+settings are given to the model as ``--config FIELD=VALUE``, for example
 ``python3 dv/model/loops.py --config pll_kp_shift=3``.
 
 The long run repeats ``ber_curve`` with 100,000 symbols per channel and is not

@@ -436,6 +436,14 @@ Test                      Cases
                           192 cases
 ``sweep_qpsk_10``         QPSK at 10 dB, 16 phases by 4 offsets by 3 seeds
 ``sweep_qpsk_16``         QPSK at 16 dB, 16 phases by 4 offsets by 3 seeds
+``sweep_8psk_16_12k5``    8PSK at 16 dB, 12.5 kbaud with one half-band, 16
+                          phases by 4 offsets by 2 seeds, 128 cases
+``sweep_8psk_16_6k25``    8PSK at 16 dB, 6.25 kbaud with two half-bands, 16
+                          phases by 4 offsets by 2 seeds, 128 cases
+``sweep_qpsk_10_12k5``    QPSK at 10 dB, 12.5 kbaud, 128 cases
+``sweep_qpsk_10_6k25``    QPSK at 10 dB, 6.25 kbaud, 128 cases
+``sweep_qpsk_16_12k5``    QPSK at 16 dB, 12.5 kbaud, 128 cases
+``sweep_qpsk_16_6k25``    QPSK at 16 dB, 6.25 kbaud, 128 cases
 ``no_lock_noise``         Noise alone at the signal level, every modulation
                           setting in every rate column, 15 channels
 ``no_lock_8psk_as_qpsk``  8PSK signal with QPSK configured, 10 and 16 dB,
@@ -458,9 +466,23 @@ Test                      Cases
 
 The sweep tests apply the miss rules of the lock tests. Their 480 symbols
 leave at least one block of 128 records after a lock at record 300, and
-each case has a noise seed of its own. They use channels 1,000 to 1,191,
-1,200 to 1,391 and 1,400 to 1,591, above the channels of every other loop
-test.
+each case has a noise seed of its own. Every sweep case also has a channel
+that no other loop test uses. The 2,048 channels leave room for 2 seeds per
+case in the 12.5 and 6.25 kbaud sweeps. The channels are listed below.
+
+========================  ===========  ==========  =====  =====  ==============
+Test                      Symbol rate  Half-bands  Seeds  Cases  Channels
+========================  ===========  ==========  =====  =====  ==============
+``sweep_8psk_16``         25 kbaud     0           3      192    1,000 to 1,191
+``sweep_qpsk_10``         25 kbaud     0           3      192    1,200 to 1,391
+``sweep_qpsk_16``         25 kbaud     0           3      192    1,400 to 1,591
+``sweep_8psk_16_12k5``    12.5 kbaud   1           2      128    1,600 to 1,727
+``sweep_8psk_16_6k25``    6.25 kbaud   2           2      128    1,728 to 1,855
+``sweep_qpsk_10_12k5``    12.5 kbaud   1           2      128    1,856 to 1,983
+``sweep_qpsk_10_6k25``    6.25 kbaud   2           2      128    256 to 383
+``sweep_qpsk_16_12k5``    12.5 kbaud   1           2      128    640 to 767
+``sweep_qpsk_16_6k25``    6.25 kbaud   2           2      128    768 to 895
+========================  ===========  ==========  =====  =====  ==============
 
 A relock case misses when no record before the event carries both flags, or
 when the last record of the run lacks either flag. Drops, slips and false
