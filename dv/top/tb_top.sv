@@ -68,6 +68,8 @@ module tb_top;
       $fclose(fd);
     end
 
+    read_lock_channels();
+
     fd = tb_top_pkg::open_vector("coef.txt");
     while ($fscanf(fd, "%d", value) == 1) coefficients.push_back(value);
     $fclose(fd);
@@ -246,6 +248,7 @@ module tb_top;
   function automatic void check_record(longint unsigned word);
     int channel = int'(tb_record_channel(word));
     records_received++;
+    track_lock(channel, word);
     if (!expected.exists(channel) || expected[channel].size() == 0) begin
       record_error($sformatf("unexpected record 0x%016h of channel %0d sequence %0d", word,
                              channel, tb_record_sequence(word)));
@@ -271,6 +274,81 @@ module tb_top;
   function automatic int records_missing();
     return records_pending;
   endfunction
+
+  // ===========================================================================
+  // Lock target
+  // ===========================================================================
+
+  // Per channel of lock_channels.txt: elapsed time times rate in symbols, the
+  // records received, the first that carries both lock flags and the falls
+  // of that pair after it
+  int    lock_symbols[int];
+  string lock_label[int];
+  int    lock_records[int];
+  int    lock_first[int];
+  int    lock_drops[int];
+  bit    lock_both[int];
+  int    lock_errors;
+  int    timing_lock_bit;
+  int    carrier_lock_bit;
+
+  task automatic read_lock_channels();
+    int    fd;
+    int    channel;
+    int    symbols;
+    string label;
+
+    fd = $fopen(tb_top_pkg::vector_path("lock_channels.txt"), "r");
+    if (fd == 0) return;
+    timing_lock_bit  = int'(reg_of("RECORD_TIMING_LOCK_SHIFT"));
+    carrier_lock_bit = int'(reg_of("RECORD_CARRIER_LOCK_SHIFT"));
+    while ($fscanf(fd, "%d %d %s", channel, symbols, label) == 3) begin
+      lock_symbols[channel] = symbols;
+      lock_label[channel]   = label;
+      lock_records[channel] = 0;
+      lock_first[channel]   = -1;
+      lock_drops[channel]   = 0;
+      lock_both[channel]    = 1'b0;
+    end
+    $fclose(fd);
+    if (lock_symbols.size() == 0) $fatal(1, "lock_channels.txt holds no channel");
+  endtask
+
+  // Observed records, whether or not they match the model
+  function automatic void track_lock(int channel, longint unsigned word);
+    bit both;
+    if (!lock_symbols.exists(channel)) return;
+    both = word[timing_lock_bit] && word[carrier_lock_bit];
+    if (both && lock_first[channel] < 0) lock_first[channel] = lock_records[channel];
+    if (!both && lock_both[channel]) lock_drops[channel]++;
+    lock_both[channel] = both;
+    lock_records[channel]++;
+  endfunction
+
+  // Both flags by record lock_limit and held to the end, and the symbol count
+  // within one of elapsed time times rate
+  task automatic check_lock_target();
+    int limit;
+    int missed = 0;
+
+    if (lock_symbols.size() == 0) return;
+    limit = cfg("lock_limit");
+    $display("lock target: channel, records, elapsed time times rate, lock record, drops, result");
+    foreach (lock_symbols[channel]) begin
+      string first = lock_first[channel] < 0 ? "none" : $sformatf("%0d", lock_first[channel]);
+      bit    met = lock_first[channel] >= 0 && lock_first[channel] <= limit
+                   && lock_drops[channel] == 0
+                   && lock_records[channel] >= lock_symbols[channel] - 1
+                   && lock_records[channel] <= lock_symbols[channel] + 1;
+      $display("lock target: %4d %4d %4d %5s %3d %6s  %s", channel, lock_records[channel],
+               lock_symbols[channel], first, lock_drops[channel], met ? "met" : "missed",
+               lock_label[channel]);
+      if (!met) missed++;
+    end
+    $display("lock target: %0d of %0d channels miss (lock record at most %0d, no drop, symbols within 1)",
+             missed, lock_symbols.size(), limit);
+    lock_errors += missed;
+  endtask
 
   // ===========================================================================
   // Firmware
@@ -717,6 +795,7 @@ module tb_top;
     int unsigned word0;
     int unsigned word1;
 
+    check_lock_target();
     if (records_missing() != 0) begin
       foreach (expected[ch]) begin
         if (expected[ch].size() != 0)
@@ -1262,11 +1341,11 @@ module tb_top;
       end
 
       if (record_errors == 0 && tb_top_pkg::stream_errors[0] == 0 && tb_top_pkg::stream_errors[1] == 0
-          && script_errors == 0)
+          && script_errors == 0 && lock_errors == 0)
         $display("TEST PASSED %s after %0d clocks", test_name, cycles);
-      else $fatal(1, "TEST FAILED %s: %0d record errors, %0d matched-filter and %0d conditioned-sample errors, %0d script errors",
+      else $fatal(1, "TEST FAILED %s: %0d record errors, %0d matched-filter and %0d conditioned-sample errors, %0d script errors, %0d channels off the lock target",
                   test_name, record_errors, tb_top_pkg::stream_errors[0], tb_top_pkg::stream_errors[1],
-                  script_errors);
+                  script_errors, lock_errors);
     end
     $finish;
   end
