@@ -185,6 +185,13 @@ Test                   Stimulus and check
                        overrun event is read first and the rejection second,
                        and the records, counts and events are checked against
                        the model
+``lock_target``        17 QPSK and 8PSK channels at Es/N0 10 and 16 dB with
+                       +/-200 ppm, +/-300 Hz and initial timing spread over a
+                       symbol, the loop registers at their reset values, for
+                       ten frames from a source of one sample per 6.05 clocks.
+                       Every channel sets both lock flags within 300 symbols
+                       and holds them, delivers within one symbol of elapsed
+                       time times rate, and every record is bit-exact
 =====================  =========================================================
 
 3.1 One-Clock Resets

@@ -10,6 +10,7 @@ from dataclasses import dataclass, field, replace
 from pathlib import Path
 
 import numpy as np
+import scipy.fft as sp_fft
 import scipy.signal as signal
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -415,6 +416,9 @@ class Case:
     overload: bool = False
     adc_period_milli: int = 0     # fixed mean sample period, 0 for the nominal 7 and 8 clocks
     pool_overruns: int = 0
+    coef: np.ndarray = None       # prototype and profiles, the stock tables if None
+    profiles: np.ndarray = None
+    lock_rows: list = None        # (channel, symbols, label) of the lock target check
 
 
 def pfb_sample(pfb_frame, p):
@@ -498,8 +502,8 @@ def write_case(case, out, p):
         assert not np.any(front.overload(case.x_re, case.x_im, p=p).frames), "input would flag overload"
     directory = out / case.name
     directory.mkdir(parents=True, exist_ok=True)
-    coef = filters.load_prototype(p)
-    profiles = filters.load_profiles(p)
+    coef = filters.load_prototype(p) if case.coef is None else case.coef
+    profiles = filters.load_profiles(p) if case.profiles is None else case.profiles
     config = {"subbands": p.SUBBANDS, "frames": case.frames, "ready_percent": case.ready_percent,
               "random_state": 0, "phases": 1, "f0": front.first_frame(p)}
     config.update(loop_registers(LoopConfig()))
@@ -508,6 +512,11 @@ def write_case(case, out, p):
     config["records_0"], config["jobs_0"] = write_phase(directory, 0, case.result)
     config["adc_period_milli"] = case.adc_period_milli
     config["pool_overruns"] = case.pool_overruns
+    if case.lock_rows is not None:
+        config["lock_limit"] = LOCK_LIMIT
+        with open(directory / "lock_channels.txt", "w") as handle:
+            for channel_number, symbols, label in case.lock_rows:
+                handle.write(f"{channel_number} {symbols} {label}\n")
 
     with open(directory / "samples.txt", "w") as handle:
         words = ((case.x_im & 0xFFFF) << 16) | (case.x_re & 0xFFFF)
@@ -1388,6 +1397,185 @@ def input_rate_case(p, coef, profiles):
                 frames=frames)
 
 
+# -----------------------------------------------------------------------------
+# Lock target
+# -----------------------------------------------------------------------------
+
+LOCK_FRAMES       = 10
+LOCK_LIMIT        = 300
+LOCK_BAUD         = 25000.0
+LOCK_AMPLITUDE    = 1500.0
+LOCK_ROLLOFF      = 0.35
+LOCK_NOISE_EDGE   = 20e3
+LOCK_PERIOD_MILLI = 6050
+LOCK_PROFILE      = 1
+LOCK_SEED         = 45
+LOCK_PAD_SYMBOLS  = 16
+FRAME_SECONDS     = 512 * 128 / INPUT_RATE
+
+
+@dataclass
+class LockChannel:
+    channel: int
+    subband: int
+    bin_offset: int
+    mod: int
+    esn0_db: float
+    ppm: float
+    carrier_hz: float
+    offset: float           # centre of symbol 0 after input sample 0, in symbols
+    realization: int = 0    # data and noise seed of the channel, with LOCK_SEED
+
+    @property
+    def baud(self):
+        return LOCK_BAUD * (1.0 + self.ppm * 1e-6)
+
+    def entry(self):
+        return Entry(channel=self.channel, mod=self.mod, subband=self.subband,
+                     bin_offset=self.bin_offset, profile=LOCK_PROFILE, halfbands=0,
+                     rate_step=rate_step(LOCK_BAUD, 0))
+
+    def label(self):
+        name = "8PSK" if self.mod == MOD_8PSK else "QPSK"
+        return (f"{name}_{self.esn0_db:.0f}dB_{self.ppm:+.0f}ppm_{self.carrier_hz:+.0f}Hz"
+                f"_t{self.offset:.2f}")
+
+
+# Channels 220 and 221 start close to a symbol centre, the hard start of the
+# timing loop, and take realizations picked as hard among the first 24 of
+# their seeds
+LOCK_CHANNELS = [
+    LockChannel(200, 6,  -240, MOD_QPSK, 10.0,  200,  300, 0.00),
+    LockChannel(201, 6,  -120, MOD_QPSK, 10.0, -200, -300, 0.90),
+    LockChannel(202, 6,     0, MOD_QPSK, 10.0,  200, -300, 0.33),
+    LockChannel(203, 6,   120, MOD_QPSK, 10.0, -200,  300, 0.54),
+    LockChannel(204, 9,  -240, MOD_QPSK, 10.0,  200,  300, 0.75),
+    LockChannel(205, 9,     0, MOD_QPSK, 16.0, -200, -300, 0.05),
+    LockChannel(206, 9,   240, MOD_QPSK, 16.0,  200, -300, 0.93),
+    LockChannel(207, 13, -120, MOD_QPSK, 16.0, -200,  300, 0.19),
+    LockChannel(208, 13,    0, MOD_QPSK, 16.0,  200,  300, 0.40),
+    LockChannel(209, 13,  120, MOD_QPSK, 16.0, -200, -300, 0.61),
+    LockChannel(210, 13,  240, MOD_8PSK, 16.0,  200, -300, 0.82),
+    LockChannel(211, 22, -240, MOD_8PSK, 16.0, -200,  300, 0.97),
+    LockChannel(212, 22,    0, MOD_8PSK, 16.0,  200,  300, 0.12),
+    LockChannel(213, 25, -120, MOD_8PSK, 16.0, -200, -300, 0.47),
+    LockChannel(214, 25,  120, MOD_8PSK, 16.0,  200, -300, 0.88),
+    LockChannel(220, 22,  120, MOD_8PSK, 16.0, -200,  300, 0.83, realization=3),
+    LockChannel(221, 22,  240, MOD_8PSK, 16.0,  200, -300, 0.91, realization=2),
+]
+
+
+def lock_prototype(p):
+    """Kaiser-windowed sinc, beta 9, cut-off 200 kHz, peak at the largest code."""
+    taps = signal.firwin(p.PFB_TAPS, 200e3, window=("kaiser", 9.0), fs=INPUT_RATE)
+    top = 2 ** (p.PFB_COEF_W - 1) - 1
+    return np.round(taps * top / np.max(taps)).astype(np.int64)
+
+
+def lock_profiles(p):
+    """The stock profiles with a plain root-raised cosine of roll-off 0.35 in one slot."""
+    table = np.array(filters.load_profiles(p), dtype=np.int64).reshape(p.PROFILES, p.PROFILE_BINS)
+    freq = (np.arange(p.PROFILE_BINS) - p.PROFILE_BINS // 2) * BIN_STEP
+    top = 2 ** (p.PROFILE_COEF_W - 1) - 1
+    table[LOCK_PROFILE] = np.round(top * filters.rrc_response(freq, LOCK_BAUD, LOCK_ROLLOFF))
+    return table
+
+
+def lock_signal(spec, count, rng):
+    """Root-raised-cosine PSK of one channel with white noise across its own band.
+
+    Signal and noise are built as spectra of a padded record, so the pulse is
+    the exact band-limited one and the noise is flat across the matched
+    filter. Es is the amplitude squared over the symbol rate.
+    """
+    pad = int(LOCK_PAD_SYMBOLS * INPUT_RATE / LOCK_BAUD)
+    length = sp_fft.next_fast_len(count + 2 * pad)
+    freq = np.fft.fftfreq(length, 1.0 / INPUT_RATE)
+    spectrum = np.zeros(length, dtype=complex)
+
+    # Data
+    order = 8 if spec.mod == MOD_8PSK else 4
+    first = -LOCK_PAD_SYMBOLS // 2
+    last = int(np.ceil(count / INPUT_RATE * spec.baud)) + LOCK_PAD_SYMBOLS // 2
+    index = rng.integers(0, order, last - first)
+    if spec.mod == MOD_8PSK:
+        data = np.exp(1j * np.pi / 4 * index)
+    else:
+        data = np.exp(1j * (np.pi / 4 + np.pi / 2 * index))
+    centres = pad / INPUT_RATE + (np.arange(first, last) + spec.offset) / spec.baud
+    band = np.nonzero(np.abs(freq) < (1 + LOCK_ROLLOFF) * spec.baud / 2)[0]
+    shape = filters.rrc_response(freq[band], spec.baud, LOCK_ROLLOFF) * INPUT_RATE / spec.baud
+    spectrum[band] = LOCK_AMPLITUDE * shape * (np.exp(-2j * np.pi * np.outer(freq[band], centres)) @ data)
+
+    # Noise
+    inside = np.nonzero(np.abs(freq) < LOCK_NOISE_EDGE)[0]
+    density = LOCK_AMPLITUDE ** 2 / spec.baud / 10 ** (spec.esn0_db / 10)
+    scale = np.sqrt(density * length * INPUT_RATE / 2)
+    spectrum[inside] += scale * (rng.standard_normal(len(inside)) + 1j * rng.standard_normal(len(inside)))
+
+    baseband = sp_fft.ifft(spectrum)[pad:pad + count]
+    turn = 2 * np.pi * (channel_frequency(spec.entry()) + spec.carrier_hz) / INPUT_RATE
+    return baseband * np.exp(1j * (turn * np.arange(count) + rng.uniform(0, 2 * np.pi)))
+
+
+def lock_symbols(spec, frames):
+    """Elapsed time times the channel's symbol rate, rounded as in the load tests."""
+    return int(round(frames * FRAME_SECONDS * spec.baud))
+
+
+def lock_rows(result, channels, frames):
+    """Records, first record with both flags and drops after it, per channel."""
+    rows = []
+    for spec in channels:
+        out = result.records.get(spec.channel, [])
+        both = np.array([r.timing_lock and r.carrier_lock for r in out], dtype=bool)
+        first = int(np.argmax(both)) if both.any() else -1
+        drops = int(np.sum(both[first:-1] & ~both[first + 1:])) if first >= 0 else 0
+        met = (0 <= first <= LOCK_LIMIT and drops == 0
+               and abs(len(out) - lock_symbols(spec, frames)) <= 1)
+        rows.append((spec, len(out), first, drops, met))
+    return rows
+
+
+def lock_target_case(p, coef, profiles):
+    """Seventeen PSK channels at the lock target's offsets, lock within 300 symbols."""
+    frames = LOCK_FRAMES
+    channels = LOCK_CHANNELS
+    plan = {spec.channel: spec.entry() for spec in channels}
+    coef = lock_prototype(p)
+    profiles = lock_profiles(p)
+
+    # No forward job may find the pool full at this source rate
+    counts = {}
+    for spec in channels:
+        counts[spec.subband] = counts.get(spec.subband, 0) + 1
+    slot_clocks = pool.slot_clocks_of(LOCK_PERIOD_MILLI / 1000, p)
+    assert not any(claim.dropped for claim in pool.claims(counts, frames, slot_clocks, p))
+
+    # Made over whole frames, so that both builds take the same samples
+    count = input_samples(frames, p)
+    span = p.PFB_DECIMATION * (front.first_frame(p) + p.FRAME_PFB_FRAMES * frames)
+    total = np.zeros(span, dtype=complex)
+    for spec in channels:
+        rng = np.random.default_rng((LOCK_SEED, spec.channel, spec.realization))
+        total += lock_signal(spec, span, rng)
+    x_re, x_im = quantize(total[:count])
+    result = records(x_re, x_im, [Epoch(0, plan)], frames, coef, profiles, p=p)
+
+    print("lock_target: model, channel, records, elapsed time times rate, lock record, drops")
+    for spec, got, first, drops, met in lock_rows(result, channels, frames):
+        exact = frames * FRAME_SECONDS * spec.baud
+        print(f"lock_target: {spec.channel:4d} {spec.label():34s} {got:4d} {exact:8.3f} "
+              f"{first if first >= 0 else 'none':>5} {drops:3d} {'met' if met else 'missed'}")
+
+    s = Script()
+    s.at("end")
+    drain_events(s, lock_events(result.jobs))
+    rows = [(spec.channel, lock_symbols(spec, frames), spec.label()) for spec in channels]
+    return Case("lock_target", list(plan.values()), x_re, x_im, result, s, frames=frames,
+                adc_period_milli=LOCK_PERIOD_MILLI, coef=coef, profiles=profiles, lock_rows=rows)
+
+
 def build_of_testbench():
     text = (ROOT / "dv" / "top" / "tb.f").read_text()
     if "+define+GDC_REDUCED" in text or "gdc_reduced.f" in text:
@@ -1405,6 +1593,7 @@ SCENARIOS = {
     "overrun": overrun_case,
     "input_rate": input_rate_case,
     "two_waiting": two_waiting_case,
+    "lock_target": lock_target_case,
 }
 
 
