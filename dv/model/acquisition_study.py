@@ -156,18 +156,19 @@ def ml_turns(case, spectra):
 # -----------------------------------------------------------------------------
 
 # 8PSK gears of the study: first record, kp and ki offsets, FLL detector and
-# shift offset, tracking offsets. The spectral estimate stands in for the
-# cross product, which is what its FLL term is then computed from.
+# shift offset, no settling gear, tracking offsets. The spectral estimate
+# stands in for the cross product, which is what its FLL term is then
+# computed from.
 SPECTRAL_ROWS = {
-    "S1": ((0, 1, None, symbol.FLL_CROSS, 3, 1, 2),
-           (128, 2, 3, symbol.FLL_CROSS, 5, 3, 5),
-           (256, 2, 3, symbol.FLL_OFF, 0, 3, 5)),
-    "S2": ((0, 1, None, symbol.FLL_CROSS, 2, 1, 2),
-           (96, 1, None, symbol.FLL_CROSS, 4, 1, 2),
-           (192, 2, 3, symbol.FLL_CROSS, 6, 3, 5)),
-    "S3": ((0, 2, 3, symbol.FLL_CROSS, 3, 3, 5),),
+    "S1": ((0, 1, None, symbol.FLL_CROSS, 3, None, None, 1, 2),
+           (128, 2, 3, symbol.FLL_CROSS, 5, None, None, 3, 5),
+           (256, 2, 3, symbol.FLL_OFF, 0, None, None, 3, 5)),
+    "S2": ((0, 1, None, symbol.FLL_CROSS, 2, None, None, 1, 2),
+           (96, 1, None, symbol.FLL_CROSS, 4, None, None, 1, 2),
+           (192, 2, 3, symbol.FLL_CROSS, 6, None, None, 3, 5)),
+    "S3": ((0, 2, 3, symbol.FLL_CROSS, 3, None, None, 3, 5),),
 }
-NARROW_ROW = ((0, 2, 3, symbol.FLL_OFF, 0, 3, 5),)
+NARROW_ROW = ((0, 2, 3, symbol.FLL_OFF, 0, None, None, 3, 5),)
 
 _spectral = [0]
 
@@ -274,7 +275,7 @@ def oracle_case(args):
     if detector is not None:
         lock_detector(*detector)
     samples, rate_step, per_job, index, _ = stimulus(case)
-    symbol.CARRIER_GEARS[3] = ((0, 3, 5, symbol.FLL_OFF, 0, 3, 5),)
+    symbol.CARRIER_GEARS[3] = ((0, 3, 5, symbol.FLL_OFF, 0, None, None, 3, 5),)
     preset = int(round(case.carrier_hz / case.baud * (1 << 24)))
     records, _ = run_loop(case, samples, rate_step, per_job, preset=preset)
     return outcome(case, index, records)
@@ -284,7 +285,7 @@ def timing_case(case):
     """First record with the timing lock flag, the carrier loop on the true frequency."""
     samples, rate_step, per_job, _, _ = stimulus(case)
     reset_model()
-    symbol.CARRIER_GEARS[3] = ((0, 3, 5, symbol.FLL_OFF, 0, 3, 5),)
+    symbol.CARRIER_GEARS[3] = ((0, 3, 5, symbol.FLL_OFF, 0, None, None, 3, 5),)
     preset = int(round(case.carrier_hz / case.baud * (1 << 24)))
     records, _ = run_loop(case, samples, rate_step, per_job, preset=preset)
     flags = [r.timing_lock for r in records]

@@ -68,6 +68,7 @@ module gdc_carrier
     schedule_row_t row;
     logic          timing_lock;
     logic          carrier_lock;
+    logic          dwelling;
   } carry_t;
 
   function automatic logic signed [AGC_W-1:0] round_sample(
@@ -118,6 +119,16 @@ module gdc_carrier
     input logic                     round
   );
     return CARRIER_W'((half + $signed(HALF_W'(round))) >>> 1);
+  endfunction
+
+  // A setting and a negative offset that sum below 0 give a shift of 0
+  function automatic logic [SHIFT_W-1:0] offset_shift(
+    input logic [7:0]        setting,
+    input logic signed [3:0] offset
+  );
+    logic signed [SHIFT_W:0] sum;
+    sum = $signed({2'b00, setting}) + (SHIFT_W + 1)'(offset);
+    return sum[SHIFT_W] ? '0 : sum[SHIFT_W-1:0];
   endfunction
 
   // The FLL error takes the cross-product width, whose scaled value can pass
@@ -174,6 +185,7 @@ module gdc_carrier
 
   logic                        timing_lock;
   logic                        carrier_lock;
+  logic                        carrier_dwelling;
 
   assign store_state.phase     = phase[store_slot];
   assign store_state.frequency = frequency[store_slot];
@@ -204,7 +216,8 @@ module gdc_carrier
   always_ff @(posedge clk) begin
     carry_at[FIRST] <= '{slot: symbol_slot, meta: symbol_meta, mode: symbol_mode,
                          row: schedule_row(symbol_mode.order, acquire[symbol_slot]),
-                         timing_lock: timing_lock, carrier_lock: carrier_lock};
+                         timing_lock: timing_lock, carrier_lock: carrier_lock,
+                         dwelling: carrier_dwelling};
     for (int stage = FIRST + 1; stage <= LAST; stage++) begin
       carry_at[stage] <= carry_at[stage-1];
     end
@@ -222,10 +235,17 @@ module gdc_carrier
   end
 
   // The count stops at ACQUIRE_HELD while the flag is set and wraps to 0
-  // while it is clear, so a lost carrier starts the schedule again
+  // while it is clear, so a lost carrier starts the schedule again. An 8PSK
+  // count waits at ACQUIRE_WAIT for timing lock, so that row 0 still has time
+  // after a late timing lock.
+  logic waiting_20;
+
+  assign waiting_20 = (carry_at[20].mode.order == ORDER_EIGHT) && !carry_at[20].timing_lock &&
+                      (acquire_20 == ACQUIRE_W'(ACQUIRE_WAIT));
+
   always_comb begin
     if (!carry_at[20].carrier_lock) begin
-      next_acquire = acquire_20 + 1'b1;
+      next_acquire = waiting_20 ? acquire_20 : acquire_20 + 1'b1;
     end else if (acquire_20 >= ACQUIRE_W'(ACQUIRE_HELD)) begin
       next_acquire = ACQUIRE_W'(ACQUIRE_HELD);
     end else begin
@@ -440,9 +460,9 @@ module gdc_carrier
   gear_setting_t                   setting_41;
   logic                            integral_42;
   fll_detector_e                   detector_42;
-  logic [2:0]                      fll_offset_42;
+  logic signed [3:0]               fll_offset_42;
   fll_detector_e                   detector_43;
-  logic [2:0]                      fll_offset_43;
+  logic signed [3:0]               fll_offset_43;
   logic signed [ANGLE_W-1:0]       phase_error_42;
   logic [SHIFT_W-1:0]              kp_42;
   logic [SHIFT_W-1:0]              ki_42;
@@ -455,11 +475,11 @@ module gdc_carrier
   logic signed [CARRIER_W-1:0]     integral_line [44:46];
 
   assign setting_41 = carrier_gear(carry_at[41].mode.order, carry_at[41].row,
-                                   carry_at[41].carrier_lock);
+                                   carry_at[41].carrier_lock, carry_at[41].dwelling);
 
   always_ff @(posedge clk) begin
     kp_42         <= SHIFT_W'(kp_shift) + SHIFT_W'(setting_41.kp_offset);
-    ki_42         <= SHIFT_W'(ki_shift) + SHIFT_W'(setting_41.ki_offset);
+    ki_42         <= offset_shift(ki_shift, setting_41.ki_offset);
     integral_42   <= setting_41.integral;
     detector_42   <= setting_41.detector;
     fll_offset_42 <= setting_41.fll_offset;
@@ -521,7 +541,7 @@ module gdc_carrier
   // ===========================================================================
 
   always_ff @(posedge clk) begin
-    frequency_shift_44 <= SHIFT_W'(fll_shift) + SHIFT_W'(fll_offset_43);
+    frequency_shift_44 <= offset_shift(fll_shift, fll_offset_43);
     detector_44        <= (fll_shift == '0) ? FLL_OFF : detector_43;
   end
 
@@ -604,6 +624,7 @@ module gdc_carrier
     .flag_slot             (symbol_slot),
     .timing_lock           (timing_lock),
     .carrier_lock          (carrier_lock),
+    .carrier_dwelling      (carrier_dwelling),
     .load_valid            (load_valid),
     .load_slot             (load_slot),
     .load_timing_metric    (load_state.timing_metric),

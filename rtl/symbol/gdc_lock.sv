@@ -29,6 +29,7 @@ module gdc_lock
   input  slot_t                              flag_slot,
   output logic                               timing_lock,
   output logic                               carrier_lock,
+  output logic                               carrier_dwelling,
 
   // Slot state load and store
   input  logic                               load_valid,
@@ -76,9 +77,11 @@ module gdc_lock
   logic [DWELL_W-1:0]                timing_dwell [ENGINE_SLOTS];
   logic [ENGINE_SLOTS-1:0]           timing_flag;
   logic [ENGINE_SLOTS-1:0]           carrier_flag;
+  logic [ENGINE_SLOTS-1:0]           counting;
 
   assign timing_lock            = timing_flag[flag_slot];
   assign carrier_lock           = carrier_flag[flag_slot];
+  assign carrier_dwelling       = counting[flag_slot];
   assign store_timing_metric    = timing_metric[store_slot];
   assign store_lock_metric      = lock_metric[store_slot];
   assign store_dwell            = dwell[store_slot];
@@ -319,6 +322,21 @@ module gdc_lock
     end
     if (load_valid) begin
       dwell[load_slot] <= load_dwell;
+    end
+  end
+
+  // Whether the carrier dwell stands above 0, kept apart for the gear choice
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      counting <= '0;
+    end else begin
+      if (carrier_valid_5) begin
+        counting[carrier_slot_5] <= carrier_enable && counts_5 &&
+                                    (dwell[carrier_slot_5] != DWELL_LAST);
+      end
+      if (load_valid) begin
+        counting[load_slot] <= (load_dwell != '0);
+      end
     end
   end
 

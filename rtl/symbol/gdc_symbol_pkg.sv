@@ -152,40 +152,53 @@ package gdc_symbol_pkg;
   // Offsets to the loop settings. A gear without integral term holds the
   // carrier lock flag.
   typedef struct packed {
-    logic [1:0]    kp_offset;
-    logic [2:0]    ki_offset;
-    logic          integral;
-    fll_detector_e detector;
-    logic [2:0]    fll_offset;
+    logic [1:0]        kp_offset;
+    logic signed [3:0] ki_offset;
+    logic              integral;
+    fll_detector_e     detector;
+    logic signed [3:0] fll_offset;
   } gear_setting_t;
 
   // A row of the schedule takes effect at its first record since the
-  // restart, with an acquisition gear and a tracking gear
+  // restart, with an acquisition gear, a settling gear for the carrier lock
+  // dwell and a tracking gear. A row without its own settling gear repeats
+  // the acquisition gear there.
   typedef struct packed {
     logic [ACQUIRE_W-1:0] first;
     gear_setting_t        acquisition;
+    gear_setting_t        settling;
     gear_setting_t        tracking;
   } gear_row_t;
 
-  localparam int EIGHT_ROWS = 7;
+  localparam int EIGHT_ROWS   = 7;
+  localparam int ACQUIRE_WAIT = 128;
 
   typedef logic [$clog2(EIGHT_ROWS)-1:0] schedule_row_t;
 
-  localparam gear_setting_t FOLDED_WIDE  = '{2'd0, 3'd0, 1'b1, FLL_FOLDED, 3'd0};
-  localparam gear_setting_t CROSS_WIDE   = '{2'd1, 3'd0, 1'b0, FLL_CROSS,  3'd3};
-  localparam gear_setting_t CROSS_NARROW = '{2'd1, 3'd0, 1'b0, FLL_CROSS,  3'd6};
-  localparam gear_setting_t TRACK_WIDE   = '{2'd1, 3'd2, 1'b1, FLL_OFF,    3'd0};
-  localparam gear_setting_t TRACK_NARROW = '{2'd3, 3'd5, 1'b1, FLL_OFF,    3'd0};
+  localparam gear_setting_t FOLDED_WIDE  = '{2'd0, 4'sd0,  1'b1, FLL_FOLDED, 4'sd0};
+  localparam gear_setting_t FOLDED_FAST  = '{2'd0, -4'sd1, 1'b1, FLL_FOLDED, -4'sd1};
+  localparam gear_setting_t SETTLE_WIDE  = '{2'd0, 4'sd0,  1'b1, FLL_OFF,    4'sd0};
+  localparam gear_setting_t CROSS_WIDE   = '{2'd1, 4'sd0,  1'b0, FLL_CROSS,  4'sd3};
+  localparam gear_setting_t CROSS_NARROW = '{2'd1, 4'sd0,  1'b0, FLL_CROSS,  4'sd6};
+  localparam gear_setting_t STEP_ONE     = '{2'd0, 4'sd1,  1'b1, FLL_OFF,    4'sd0};
+  localparam gear_setting_t STEP_TWO     = '{2'd1, 4'sd2,  1'b1, FLL_OFF,    4'sd0};
+  localparam gear_setting_t STEP_THREE   = '{2'd2, 4'sd3,  1'b1, FLL_OFF,    4'sd0};
+  localparam gear_setting_t STEP_FOUR    = '{2'd3, 4'sd5,  1'b1, FLL_OFF,    4'sd0};
+  localparam gear_setting_t TRACK_WIDE   = '{2'd1, 4'sd2,  1'b1, FLL_OFF,    4'sd0};
+  localparam gear_setting_t TRACK_NARROW = '{2'd3, 4'sd5,  1'b1, FLL_OFF,    4'sd0};
 
-  // Schedule of 8PSK, row 0 being that of the other orders
+  // Single row of the other orders
+  localparam gear_row_t SINGLE_ROW = '{12'd0, FOLDED_WIDE, FOLDED_WIDE, TRACK_WIDE};
+
+  // Schedule of 8PSK
   localparam gear_row_t [EIGHT_ROWS-1:0] EIGHT_SCHEDULE = {
-    gear_row_t'{12'd3392, '{2'd3, 3'd5, 1'b1, FLL_OFF, 3'd0}, TRACK_NARROW},
-    gear_row_t'{12'd2816, '{2'd2, 3'd3, 1'b1, FLL_OFF, 3'd0}, TRACK_NARROW},
-    gear_row_t'{12'd2240, '{2'd1, 3'd2, 1'b1, FLL_OFF, 3'd0}, TRACK_NARROW},
-    gear_row_t'{12'd1792, '{2'd0, 3'd1, 1'b1, FLL_OFF, 3'd0}, TRACK_NARROW},
-    gear_row_t'{12'd704,  CROSS_NARROW,                       TRACK_WIDE},
-    gear_row_t'{12'd320,  CROSS_WIDE,                         TRACK_WIDE},
-    gear_row_t'{12'd0,    FOLDED_WIDE,                        TRACK_WIDE}
+    gear_row_t'{12'd3392, STEP_FOUR,    STEP_FOUR,    TRACK_NARROW},
+    gear_row_t'{12'd2816, STEP_THREE,   STEP_THREE,   TRACK_NARROW},
+    gear_row_t'{12'd2240, STEP_TWO,     STEP_TWO,     TRACK_NARROW},
+    gear_row_t'{12'd1792, STEP_ONE,     STEP_ONE,     TRACK_NARROW},
+    gear_row_t'{12'd704,  CROSS_NARROW, CROSS_NARROW, TRACK_WIDE},
+    gear_row_t'{12'd320,  CROSS_WIDE,   CROSS_WIDE,   TRACK_WIDE},
+    gear_row_t'{12'd0,    FOLDED_FAST,  SETTLE_WIDE,  TRACK_WIDE}
   };
 
   // Last row whose first record is at most the count
@@ -208,14 +221,21 @@ package gdc_symbol_pkg;
   function automatic gear_setting_t carrier_gear(
     input fold_order_t   order,
     input schedule_row_t row,
-    input logic          locked
+    input logic          locked,
+    input logic          dwelling
   );
     schedule_row_t index;
 
     // A row past the schedule, which the count never selects, reads as row 0
     // so that no state of the row register leaves the table
-    index = ((order == ORDER_EIGHT) && (row < schedule_row_t'(EIGHT_ROWS))) ? row : '0;
-    return locked ? EIGHT_SCHEDULE[index].tracking : EIGHT_SCHEDULE[index].acquisition;
+    index = (row < schedule_row_t'(EIGHT_ROWS)) ? row : '0;
+    if (order != ORDER_EIGHT) begin
+      return locked ? SINGLE_ROW.tracking : dwelling ? SINGLE_ROW.settling : SINGLE_ROW.acquisition;
+    end
+    if (locked) begin
+      return EIGHT_SCHEDULE[index].tracking;
+    end
+    return dwelling ? EIGHT_SCHEDULE[index].settling : EIGHT_SCHEDULE[index].acquisition;
   endfunction
 
   // Record fields that travel with an on-time interpolant

@@ -44,19 +44,22 @@ FLL_FOLDED = 1
 FLL_CROSS  = 2
 
 # Gears per order exponent m: first record, kp and ki offsets (None: no
-# integral term), FLL detector and FLL shift offset, then the kp and ki
-# offsets of the tracking gear
+# integral term), FLL detector and FLL shift offset, the kp and ki offsets of
+# the settling gear (None: no settling gear), then those of the tracking gear
 CARRIER_GEARS = {
-    1: ((0,    0, 0,    FLL_FOLDED, 0, 1, 2),),
-    2: ((0,    0, 0,    FLL_FOLDED, 0, 1, 2),),
-    3: ((0,    0, 0,    FLL_FOLDED, 0, 1, 2),
-        (320,  1, None, FLL_CROSS,  3, 1, 2),
-        (704,  1, None, FLL_CROSS,  6, 1, 2),
-        (1792, 0, 1,    FLL_OFF,    0, 3, 5),
-        (2240, 1, 2,    FLL_OFF,    0, 3, 5),
-        (2816, 2, 3,    FLL_OFF,    0, 3, 5),
-        (3392, 3, 5,    FLL_OFF,    0, 3, 5)),
+    1: ((0,    0, 0,    FLL_FOLDED, 0,  None, None, 1, 2),),
+    2: ((0,    0, 0,    FLL_FOLDED, 0,  None, None, 1, 2),),
+    3: ((0,    0, -1,   FLL_FOLDED, -1, 0,    0,    1, 2),
+        (320,  1, None, FLL_CROSS,  3,  None, None, 1, 2),
+        (704,  1, None, FLL_CROSS,  6,  None, None, 1, 2),
+        (1792, 0, 1,    FLL_OFF,    0,  None, None, 3, 5),
+        (2240, 1, 2,    FLL_OFF,    0,  None, None, 3, 5),
+        (2816, 2, 3,    FLL_OFF,    0,  None, None, 3, 5),
+        (3392, 3, 5,    FLL_OFF,    0,  None, None, 3, 5)),
 }
+
+# An unlocked 8PSK count waits here for timing lock
+ACQUIRE_WAIT = 128
 
 
 # -----------------------------------------------------------------------------
@@ -288,26 +291,35 @@ def cross_detector(q, ymid, freq, p=FULL):
     return rq(u_im * cos - u_re * sin, CROSS_OUT_SHIFT, p.AGC_W)
 
 
-def carrier_gear(exponent, acquire, locked, cfg):
-    """Proportional shift, integral shift (None for no term) and FLL of a record."""
+def carrier_gear(exponent, acquire, locked, cfg, settling=False):
+    """Proportional shift, integral shift (None for no term), FLL and FLL shift of a record.
+
+    A shift whose setting and offset sum below 0 is 0.
+    """
     row = [row for row in CARRIER_GEARS[exponent] if row[0] <= acquire][-1]
-    _, kp, ki, detector, fll, track_kp, track_ki = row
+    _, kp, ki, detector, fll, settle_kp, settle_ki, track_kp, track_ki = row
+    fll_shift = max(0, cfg.fll_shift + fll)
     if locked:
-        return cfg.pll_kp_shift + track_kp, cfg.pll_ki_shift + track_ki, FLL_OFF, 0
-    ki = None if ki is None else cfg.pll_ki_shift + ki
-    if cfg.fll_shift == 0:
+        kp, ki, detector, fll_shift = track_kp, track_ki, FLL_OFF, 0
+    elif settling and settle_kp is not None:
+        kp, ki, detector, fll_shift = settle_kp, settle_ki, FLL_OFF, 0
+    elif cfg.fll_shift == 0:
         detector = FLL_OFF
-    return cfg.pll_kp_shift + kp, ki, detector, cfg.fll_shift + fll
+    ki = None if ki is None else max(0, cfg.pll_ki_shift + ki)
+    return max(0, cfg.pll_kp_shift + kp), ki, detector, fll_shift
 
 
-def next_acquire(acquire, locked):
+def next_acquire(acquire, locked, timing_locked, exponent):
     """Record count after a record, held while locked and wrapping to 0 while not.
 
     A channel locked past ACQUIRE_HELD whose flag then stays clear for
-    REACQUIRE_COUNT records starts its schedule again at row 0.
+    REACQUIRE_COUNT records starts its schedule again at row 0. An 8PSK count
+    stays at ACQUIRE_WAIT while both flags are clear.
     """
     if locked:
         return min(acquire + 1, ACQUIRE_HELD)
+    if exponent == 3 and not timing_locked and acquire == ACQUIRE_WAIT:
+        return acquire
     return (acquire + 1) % (ACQUIRE_MAX + 1)
 
 
@@ -470,9 +482,10 @@ def _on_time(state, q, channel, overload, cfg, p, mod):
     state.psiprev = psi
     frequency_error = triangle(step) >> exponent
 
-    # Loop filter in the gear of the flag and the record count as they stand
-    kp, ki, detector, fll_shift = carrier_gear(exponent, state.acquire, state.carrier_lock, cfg)
-    state.acquire = next_acquire(state.acquire, state.carrier_lock)
+    # Loop filter in the gear of the flags, the dwell and the record count as they stand
+    kp, ki, detector, fll_shift = carrier_gear(exponent, state.acquire, state.carrier_lock, cfg,
+                                               state.dwell > 0)
+    state.acquire = next_acquire(state.acquire, state.carrier_lock, state.timing_lock, exponent)
     integral = 0 if ki is None else loop_term(phase_error, ki)
     fll = 0
     if detector == FLL_FOLDED:

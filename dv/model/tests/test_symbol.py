@@ -205,12 +205,16 @@ def test_zero_thresholds_hold_flags_low():
 def test_gear_table_matches_document():
     names = {"Folded": symbol.FLL_FOLDED, "Cross product": symbol.FLL_CROSS,
              "none": symbol.FLL_OFF}
-    rows = re.findall(r"^(1, 2|3)\s+(\d)\s+(\d+)\s+(\d+)\s+(\d+|none)\s+"
-                      r"(Folded|Cross product|none)\s+(\d+)\s+(\d+)\s+(\d+)\s*$",
-                      DOC.read_text(), re.M)
+    rows = re.findall(r"^(1, 2|3)\s+(\d)\s+(\d+)\s+(-?\d+)\s+(-?\d+|none)\s+"
+                      r"(Folded|Cross product|none)\s+(-?\d+)\s+(-?\d+|none)\s+(-?\d+|none)"
+                      r"\s+(\d+)\s+(\d+)\s*$", DOC.read_text(), re.M)
+
+    def number(text):
+        return None if text == "none" else int(text)
+
     table = {1: [], 2: [], 3: []}
-    for order, _, first, kp, ki, fll, df, tp, ti in rows:
-        row = (int(first), int(kp), None if ki == "none" else int(ki), names[fll], int(df),
+    for order, _, first, kp, ki, fll, df, sp, si, tp, ti in rows:
+        row = (int(first), int(kp), number(ki), names[fll], int(df), number(sp), number(si),
                int(tp), int(ti))
         for m in ((1, 2) if order == "1, 2" else (3,)):
             table[m].append(row)
@@ -220,8 +224,15 @@ def test_gear_table_matches_document():
 def test_gear_rows_by_count_and_flag():
     cfg = symbol.LoopConfig()
     gear = symbol.carrier_gear
-    assert gear(3, 0, 0, cfg) == (2, 6, symbol.FLL_FOLDED, 4)
-    assert gear(3, 319, 0, cfg) == (2, 6, symbol.FLL_FOLDED, 4)
+    assert gear(3, 0, 0, cfg) == (2, 5, symbol.FLL_FOLDED, 3)
+    assert gear(3, 319, 0, cfg) == (2, 5, symbol.FLL_FOLDED, 3)
+    assert gear(3, 0, 0, cfg, True) == (2, 6, symbol.FLL_OFF, 0)
+    assert gear(3, 0, 1, cfg, True) == (3, 8, symbol.FLL_OFF, 0)
+    assert gear(3, 320, 0, cfg, True) == (3, None, symbol.FLL_CROSS, 7)
+    assert gear(3, 1792, 0, cfg, True) == (2, 7, symbol.FLL_OFF, 4)
+    assert gear(2, 0, 0, cfg, True) == (2, 6, symbol.FLL_FOLDED, 4)
+    assert gear(3, 0, 0, symbol.LoopConfig(pll_ki_shift=0, fll_shift=1)) == \
+        (2, 0, symbol.FLL_FOLDED, 0)
     assert gear(3, 320, 0, cfg) == (3, None, symbol.FLL_CROSS, 7)
     assert gear(3, 704, 0, cfg) == (3, None, symbol.FLL_CROSS, 10)
     assert gear(3, 1791, 1, cfg) == (3, 8, symbol.FLL_OFF, 0)
@@ -267,9 +278,20 @@ def test_count_holds_locked_and_wraps_unlocked_and_first_order_gears_hold_the_fl
     state.acquire = symbol.ACQUIRE_HELD - 3
     symbol.symbol_job(state, samples[:per_job], 0, rate_step, False, False, mod=case.mod)
     assert state.acquire == symbol.ACQUIRE_HELD
-    assert symbol.next_acquire(symbol.ACQUIRE_HELD + 7, True) == symbol.ACQUIRE_HELD
-    assert symbol.next_acquire(symbol.ACQUIRE_MAX, False) == 0
-    assert symbol.next_acquire(symbol.ACQUIRE_HELD, False) == symbol.ACQUIRE_HELD + 1
+    assert symbol.next_acquire(symbol.ACQUIRE_HELD + 7, True, True, 3) == symbol.ACQUIRE_HELD
+    assert symbol.next_acquire(symbol.ACQUIRE_MAX, False, True, 3) == 0
+    assert symbol.next_acquire(symbol.ACQUIRE_HELD, False, True, 3) == symbol.ACQUIRE_HELD + 1
+
+
+def test_count_waits_for_timing_lock_in_row_0():
+    wait = symbol.ACQUIRE_WAIT
+    assert symbol.next_acquire(wait, False, False, 3) == wait
+    assert symbol.next_acquire(wait, False, True, 3) == wait + 1
+    assert symbol.next_acquire(wait, True, False, 3) == wait + 1
+    assert symbol.next_acquire(wait, False, False, 2) == wait + 1
+    assert symbol.next_acquire(wait - 1, False, False, 3) == wait
+    assert symbol.next_acquire(wait + 1, False, False, 3) == wait + 2
+    assert wait < symbol.CARRIER_GEARS[3][1][0]
 
 
 # -----------------------------------------------------------------------------
