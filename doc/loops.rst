@@ -11,10 +11,12 @@ symbol and folds it by the number of constellation points, so its phase
 detector, its folded frequency detector and its lock detector are free of the
 data and of the signal level. BPSK and the 4-point modulations acquire with a
 wide second-order loop and an FLL, and shift to a narrower loop without the FLL
-once the carrier lock flag is set. 8PSK starts in the same gear and, if it has
-not locked by symbol 320, follows a schedule of gears by symbol count: a
-cross-product FLL with a first-order loop, then second-order loops that narrow
-in four steps. The Symbol Engine section, Carrier Loop to Lock Detectors, gives
+once the carrier lock flag is set. 8PSK starts in a gear of the same kind with
+twice the integral and FLL gain, drops its FLL while the lock flag's dwell
+counts and, if it has not locked by symbol 320, follows a schedule of gears by
+symbol count: a cross-product FLL with a first-order loop, then second-order
+loops that narrow in four steps. Its count waits at symbol 128 until timing
+lock. The Symbol Engine section, Carrier Loop to Lock Detectors, gives
 the arithmetic.
 
 The requirements are lock within 300 symbols for QPSK and 8PSK at Es/N0 of 10
@@ -142,33 +144,77 @@ rows 1 and 2 starts above the set level. The present detector is kept.
 **Acquisition schedule.** The gear steps by the count of symbols since the
 restart, and the carrier lock flag selects the tracking gear. The count stops
 at 3,584 while the flag is set and wraps to 0 at 4,096 while it is clear, so a
-lost lock starts the schedule again (section 3, Relock after a lost lock). The
-steps for 8PSK, with the loop settings at their reset values, are listed
-below.
+lost lock starts the schedule again (section 3, Relock after a lost lock).
+While the timing lock flag is clear the count waits at 128, and while the
+carrier lock flag's dwell counts row 0 runs in its settling gear. The steps
+for 8PSK, with the loop settings at their reset values, are listed below
+(kp and ki shifts).
 
-=======  ==============  =========  =========  ================  =============
-Row      First symbol    kp shift   ki shift   FLL               Tracking
-=======  ==============  =========  =========  ================  =============
-0        0               2          6          Folded, 2^-4      3, 8
-1        320             3          none       Cross, 2^-7       3, 8
-2        704             3          none       Cross, 2^-10      3, 8
-3        1,792           2          7          none              5, 11
-4        2,240           3          8          none              5, 11
-5        2,816           4          9          none              5, 11
-6        3,392           5          11         none              5, 11
-=======  ==============  =========  =========  ================  =============
+=======  ==============  =========  =========  ================  =========  =========
+Row      First symbol    kp shift   ki shift   FLL               Settling   Tracking
+=======  ==============  =========  =========  ================  =========  =========
+0        0               2          5          Folded, 2^-3      2, 6       3, 8
+1        320             3          none       Cross, 2^-7       none       3, 8
+2        704             3          none       Cross, 2^-10      none       3, 8
+3        1,792           2          7          none              none       5, 11
+4        2,240           3          8          none              none       5, 11
+5        2,816           4          9          none              none       5, 11
+6        3,392           5          11         none              none       5, 11
+=======  ==============  =========  =========  ================  =========  =========
 
-Row 0 is the gear of the earlier loop, which acquires 8PSK at 16 dB within 300
-symbols, so those lock times do not change. Rows 1 and 2 pull the frequency in
-with the cross product, first fast and then with a longer average. Their
-first-order loop keeps the lock flag from being set, because such a loop
-follows the carrier closely enough to set it while the frequency error is
-still beyond the reach of the tracking gear. Rows 3 to 6 narrow the
-second-order loop, each pulling in what the wider one left, to the gear that
-holds the carrier. The tracking gear narrows at row 3, so a channel locked at
-16 dB in row 0 settles its frequency in the wider tracking gear first. BPSK,
-QPSK, pi/4-QPSK and DQPSK keep the single gear of the earlier loop, so their
-records are unchanged.
+Row 0 acquires 8PSK at 16 dB. Its gears were set on the model with the phase
+sweep of section 5, and three effects decided them. First, the folded FLL keeps
+adding its noise to the loop frequency after the phase loop has pulled in, by 1
+to 4 degrees per symbol at 16 dB, and a flag that sets on such a frequency
+leaves the tracking gear close to a slip, which gave the false-lock blocks,
+slips and drops after lock. The settling gear, the acquisition gear of the
+other orders without FLL, runs for the 64 records of the dwell, so the
+frequency settles on that of the phase loop before the flag sets. Alone it
+removed every slip, false lock and drop from 1,536 runs at 25, 12.5 and 6.25
+kbaud, against 45 runs with one without it. Second, at 6.25 kbaud a 300 Hz
+offset folds to 138 degrees per symbol, where the folded detector has little
+slope and the beat of the phase loop pulls the wrong way, so the carrier took a
+median of 142 records after timing lock. Twice the integral and FLL gain bring
+that to about 100. Without the narrower integral term of the settling gear, the
+wider one slipped in 3 of 1,536 runs. Third, a channel whose timing locked
+after record 200 or so reached row 1 before its carrier could lock and then
+showed no lock until record 1,792. With the wait at 128, none of 186 runs with
+timing lock after record 150 took more than 200 records from timing lock to
+lock, against 28 that took more than 1,000 without it. These runs used the
+study's stimulus outside the make targets, with 12.5 kbaud added and 2,200
+symbols for the last figure.
+
+The table gives the 8PSK runs at 16 dB, of 512 per rate, that do not hold
+both flags from symbol 300 on
+(``python3 dv/model/acquisition_study.py --phase-sweep``, 600 symbols), with
+the schedule of the table and with row 0 of the other orders, no settling gear
+and no wait.
+
+==============  ===========  ========  ===================
+Seeds           Symbol rate  Schedule  Row 0 of the others
+==============  ===========  ========  ===================
+0 to 7          25 kbaud     11        16
+0 to 7          6.25 kbaud   15        70
+8 to 15         25 kbaud     13        16
+8 to 15         6.25 kbaud   23        69
+==============  ===========  ========  ===================
+
+Most of the remaining runs set timing lock after record 200. The wait shifts
+the later rows by the time by which timing lock comes after record 128. At
+8PSK 10 dB that reshuffles which cases lock within 5,000 symbols, and the
+detector comparison below locks 31 of its 48 cases against 30 with row 0 of
+the others and no wait, 20 against 19 without slip or false lock, and 12
+against 13 of those without a drop.
+
+Rows 1 and 2 pull the frequency in with the cross product, first fast and then
+with a longer average. Their first-order loop keeps the lock flag from being
+set, because such a loop follows the carrier closely enough to set it while
+the frequency error is still beyond the reach of the tracking gear. Rows 3 to
+6 narrow the second-order loop, each pulling in what the wider one left, to the
+gear that holds the carrier. The tracking gear narrows at row 3, so a channel
+locked at 16 dB in row 0 settles its frequency in the wider tracking gear
+first. BPSK, QPSK, pi/4-QPSK and DQPSK keep the single gear of the earlier
+loop, without settling gear or wait, so their records are unchanged.
 
 The step points and gains were chosen on the model over 5,000 symbols. In runs
 outside the make targets on 24 cases, step points moved by 250 to 500 symbols
@@ -186,8 +232,8 @@ counts the cases that set both flags without a slip or a false lock in the
 =============  ==================  ===============
 FLL detector   Locked, no slip     Also no drop
 =============  ==================  ===============
-Cross product  24 of 48            15
-Folded         15 of 48            12
+Cross product  20 of 48            12
+Folded         14 of 48            10
 =============  ==================  ===============
 
 The cross-product detector acquires more cases and is kept.
@@ -278,10 +324,10 @@ QPSK       16 dB   -200    +300 Hz   87        107         124
 8PSK       10 dB   -200    -300 Hz   none      none        none
 8PSK       10 dB   +200    -300 Hz   none      none        none
 8PSK       10 dB   -200    +300 Hz   none      none        none
-8PSK       16 dB   +200    +300 Hz   208       140         292
-8PSK       16 dB   -200    -300 Hz   178       157         244
-8PSK       16 dB   +200    -300 Hz   80        136         179
-8PSK       16 dB   -200    +300 Hz   205       228         183
+8PSK       16 dB   +200    +300 Hz   171       121         274
+8PSK       16 dB   -200    -300 Hz   166       147         220
+8PSK       16 dB   +200    -300 Hz   72        129         136
+8PSK       16 dB   -200    +300 Hz   218       274         138
 BPSK       10 dB   +200    +300 Hz   88        174         99
 BPSK       10 dB   -200    -300 Hz   92        158         102
 BPSK       10 dB   +200    -300 Hz   79        95          99
@@ -299,16 +345,16 @@ DQPSK      10 dB   -200    +300 Hz   179       128         365
 The rate column is the offset of ``rate_step`` in ppm. The 12.5 kbaud column
 uses one half-band stage, and the 6.25 kbaud column two. The two high-level
 cases (QPSK and 8PSK at 25 kbaud, 16 dB, +200 ppm and +300 Hz) locked at 85
-and 163 symbols.
+and 184 symbols.
 
 QPSK at 10 and 16 dB, 8PSK at 16 dB and BPSK meet the 300-symbol target in
-every case, with 292 symbols as the latest (8PSK, 16 dB, 6.25 kbaud,
-+200 ppm, +300 Hz, the false lock of an earlier loop). 8PSK at 10 dB does not
-lock within 800 symbols, and one pi/4-QPSK case and two DQPSK cases lock late
-(section 5). The schedule leaves BPSK, QPSK, pi/4-QPSK and DQPSK in their
-single gear, and their lock times, run again after the change, are those of
-the earlier loop. 8PSK at 16 dB locks in row 0, before the schedule steps,
-and its lock times are also unchanged.
+every case, with 284 symbols as the latest (QPSK, 10 dB, 25 kbaud, -200 ppm,
+-300 Hz). 8PSK at 10 dB does not lock within 800 symbols, and one pi/4-QPSK
+case and two DQPSK cases lock late (section 5). The schedule leaves BPSK,
+QPSK, pi/4-QPSK and DQPSK in their single gear, and their lock times, run
+again after the change, are those of the earlier loop. 8PSK at 16 dB locks in
+row 0, before the schedule steps, with 274 symbols as its latest (12.5 kbaud,
+-200 ppm, +300 Hz, and 6.25 kbaud, +200 ppm, +300 Hz).
 
 **8PSK at 10 dB over 5,000 symbols.** The same 12 cases ran for 5,000 symbols
 on the RTL (test ``lock_8psk_10_long`` of ``python3 dv/run_tests.py loops``),
@@ -326,8 +372,8 @@ Symbol rate  Rate    Carrier   Lock   Drops  Slips  False
 25 kbaud     -200    +300 Hz   2,084  1      1      2
 12.5 kbaud   +200    +300 Hz   none
 12.5 kbaud   -200    -300 Hz   2,073  1      0      0
-12.5 kbaud   +200    -300 Hz   2,910  0      0      0
-12.5 kbaud   -200    +300 Hz   2,677  1      2      2
+12.5 kbaud   +200    -300 Hz   2,925  1      0      0
+12.5 kbaud   -200    +300 Hz   2,677  2      0      1
 6.25 kbaud   +200    +300 Hz   2,640  0      0      0
 6.25 kbaud   -200    -300 Hz   none
 6.25 kbaud   +200    -300 Hz   2,316  0      0      0
@@ -335,10 +381,10 @@ Symbol rate  Rate    Carrier   Lock   Drops  Slips  False
 ===========  ======  ========  =====  =====  =====  =====
 
 Seven of the 12 cases set both flags within 5,000 symbols, from symbol 2,073
-to 3,296. Three of them hold both flags from then on without a slip, which
-passes the rule of the test with a 5,000-symbol limit. Two clear a flag once
-after lock while the carrier stays held, and two slip. The other five do not
-lock in 5,000 symbols.
+to 3,296. Two of them hold both flags from then on without a slip, which
+passes the rule of the test with a 5,000-symbol limit. Four clear a flag once
+or twice after lock, one of them with a false-lock block, and one slips. The
+other five do not lock in 5,000 symbols.
 
 **Relock after a lost lock.** A channel whose carrier lock flag stays clear
 for 512 records after a lock held past record 3,584 starts its schedule again
@@ -355,12 +401,12 @@ Mod         Symbol rate  Rate    Carrier   Step        Fade
 ==========  ===========  ======  ========  ==========  ==========
 QPSK 10 dB  25 kbaud     +200    +300 Hz   0           159
 QPSK 10 dB  6.25 kbaud   -200    -300 Hz   255         243
-8PSK 16 dB  25 kbaud     +200    -300 Hz   860         93
-8PSK 16 dB  6.25 kbaud   -200    +300 Hz   845         37
+8PSK 16 dB  25 kbaud     +200    -300 Hz   850         93
+8PSK 16 dB  6.25 kbaud   -200    +300 Hz   831         37
 ==========  ===========  ======  ========  ==========  ==========
 
 The 8PSK step clears the carrier flag within 253 records, and the count then
-runs for 512 records before row 0, whose wide loop relocks within 100 to 210
+runs for 512 records before row 0, whose wide loop relocks within 85 to 195
 records. Without the restart such a channel would stay in the narrowest gear,
 which cannot pull in 300 Hz. The fade is short enough that the 8PSK loop
 keeps its frequency and relocks in the last row before the count wraps. Each test has 4
@@ -391,7 +437,8 @@ sets on the first record at its level.
 **Carrier offset at 300 symbols.** The model ran the 12 cases of 8PSK at
 10 dB (both rate offsets, both carrier signs, the three rate columns) at
 carrier offsets of 0, 25, 50, 100, 150, 200 and 300 Hz over 400 symbols
-(``make model-loops``). No case locked within 300 symbols at any offset, so
+(``make model-loops``). One case locked within 300 symbols, at symbol 193
+(6.25 kbaud, +200 ppm, -200 Hz), and no other at any offset, so
 there is no carrier offset, not even 0 Hz, at which all cases lock within
 300 symbols. The estimation limit of section 1 explains the miss at the
 larger offsets. At 0 Hz the 320 symbols of row 0, whose wide loop slips at
@@ -401,8 +448,9 @@ its set level, leave no room in 300 symbols.
 Noise alone, in every modulation setting and rate column (15 channels), and
 an 8PSK signal read as QPSK at 10 and 16 dB (24 cases) set no carrier lock
 flag in 2,000 symbols. A QPSK signal read as 8PSK sets carrier lock in the 12
-cases at 16 dB and in none at 10 dB, as the Symbol Engine section, Lock
-Detectors, allows.
+cases at 16 dB and in one at 10 dB, as the Symbol Engine section, Lock
+Detectors, allows. That case (25 kbaud, -200 ppm, -300 Hz) sets timing lock at
+symbol 252, waits in row 0 and locks at symbol 1,980 in row 3.
 
 4 Bit Error Rate
 ================
@@ -433,20 +481,21 @@ The cases below miss the lock target and are listed in the known issues of
 the testbench.
 
 **8PSK at 10 dB** (``lock_8psk_10``, 0 of 12 cases, and
-``lock_8psk_10_long``, 3 of 12). No case locks within 300 symbols, or within
-the 800 symbols of ``lock_8psk_10``, at any carrier offset from 0 to 300 Hz
-(``make model-loops``). The miss is set by the estimation limit of section 1.
+``lock_8psk_10_long``, 2 of 12). No case of ``lock_8psk_10`` locks within
+its 800 symbols, and over carrier offsets from 0 to 300 Hz the model locks one
+case of 84 within 300 symbols (``make model-loops``). The miss is set by the estimation limit of section 1.
 A frequency estimate at this level needs about 7,900 symbols of the
 cross-product detector for an error of 1 degree per symbol RMS, against the
 300 symbols of the target, and the lock flag needs a further 64-record dwell
 on a metric close to its set level. Over 5,000 symbols the schedule locks 7
 of the 12 cases on the RTL (``python3 dv/run_tests.py loops``, test
-``lock_8psk_10_long``), 3 of them without a later drop or slip. Two designs
+``lock_8psk_10_long``), 2 of them without a later drop or slip. Two designs
 before the schedule were tried on the model and acquired no case: the FLL at
 ``fll_shift`` 0 to 8 with acquisition gears of ``pll_kp_shift`` 2 to 5, and a
 phase detector on the angle of a running mean of the folded vector over 4 to
 16 symbols. Best figures: 0 of 12 within 300 symbols, 7 of 12 within 5,000
-symbols (3 of 12 without a drop or slip), earliest lock at symbol 2,073.
+symbols (3 of 12 without a drop or slip, with row 0 of the other orders and no
+wait), earliest lock at symbol 2,073.
 
 **pi/4-QPSK at 10 dB** (``lock_pi4qpsk``, 11 of 12). The 25 kbaud case at
 -200 ppm and -300 Hz locks at symbol 455. Its timing lock flag is first set
@@ -460,16 +509,17 @@ at symbol 132, and the carrier lock metric crosses its set level near symbol
 are complete. The late timing lock of the pi/4-QPSK case and of the second
 DQPSK case comes from the timing loop, whose gains were left as they were.
 
-**Initial timing phase** (``sweep_8psk_16``, 9 of 192 cases miss, and
+**Initial timing phase** (``sweep_8psk_16``, 6 of 192 cases miss, and
 ``sweep_qpsk_10``, 12 of 192). The sweeps start 25 kbaud channels at 16
 timing phases over one symbol, with both signs of the rate and carrier
 offsets and 3 noise seeds, for 480 symbols each. The late and missing locks
 start within a sixteenth of a symbol of a symbol centre, where the Gardner
-detector starts near its unstable zero and leaves it slowly, and 4 and 5 cases
-of the two tests lock in time and then clear a flag, slip or lock falsely.
-``sweep_qpsk_16`` passes (281 symbols worst). On the model the same sweep
-with 8 seeds misses 16 of 512 8PSK runs at 25 kbaud and 70 at 6.25 kbaud,
-and 31 and 47 QPSK runs at 10 dB (``python3 dv/model/acquisition_study.py
+detector starts near its unstable zero and leaves it slowly. Three 8PSK cases
+set no timing lock in 480 symbols, and three set it at symbols 170 to 219 and
+lock at 308 to 315. No 8PSK case clears a flag, slips or locks falsely after
+lock, and 5 QPSK cases do. ``sweep_qpsk_16`` passes (281 symbols worst). On
+the model the same sweep with 8 seeds misses 11 of 512 8PSK runs at 25 kbaud
+and 15 at 6.25 kbaud, and 31 and 47 QPSK runs at 10 dB (``python3 dv/model/acquisition_study.py
 --phase-sweep``). A half-symbol flip of the timing on a negative timing
 lock metric, with a wider first timing gear, the tracking gear during the
 carrier lock dwell and early FLL rows, brought these to 1 in 500 runs or

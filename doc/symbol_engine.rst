@@ -323,11 +323,15 @@ constellation, and the differential outputs are unaffected.
 order ``m`` below by ``acquire``, the record count of the schedule, as it
 stands before the record's own count. The row is the last of the order whose
 first record is at most ``acquire``. After the row is chosen, with
-``carrier_lock`` the flag as it stands before the record's own lock update,
+``carrier_lock`` and ``timing_lock`` the flags as they stand before the
+record's own lock updates,
 
 ``acquire <- min(acquire + 1, ACQUIRE_HELD)`` while ``carrier_lock`` is 1
 
-``acquire <- (acquire + 1) mod 4096`` while ``carrier_lock`` is 0
+``acquire <- acquire`` for 8PSK while both flags are 0 and ``acquire`` is
+``ACQUIRE_WAIT`` (128)
+
+``acquire <- (acquire + 1) mod 4096`` otherwise
 
 where ``ACQUIRE_HELD`` = 4096 - ``REACQUIRE_COUNT`` = 3,584 and
 ``REACQUIRE_COUNT`` is 512. A restart sets ``acquire`` to 0.
@@ -340,45 +344,60 @@ record 4,096, and a channel that never locks starts its schedule again every
 4,096 records. A flag that is set again before the wrap brings the count back
 to 3,584 at most, which is still the last row of every order.
 
-While ``carrier_lock`` is 0 the record runs in the acquisition gear of the
-row, and while it is 1 in the tracking gear of the row, where
-``carrier_lock`` is the flag as it stands before the record's own lock update
-(section 9). Each gear adds its offsets to the loop settings of section 11, so
-the gain shifts are
+An 8PSK channel whose timing lock flag is clear at record 128, after a restart
+or a wrap, waits there in row 0, so row 0 lasts at least 192 records after the
+timing lock flag sets. The count waits at that value only, and a timing lock
+flag that clears at any other count does not stop the schedule.
+
+While ``carrier_lock`` is 1 the record runs in the tracking gear of the row.
+While it is 0 the record runs in the settling gear of the row if the row has
+one and ``dwell`` (section 9) is above 0, and in the acquisition gear
+otherwise. ``carrier_lock`` and ``dwell`` are taken as they stand before the
+record's own lock update. Each gear adds its offsets to the loop settings of
+section 11, so the gain shifts are
 
 ``kp = pll_kp_shift + Dp``, ``ki = pll_ki_shift + Di`` in the acquisition gear
 
+``kp = pll_kp_shift + Sp``, ``ki = pll_ki_shift + Si`` in the settling gear
+
 ``kp = pll_kp_shift + Tp``, ``ki = pll_ki_shift + Ti`` in the tracking gear
 
-and an acquisition gear whose ``Di`` is marked none has no integral term. The
-FLL column names the frequency detector of the acquisition gear's FLL term
-(section 8), whose shift is ``fll_shift + Df``. The tracking gears have no
-FLL. The rows are listed below.
+and a shift whose sum is below 0 is 0. An acquisition gear whose ``Di`` is
+marked none has no integral term, and a row whose ``Sp`` and ``Si`` are marked
+none has no settling gear. The FLL column names the frequency detector of the
+acquisition gear's FLL term (section 8), whose shift is ``fll_shift + Df``.
+The settling and tracking gears have no FLL. The rows are listed below.
 
-=====  ===  ============  ====  ====  =============  ====  ====  ====
-m      Row  First record  Dp    Di    FLL detector   Df    Tp    Ti
-=====  ===  ============  ====  ====  =============  ====  ====  ====
-1, 2   0    0             0     0     Folded         0     1     2
-3      0    0             0     0     Folded         0     1     2
-3      1    320           1     none  Cross product  3     1     2
-3      2    704           1     none  Cross product  6     1     2
-3      3    1792          0     1     none           0     3     5
-3      4    2240          1     2     none           0     3     5
-3      5    2816          2     3     none           0     3     5
-3      6    3392          3     5     none           0     3     5
-=====  ===  ============  ====  ====  =============  ====  ====  ====
+=====  ===  ============  ====  ====  =============  ====  ====  ====  ====  ====
+m      Row  First record  Dp    Di    FLL detector   Df    Sp    Si    Tp    Ti
+=====  ===  ============  ====  ====  =============  ====  ====  ====  ====  ====
+1, 2   0    0             0     0     Folded         0     none  none  1     2
+3      0    0             0     -1    Folded         -1    0     0     1     2
+3      1    320           1     none  Cross product  3     none  none  1     2
+3      2    704           1     none  Cross product  6     none  none  1     2
+3      3    1792          0     1     none           0     none  none  3     5
+3      4    2240          1     2     none           0     none  none  3     5
+3      5    2816          2     3     none           0     none  none  3     5
+3      6    3392          3     5     none           0     none  none  3     5
+=====  ===  ============  ====  ====  =============  ====  ====  ====  ====  ====
 
 BPSK, QPSK, pi/4-QPSK and DQPSK keep one row, and their tracking gear has half
 the proportional and a quarter of the integral gain of the acquisition gear.
-8PSK starts in the same row, which acquires it at 16 dB. A channel that has
-not locked by record 320 then pulls its frequency in with the cross-product
-FLL and a first-order loop, and narrows its second-order loop in four steps to
-the gear that holds the 8PSK carrier at 10 dB. From row 3 on the tracking gear
-of 8PSK is that last gear, because the carrier lock metric of a wider loop
-falls below the clear level at 10 dB. Before row 3 it is the wider tracking
-gear of the other orders, in which a channel locked at 16 dB settles its
-frequency before the narrow gear takes over at record 1,792. An acquisition
-gear without integral term holds the lock flag at 0 (section 9).
+Row 0 of 8PSK acquires it at 16 dB. Its acquisition gear has twice the
+integral and FLL gain of the other orders, because a 300 Hz offset at
+6.25 kbaud folds to 138 degrees per symbol, where the folded detector has
+little slope. The FLL noise then moves the loop frequency by several degrees
+per symbol, so while the lock dwell counts the row runs in its settling gear,
+the acquisition gear of the other orders without FLL, and the flag sets on the
+frequency of the phase loop. A channel that has not locked by record 320 then
+pulls its frequency in with the cross-product FLL and a first-order loop, and
+narrows its second-order loop in four steps to the gear that holds the 8PSK
+carrier at 10 dB. From row 3 on the tracking gear of 8PSK is that last gear,
+because the carrier lock metric of a wider loop falls below the clear level at
+10 dB. Before row 3 it is the wider tracking gear of the other orders, in which
+a channel locked at 16 dB settles its frequency before the narrow gear takes
+over at record 1,792. An acquisition gear without integral term holds the lock
+flag at 0 (section 9).
 
 **Loop filter.** The second-order loop is
 
@@ -483,8 +502,8 @@ result is used in the gears that name it.
 * ``f = rq(256 fe, fll_shift + Df, 24)`` in a gear with the folded detector,
 * ``f = rq(256 fx, fll_shift + Df, 24)`` in a gear with the cross-product
   detector, and
-* ``f = 0`` in a gear without FLL, in the tracking gear, and whenever
-  ``fll_shift`` is 0,
+* ``f = 0`` in a gear without FLL, in the settling and tracking gears, and
+  whenever ``fll_shift`` is 0,
 
 with the gear of section 7. A term whose shift is 24 or more is 0, and the
 shift ``fll_shift + Df`` may take any value up to 261. The term enters ``freq``
@@ -641,8 +660,9 @@ Bits       Field
 ================
 
 The reset values of ``loop_cfg_t`` are given below. They set an output level
-of 2^13 RMS for the AGC and the first acquisition gear of the carrier loop.
-Every other gear adds the offsets of its order from section 7.
+of 2^13 RMS for the AGC and the acquisition gear of BPSK and the four-point
+modulations (gear 0) of the carrier loop. Every other gear adds the offsets of
+its order from section 7.
 
 ==========================  ==========  ==========================================
 Field                       Reset       Effect
@@ -661,8 +681,9 @@ Field                       Reset       Effect
 
 The package constants used above are ``AGC_W`` (18), ``GAIN_W`` (22),
 ``ANGLE_W`` (16), ``CORDIC_STEPS`` (12), ``LOCK_METRIC_SHIFT`` (5),
-``LOCK_DWELL`` (64), ``TIMING_RANGE`` (2^14), ``ACQUIRE_W`` (12) and
-``REACQUIRE_COUNT`` (512), with the gear tables of section 7.
+``LOCK_DWELL`` (64), ``TIMING_RANGE`` (2^14), ``ACQUIRE_W`` (12),
+``REACQUIRE_COUNT`` (512) and ``ACQUIRE_WAIT`` (128), with the gear tables of
+section 7.
 
 12 Pipeline
 ===========
@@ -707,7 +728,9 @@ one 24-bit stage as in the earlier release. The last write lands at clock 49,
 so a slot waits four visits after its last step before its context is stored.
 
 The row of the gear schedule is chosen at clock 20 from ``acquire`` and the
-order, and travels with the symbol. The gain shifts of the gear are formed at
+order, and travels with the symbol, as do both flags and whether ``dwell`` is
+above 0, which the lock detector keeps as one bit per slot and the carrier
+loop reads at clock 19. The gain shifts of the gear are formed at
 clock 42 and the FLL shift at clock 44. The cross-product detector takes ``q``
 and ``ymid`` at clock 20, forms its four products at clock 21, their sums at
 clock 22 and ``u`` at clock 23. A second sine and cosine generator takes

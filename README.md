@@ -42,11 +42,13 @@ Python transaction model bit for bit.
   a Gardner detector, and a carrier loop for BPSK, QPSK, 8PSK, pi/4-QPSK and
   DQPSK. The carrier loop folds the symbol angle by the number of
   constellation points, pulls in with an FLL and a wide loop, and shifts to a
-  narrow loop on lock. 8PSK that has not locked by symbol 320 steps through a
-  schedule of gears by symbol count, first with a cross-product FLL on the
-  on-time and mid-symbol interpolants, then with second-order loops that
-  narrow in four steps. The timing and carrier lock detectors use a dwell
-  count and hysteresis.
+  narrow loop on lock. 8PSK pulls in with a faster first gear, which drops its
+  FLL while the lock dwell counts, and if it has not locked by symbol 320
+  (waiting at symbol 128 for timing lock) steps through a schedule of gears
+  by symbol count, first with a cross-product FLL on the on-time and
+  mid-symbol interpolants, then with second-order loops that narrow in four
+  steps. The timing and carrier lock detectors use a dwell count and
+  hysteresis.
 - Every memory behind the RAM wrapper. A tiling of more than 8 macros gets
   registered request copies, one per group of 8 macros, and a registered read
   tree, so no request register drives more than 8 macros.
@@ -73,7 +75,7 @@ target that measured it.
 | Selectivity, 64 positions 12.5 kHz or more beyond the band edge | 75 dB | 89.8 dB worst on the RTL, 89.5 dB worst on the model | `make test` (`top_load/selectivity`), `make model-measure` |
 | Accuracy, -50 to -6 dBFS                 | 55 dB                    | 64.5 dB at -50 dBFS and 65.2 dB at -6 dBFS on the RTL, 58.4 dB worst on the model | `make test` (`top_load/accuracy`), `make model-measure` |
 | QPSK lock, 10 and 16 dB, 200 ppm, 300 Hz | 300 symbols              | 284 symbols worst of 24 cases; over 16 initial timing phases not met at 10 dB, 12 of 192 cases miss (7 lock late or not in 480 symbols, 5 drop a flag after lock), and at 16 dB 0 of 192 miss (281 worst) | `make test` (`loops/lock_qpsk_10`, `loops/lock_qpsk_16`, `loops/sweep_qpsk_10`, `loops/sweep_qpsk_16`), `make model-loops` |
-| 8PSK lock, 16 dB, 200 ppm, 300 Hz        | 300 symbols              | 292 symbols worst of 12 cases; over 16 initial timing phases not met, 9 of 192 cases miss (4 never lock in 480 symbols, 1 locks at 304, 4 have a false-lock block after lock) | `make test` (`loops/lock_8psk_16`, `loops/sweep_8psk_16`), `make model-loops` |
+| 8PSK lock, 16 dB, 200 ppm, 300 Hz        | 300 symbols              | 274 symbols worst of 12 cases; over 16 initial timing phases not met, 6 of 192 cases miss (3 never set timing lock in 480 symbols, 3 set it at symbols 170 to 219 and lock at 308 to 315) | `make test` (`loops/lock_8psk_16`, `loops/sweep_8psk_16`), `make model-loops` |
 | 8PSK lock, 10 dB, 200 ppm, 300 Hz        | 300 symbols              | not met, none of the 12 cases locks within 300 symbols; 7 of 12 lock within 5,000 (symbols 2,073 to 3,296) | `make test` (`loops/lock_8psk_10`, `loops/lock_8psk_10_long`), `make model-loops` |
 | QPSK BER at 1e-3                         | within 0.5 dB of theory  | 0.26 dB                                              | `make test` (`loops/ber_curve`), `make model-loops` |
 | Line and branch coverage of the RTL      | 90%                      | 99.2% of lines and 99.2% of branches overall with the transmitter in the last CI run (7,410 of 7,470 and 3,662 of 3,692), `gdc_carrier.sv` alone below 90% of its branches (80.0%), every cover point hit | `make coverage` |
@@ -87,7 +89,7 @@ wrong modulation set no lock in 2,000 symbols (`loops/no_lock_noise`,
 `loops/no_lock_8psk_as_qpsk`). A channel whose carrier lock flag stays clear
 for 512 records after a lock held past record 3,584 starts its acquisition
 again. After a +300 Hz carrier step QPSK at 10 dB relocks within 255 records
-and 8PSK at 16 dB within 860, and after 256 symbols of fade within 243 and 93
+and 8PSK at 16 dB within 850, and after 256 symbols of fade within 243 and 93
 (`loops/relock_step`, `loops/relock_fade`).
 
 ## Sign-off
@@ -171,22 +173,23 @@ it. The failing tests among them are listed in `dv/known_issues.txt` and do
 not fail CI.
 
 - 8PSK at Es/N0 10 dB locks in none of its 12 cases within 300 symbols
-  (`loops/lock_8psk_10`, `make test`), and the model locks none within 300
-  symbols at any carrier offset from 0 to 300 Hz (`make model-loops`). Over
-  5,000 symbols 7 of the 12 cases lock (symbols 2,073 to 3,296), 3 of them
-  without a drop or slip, and 5 never lock (`loops/lock_8psk_10_long`). At
-  this level the cross-product frequency estimate needs about 7,900 symbols
-  for 1 degree per symbol RMS. On the model a spectral FLL on the channel's
-  bin window locks at most 1 of the 12 cases within 300 symbols, a search
-  over 15 frequency hypotheses 2, and a narrow loop started on the true
-  frequency only 4, because timing lock also comes late and the lock metric
-  stands little above its set level (`python3 dv/model/acquisition_study.py`).
-  Neither candidate is built.
+  (`loops/lock_8psk_10`, `make test`), and the model locks one case of 84
+  within 300 symbols over carrier offsets from 0 to 300 Hz (`make
+  model-loops`). Over 5,000 symbols 7 of the 12 cases lock (symbols 2,073 to
+  3,296), 2 of them without a drop or slip, and 5 never lock
+  (`loops/lock_8psk_10_long`). At this level the cross-product frequency
+  estimate needs about 7,900 symbols for 1 degree per symbol RMS. On the
+  model a spectral FLL on the channel's bin window locks at most 1 of the 12
+  cases within 300 symbols, a search over 15 frequency hypotheses 2, and a
+  narrow loop started on the true frequency only 4, because timing lock also
+  comes late and the lock metric stands little above its set level (`python3
+  dv/model/acquisition_study.py`). Neither candidate is built.
 - pi/4-QPSK at 10 dB locks at symbol 455 in one case, and DQPSK at 10 dB at
   symbols 307 and 365 in two 6.25 kbaud cases, because the timing loop locks
   late there (`loops/lock_pi4qpsk`, `loops/lock_dqpsk`, `make test`).
-- A QPSK signal with 8PSK configured sets carrier lock at 16 dB, because QPSK
-  points are 8PSK points and the decisions are correct
+- A QPSK signal with 8PSK configured sets carrier lock at 16 dB, and in one
+  case of four at 10 dB and 25 kbaud, because QPSK points are 8PSK points and
+  the decisions are correct
   (`loops/no_lock_qpsk_as_8psk`, `make test`).
 - Noise alone sets the timing lock flag in every channel of
   `loops/no_lock_noise`, in 7,662 of its 30,068 records (1,667 before the
@@ -239,11 +242,11 @@ not fail CI.
   of the reduced units.
 - 8PSK at 16 dB and QPSK at 10 dB miss the 300-symbol lock from some initial
   timing phases. Over 16 phases, both offset signs and 3 noise seeds at
-  25 kbaud, 9 of 192 8PSK cases miss, 4 of them with no lock in 480 symbols,
+  25 kbaud, 6 of 192 8PSK cases miss, 3 of them with no lock in 480 symbols,
   and 12 of 192 QPSK cases, the late ones all from phases within a sixteenth
   of a symbol of a symbol centre, where the Gardner detector starts near its
   unstable zero (`loops/sweep_8psk_16`, `loops/sweep_qpsk_10`, `make test`).
-  On the model 16 of 512 8PSK runs miss at 25 kbaud and 70 of 512 at
+  On the model 11 of 512 8PSK runs miss at 25 kbaud and 15 of 512 at
   6.25 kbaud, and 31 and 47 of 512 QPSK runs at 10 dB (`python3
   dv/model/acquisition_study.py --phase-sweep`). A half-symbol flip of the
   timing on a negative timing lock metric, with a wider first timing gear and
