@@ -288,7 +288,7 @@ def cross_detector(q, ymid, freq, p=FULL):
     return rq(u_im * cos - u_re * sin, CROSS_OUT_SHIFT, p.AGC_W)
 
 
-def carrier_gear(exponent, acquire, locked, cfg):
+def carrier_gear(exponent, acquire, locked, cfg, near=False):
     """Proportional shift, integral shift (None for no term) and FLL of a record."""
     row = [row for row in CARRIER_GEARS[exponent] if row[0] <= acquire][-1]
     _, kp, ki, detector, fll, track_kp, track_ki = row
@@ -297,7 +297,19 @@ def carrier_gear(exponent, acquire, locked, cfg):
     ki = None if ki is None else cfg.pll_ki_shift + ki
     if cfg.fll_shift == 0:
         detector = FLL_OFF
-    return cfg.pll_kp_shift + kp, ki, detector, cfg.fll_shift + fll
+    return cfg.pll_kp_shift + kp, ki, detector, cfg.fll_shift + fll + int(near)
+
+
+def gear_inputs(exponent, carrier_lock, dwell, lmetric, threshold):
+    """Tracking and near-lock inputs of the gear, from the state before the record.
+
+    Orders 1 and 2 run the tracking gear while the dwell counts towards the
+    set of the carrier lock flag, and halve the FLL gain of the acquisition
+    gear while the lock metric stands at a quarter of the set level or more.
+    """
+    if exponent == 3:
+        return bool(carrier_lock), False
+    return bool(carrier_lock or dwell != 0), lmetric >= threshold >> 2
 
 
 def next_acquire(acquire, locked):
@@ -470,8 +482,10 @@ def _on_time(state, q, channel, overload, cfg, p, mod):
     state.psiprev = psi
     frequency_error = triangle(step) >> exponent
 
-    # Loop filter in the gear of the flag and the record count as they stand
-    kp, ki, detector, fll_shift = carrier_gear(exponent, state.acquire, state.carrier_lock, cfg)
+    # Loop filter in the gear of the lock state and the record count as they stand
+    locked, near = gear_inputs(exponent, state.carrier_lock, state.dwell, state.lmetric,
+                               cfg.carrier_lock_threshold)
+    kp, ki, detector, fll_shift = carrier_gear(exponent, state.acquire, locked, cfg, near)
     state.acquire = next_acquire(state.acquire, state.carrier_lock)
     integral = 0 if ki is None else loop_term(phase_error, ki)
     fll = 0

@@ -233,6 +233,20 @@ def test_gear_rows_by_count_and_flag():
     assert gear(3, 500, 0, symbol.LoopConfig(fll_shift=0))[2] == symbol.FLL_OFF
 
 
+def test_four_point_gear_tracks_in_the_set_dwell_and_slows_its_fll_near_lock():
+    cfg = symbol.LoopConfig()
+    level = cfg.carrier_lock_threshold
+    inputs = symbol.gear_inputs
+    assert inputs(2, 0, 0, (level >> 2) - 1, level) == (False, False)
+    assert inputs(2, 0, 0, level >> 2, level) == (False, True)
+    assert inputs(1, 0, 1, -5000, level) == (True, False)
+    assert inputs(2, 1, 0, 9000, level) == (True, True)
+    assert inputs(3, 0, 7, 9000, level) == (False, False)
+    assert inputs(3, 1, 0, 9000, level) == (True, False)
+    assert symbol.carrier_gear(2, 0, 0, cfg, True) == (2, 6, symbol.FLL_FOLDED, 5)
+    assert symbol.carrier_gear(2, 0, 1, cfg, True) == (3, 8, symbol.FLL_OFF, 0)
+
+
 def test_cross_detector_follows_the_turn_less_half_the_loop_frequency():
     radius = 6000
     for degrees in (-60.0, -10.0, -1.0, 1.0, 10.0, 60.0):
