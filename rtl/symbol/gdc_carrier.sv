@@ -437,6 +437,10 @@ module gdc_carrier
   // Phase error terms with the gear shift
   // ===========================================================================
 
+  logic                            tracking_41;
+  logic                            slow_fll_41;
+  logic                            gear_pending;
+  logic                            gear_near;
   gear_setting_t                   setting_41;
   logic                            integral_42;
   fll_detector_e                   detector_42;
@@ -454,15 +458,23 @@ module gdc_carrier
   logic signed [CARRIER_W-1:0]     proportional_line [44:49];
   logic signed [CARRIER_W-1:0]     integral_line [44:46];
 
-  assign setting_41 = carrier_gear(carry_at[41].mode.order, carry_at[41].row,
-                                   carry_at[41].carrier_lock);
+  // Orders 1 and 2 track while the set dwell counts, and their FLL takes half
+  // the gain once the lock metric reaches a quarter of the set level. Both
+  // bits are read before this record's own lock update, which lands at clock 47.
+  always_ff @(posedge clk) begin
+    tracking_41 <= carry_at[40].carrier_lock ||
+                   ((carry_at[40].mode.order != ORDER_EIGHT) && gear_pending);
+    slow_fll_41 <= (carry_at[40].mode.order != ORDER_EIGHT) && gear_near;
+  end
+
+  assign setting_41 = carrier_gear(carry_at[41].mode.order, carry_at[41].row, tracking_41);
 
   always_ff @(posedge clk) begin
     kp_42         <= SHIFT_W'(kp_shift) + SHIFT_W'(setting_41.kp_offset);
     ki_42         <= SHIFT_W'(ki_shift) + SHIFT_W'(setting_41.ki_offset);
     integral_42   <= setting_41.integral;
     detector_42   <= setting_41.detector;
-    fll_offset_42 <= setting_41.fll_offset;
+    fll_offset_42 <= setting_41.fll_offset + 3'(slow_fll_41);
     detector_43   <= detector_42;
     fll_offset_43 <= fll_offset_42;
   end
@@ -604,6 +616,9 @@ module gdc_carrier
     .flag_slot             (symbol_slot),
     .timing_lock           (timing_lock),
     .carrier_lock          (carrier_lock),
+    .gear_slot             (carry_at[40].slot),
+    .carrier_pending       (gear_pending),
+    .carrier_near          (gear_near),
     .load_valid            (load_valid),
     .load_slot             (load_slot),
     .load_timing_metric    (load_state.timing_metric),

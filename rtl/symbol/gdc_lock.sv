@@ -30,6 +30,11 @@ module gdc_lock
   output logic                               timing_lock,
   output logic                               carrier_lock,
 
+  // Gear inputs as they stand
+  input  slot_t                              gear_slot,
+  output logic                               carrier_pending,
+  output logic                               carrier_near,
+
   // Slot state load and store
   input  logic                               load_valid,
   input  slot_t                              load_slot,
@@ -76,9 +81,13 @@ module gdc_lock
   logic [DWELL_W-1:0]                timing_dwell [ENGINE_SLOTS];
   logic [ENGINE_SLOTS-1:0]           timing_flag;
   logic [ENGINE_SLOTS-1:0]           carrier_flag;
+  logic [ENGINE_SLOTS-1:0]           pending_flag;
+  logic [ENGINE_SLOTS-1:0]           near_flag;
 
   assign timing_lock            = timing_flag[flag_slot];
   assign carrier_lock           = carrier_flag[flag_slot];
+  assign carrier_pending        = pending_flag[gear_slot];
+  assign carrier_near           = near_flag[gear_slot];
   assign store_timing_metric    = timing_metric[store_slot];
   assign store_lock_metric      = lock_metric[store_slot];
   assign store_dwell            = dwell[store_slot];
@@ -98,6 +107,7 @@ module gdc_lock
   logic signed [LEVEL_W-1:0]       four_clear;
   logic signed [LEVEL_W-1:0]       eight_set;
   logic signed [LEVEL_W-1:0]       eight_clear;
+  logic signed [LEVEL_W-1:0]       four_near;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -117,6 +127,7 @@ module gdc_lock
     four_clear   <= LEVEL_W'(carrier_threshold) - LEVEL_W'(carrier_threshold >> 2);
     eight_set    <= LEVEL_W'(carrier_threshold >> 1);
     eight_clear  <= LEVEL_W'(carrier_threshold >> 2);
+    four_near    <= LEVEL_W'(carrier_threshold >> 2);
   end
 
   // ===========================================================================
@@ -233,6 +244,7 @@ module gdc_lock
   logic                              carrier_hold_5;
   logic                              above_5;
   logic                              below_5;
+  logic                              near_5;
   logic signed [LOCK_METRIC_W-1:0]   lock_next;
 
   always_ff @(posedge clk) begin
@@ -281,6 +293,7 @@ module gdc_lock
     carrier_hold_5  <= carrier_hold_4;
     above_5         <= LEVEL_W'(lock_next_4) >= (carrier_eight_4 ? eight_set : four_set);
     below_5         <= LEVEL_W'(lock_next_4) < (carrier_eight_4 ? eight_clear : four_clear);
+    near_5          <= LEVEL_W'(lock_next_4) >= four_near;
   end
 
   // ===========================================================================
@@ -342,6 +355,25 @@ module gdc_lock
     end
     if (load_valid) begin
       timing_dwell[load_slot] <= load_timing_dwell;
+    end
+  end
+
+  // A dwell under way and a metric at a quarter of the set level are kept as
+  // bits for the gear of the slot's next record
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_flag <= '0;
+      near_flag    <= '0;
+    end else begin
+      if (carrier_valid_5) begin
+        pending_flag[carrier_slot_5] <= carrier_enable && counts_5 &&
+                                        (dwell[carrier_slot_5] != DWELL_LAST);
+        near_flag[carrier_slot_5]    <= near_5;
+      end
+      if (load_valid) begin
+        pending_flag[load_slot] <= (load_dwell != '0);
+        near_flag[load_slot]    <= LEVEL_W'(load_lock_metric) >= four_near;
+      end
     end
   end
 
