@@ -216,8 +216,8 @@ count.
 Test                               Outcome
 =================================  =============================================
 ``loops/lock_8psk_10``             8PSK at 10 dB does not lock in 300 symbols
-``loops/lock_pi4qpsk``             One case locks at symbol 455
-``loops/lock_dqpsk``               Two cases lock at symbols 307 and 365
+``loops/lock_pi4qpsk``             One case locks at symbol 478
+``loops/lock_dqpsk``               One case locks at symbol 365
 ``loops/no_lock_qpsk_as_8psk``     QPSK read as 8PSK locks at 16 dB
 ``top/overrun``                    Its overloaded plan is rejected by the load
                                    check

@@ -10,9 +10,11 @@ The carrier loop of the symbol engine measures the angle of every derotated
 symbol and folds it by the number of constellation points, so its phase
 detector, its folded frequency detector and its lock detector are free of the
 data and of the signal level. BPSK and the 4-point modulations acquire with a
-wide second-order loop and an FLL, and shift to a narrower loop without the FLL
-once the carrier lock flag is set. 8PSK starts in the same gear and, if it has
-not locked by symbol 320, follows a schedule of gears by symbol count: a
+wide second-order loop and an FLL, whose gain halves once the carrier lock
+metric reaches a quarter of its set level. They shift to a narrower loop
+without the FLL as soon as the metric starts its dwell towards the set level,
+and stay in it while the flag is set. 8PSK starts in the same gear and, if it
+has not locked by symbol 320, follows a schedule of gears by symbol count: a
 cross-product FLL with a first-order loop, then second-order loops that narrow
 in four steps. The Symbol Engine section, Carrier Loop to Lock Detectors, gives
 the arithmetic.
@@ -167,14 +169,53 @@ still beyond the reach of the tracking gear. Rows 3 to 6 narrow the
 second-order loop, each pulling in what the wider one left, to the gear that
 holds the carrier. The tracking gear narrows at row 3, so a channel locked at
 16 dB in row 0 settles its frequency in the wider tracking gear first. BPSK,
-QPSK, pi/4-QPSK and DQPSK keep the single gear of the earlier loop, so their
-records are unchanged.
+QPSK, pi/4-QPSK and DQPSK keep a single row, whose gear is chosen as in the
+next paragraph.
 
 The step points and gains were chosen on the model over 5,000 symbols. In runs
 outside the make targets on 24 cases, step points moved by 250 to 500 symbols
 or a third cross-product stage gave 10 to 11 locks without slip against 12 for
 the table, a difference smaller than the spread between seed sets, so the
 schedule is not fitted to the cases of the tests.
+
+**Gear of BPSK and the 4-point modulations.** At Es/N0 10 dB the folded FLL at
+full gain (shift 4) moves the loop frequency of QPSK by 3 to 6 degrees per
+symbol from record to record, while the wide proportional term keeps the
+symbols on their points. The lock metric can then stay above its set level for
+the 64 records of the dwell with the frequency 3 to 9 degrees per symbol off,
+beyond the reach of the tracking gear, which has no FLL. Such a lock turns the
+constellation within about 25 records, and the clear dwell holds the flag over
+a block of errors before it clears. The gear therefore follows the dwell as
+well as the flag (Symbol Engine section, Carrier Loop). The set dwell runs in
+the tracking gear, so a frequency that the tracking gear cannot hold ends the
+dwell instead of setting the flag. The FLL takes half its gain once the metric
+reaches a quarter of its set level, where the detector's noise rather than the
+offset sets the frequency error. The table gives the runs of the timing phase
+sweep that hold both flags only after symbol 300, for the present gear and for
+a gear chosen by the flag alone with the FLL at full gain
+(``python3 dv/model/acquisition_study.py --phase-sweep``, 16 initial timing
+phases, the four offset pairs and 8 seeds, 512 runs per line, seeds 0 to 7
+and, with ``--first-seed 8``, 8 to 15).
+
+======================  ===============  ============  ================  =============
+Configuration           Flag alone, 0-7  Present, 0-7  Flag alone, 8-15  Present, 8-15
+======================  ===============  ============  ================  =============
+QPSK 10 dB, 25 kbaud    31               12            34                16
+QPSK 10 dB, 6.25 kbaud  47               18            39                14
+QPSK 16 dB, 25 kbaud    5                4             9                 9
+QPSK 16 dB, 6.25 kbaud  5                4             4                 4
+======================  ===============  ============  ================  =============
+
+The gear and the FLL step were chosen on seeds 0 to 7, and seeds 8 to 15 were
+held out. In runs of the model outside the make targets, a third seed set
+(16 to 23) with the 12.5 kbaud column added gave 58 QPSK misses at 10 dB in
+1,536 runs against 116, and pi/4-QPSK and DQPSK at 10 dB over seeds 0 to 7 and
+all three rate columns gave 59 and 42 misses against 120 and 102, with BPSK
+unchanged at 10. In the same runs no QPSK run at 10 dB dropped a flag,
+slipped or locked falsely, against 113 of 4,608 with the flag alone. Of the 83
+QPSK misses at 10 dB over seeds 0 to 15 and the three rate columns, 81 have a
+timing error that stays within an eighth of a symbol only after symbol 150,
+so they are set by the timing loop (section 5).
 
 **Detector comparison.** The schedule was run with each detector in rows 1
 and 2, the folded one with its FLL shifts 5 lower to make up for its slope
@@ -266,14 +307,14 @@ dropped a flag, slipped or locked falsely.
 =========  ======  ======  ========  ========  ==========  ==========
 Mod        Es/N0   Rate    Carrier   25 kbaud  12.5 kbaud  6.25 kbaud
 =========  ======  ======  ========  ========  ==========  ==========
-QPSK       10 dB   +200    +300 Hz   117       123         188
-QPSK       10 dB   -200    -300 Hz   284       142         170
-QPSK       10 dB   +200    -300 Hz   84        107         265
-QPSK       10 dB   -200    +300 Hz   106       156         142
-QPSK       16 dB   +200    +300 Hz   151       96          132
-QPSK       16 dB   -200    -300 Hz   95        100         124
-QPSK       16 dB   +200    -300 Hz   127       149         174
-QPSK       16 dB   -200    +300 Hz   87        107         124
+QPSK       10 dB   +200    +300 Hz   115       159         164
+QPSK       10 dB   -200    -300 Hz   203       142         167
+QPSK       10 dB   +200    -300 Hz   84        100         261
+QPSK       10 dB   -200    +300 Hz   105       171         156
+QPSK       16 dB   +200    +300 Hz   148       96          136
+QPSK       16 dB   -200    -300 Hz   96        100         124
+QPSK       16 dB   +200    -300 Hz   126       146         176
+QPSK       16 dB   -200    +300 Hz   87        106         125
 8PSK       10 dB   +200    +300 Hz   none      none        none
 8PSK       10 dB   -200    -300 Hz   none      none        none
 8PSK       10 dB   +200    -300 Hz   none      none        none
@@ -282,33 +323,30 @@ QPSK       16 dB   -200    +300 Hz   87        107         124
 8PSK       16 dB   -200    -300 Hz   178       157         244
 8PSK       16 dB   +200    -300 Hz   80        136         179
 8PSK       16 dB   -200    +300 Hz   205       228         183
-BPSK       10 dB   +200    +300 Hz   88        174         99
-BPSK       10 dB   -200    -300 Hz   92        158         102
+BPSK       10 dB   +200    +300 Hz   88        174         104
+BPSK       10 dB   -200    -300 Hz   92        158         103
 BPSK       10 dB   +200    -300 Hz   79        95          99
-BPSK       10 dB   -200    +300 Hz   81        162         108
-pi/4-QPSK  10 dB   +200    +300 Hz   106       127         230
-pi/4-QPSK  10 dB   -200    -300 Hz   455       263         171
-pi/4-QPSK  10 dB   +200    -300 Hz   111       208         134
-pi/4-QPSK  10 dB   -200    +300 Hz   203       111         232
-DQPSK      10 dB   +200    +300 Hz   197       88          307
-DQPSK      10 dB   -200    -300 Hz   131       149         216
-DQPSK      10 dB   +200    -300 Hz   214       205         227
-DQPSK      10 dB   -200    +300 Hz   179       128         365
+BPSK       10 dB   -200    +300 Hz   81        148         109
+pi/4-QPSK  10 dB   +200    +300 Hz   101       128         225
+pi/4-QPSK  10 dB   -200    -300 Hz   478       257         165
+pi/4-QPSK  10 dB   +200    -300 Hz   95        211         136
+pi/4-QPSK  10 dB   -200    +300 Hz   140       111         225
+DQPSK      10 dB   +200    +300 Hz   195       88          249
+DQPSK      10 dB   -200    -300 Hz   132       149         232
+DQPSK      10 dB   +200    -300 Hz   218       194         142
+DQPSK      10 dB   -200    +300 Hz   215       129         365
 =========  ======  ======  ========  ========  ==========  ==========
 
 The rate column is the offset of ``rate_step`` in ppm. The 12.5 kbaud column
 uses one half-band stage, and the 6.25 kbaud column two. The two high-level
-cases (QPSK and 8PSK at 25 kbaud, 16 dB, +200 ppm and +300 Hz) locked at 85
+cases (QPSK and 8PSK at 25 kbaud, 16 dB, +200 ppm and +300 Hz) locked at 84
 and 163 symbols.
 
 QPSK at 10 and 16 dB, 8PSK at 16 dB and BPSK meet the 300-symbol target in
 every case, with 292 symbols as the latest (8PSK, 16 dB, 6.25 kbaud,
 +200 ppm, +300 Hz, the false lock of an earlier loop). 8PSK at 10 dB does not
-lock within 800 symbols, and one pi/4-QPSK case and two DQPSK cases lock late
-(section 5). The schedule leaves BPSK, QPSK, pi/4-QPSK and DQPSK in their
-single gear, and their lock times, run again after the change, are those of
-the earlier loop. 8PSK at 16 dB locks in row 0, before the schedule steps,
-and its lock times are also unchanged.
+lock within 800 symbols, and one pi/4-QPSK case and one DQPSK case lock late
+(section 5). 8PSK at 16 dB locks in row 0, before the schedule steps.
 
 **8PSK at 10 dB over 5,000 symbols.** The same 12 cases ran for 5,000 symbols
 on the RTL (test ``lock_8psk_10_long`` of ``python3 dv/run_tests.py loops``),
@@ -353,8 +391,8 @@ flags never cleared.
 ==========  ===========  ======  ========  ==========  ==========
 Mod         Symbol rate  Rate    Carrier   Step        Fade
 ==========  ===========  ======  ========  ==========  ==========
-QPSK 10 dB  25 kbaud     +200    +300 Hz   0           159
-QPSK 10 dB  6.25 kbaud   -200    -300 Hz   255         243
+QPSK 10 dB  25 kbaud     +200    +300 Hz   0           162
+QPSK 10 dB  6.25 kbaud   -200    -300 Hz   247         243
 8PSK 16 dB  25 kbaud     +200    -300 Hz   860         93
 8PSK 16 dB  6.25 kbaud   -200    +300 Hz   845         37
 ==========  ===========  ======  ========  ==========  ==========
@@ -376,7 +414,7 @@ Engine section, Lock Detectors). The test ``burst_after_silence`` runs 8 QPSK
 channels (25 and 6.25 kbaud, the four offset pairs) whose first 64 symbols
 carry only noise 30 dB below the burst, with a lock limit of 364 records from
 the restart. On the RTL no timing flag clears after it was first set, and the
-channels lock at records 149 to 302. Without the hold, the model clears the
+channels lock at records 149 to 304. Without the hold, the model clears the
 timing flag after its first set in 13 of 24 such channels (the 8 of the test
 and 16 more with other seeds), in runs outside the make targets.
 
@@ -416,15 +454,15 @@ measured curve.
 =======  =======  ========  ========  ===========
 Es/N0    Eb/N0    Bits      BER       Theory
 =======  =======  ========  ========  ===========
-8.8 dB   5.79 dB  157,686   4.20e-3   2.94e-3
-9.8 dB   6.79 dB  158,820   1.32e-3   1.00e-3
-10.8 dB  7.79 dB  158,940   4.59e-4   2.63e-4
-11.8 dB  8.79 dB  158,958   8.81e-5   5.00e-5
+8.8 dB   5.79 dB  158,370   4.22e-3   2.94e-3
+9.8 dB   6.79 dB  158,802   1.32e-3   1.00e-3
+10.8 dB  7.79 dB  159,028   4.59e-4   2.63e-4
+11.8 dB  8.79 dB  158,980   8.18e-5   5.00e-5
 =======  =======  ========  ========  ===========
 
 BER 1e-3 is reached at Eb/N0 of 7.05 dB, a loss of 0.26 dB against the 0.5 dB
 allowed. At Es/N0 of 10.30 dB (test ``ber``), sixteen channels of 2,500
-symbols gave 58 errors in 75,552 bits (7.68e-4), below the 1e-3 limit.
+symbols gave 56 errors in 75,614 bits (7.41e-4), below the 1e-3 limit.
 
 5 Known Issues
 ==============
@@ -449,27 +487,26 @@ phase detector on the angle of a running mean of the folded vector over 4 to
 symbols (3 of 12 without a drop or slip), earliest lock at symbol 2,073.
 
 **pi/4-QPSK at 10 dB** (``lock_pi4qpsk``, 11 of 12). The 25 kbaud case at
--200 ppm and -300 Hz locks at symbol 455. Its timing lock flag is first set
-at symbol 367, and the carrier locks 88 symbols later.
+-200 ppm and -300 Hz locks at symbol 478. Its timing lock flag is first set
+at symbol 367, and the carrier locks 111 symbols later.
 
-**DQPSK at 10 dB** (``lock_dqpsk``, 10 of 12). The 6.25 kbaud cases at
-+200 ppm, +300 Hz and at -200 ppm, +300 Hz lock at symbols 307 and 365. In
-the second, timing lock comes at symbol 353. In the first, timing lock comes
-at symbol 132, and the carrier lock metric crosses its set level near symbol
-190 and falls back below it several times before the 64 records of the dwell
-are complete. The late timing lock of the pi/4-QPSK case and of the second
-DQPSK case comes from the timing loop, whose gains were left as they were.
+**DQPSK at 10 dB** (``lock_dqpsk``, 11 of 12). The 6.25 kbaud case at
+-200 ppm and +300 Hz locks at symbol 365, with its timing lock flag first set
+at symbol 357. The late timing lock of this case and of the pi/4-QPSK case
+comes from the timing loop, whose gains were left as they were.
 
 **Initial timing phase** (``sweep_8psk_16``, 9 of 192 cases miss, and
-``sweep_qpsk_10``, 12 of 192). The sweeps start 25 kbaud channels at 16
+``sweep_qpsk_10``, 5 of 192). The sweeps start 25 kbaud channels at 16
 timing phases over one symbol, with both signs of the rate and carrier
 offsets and 3 noise seeds, for 480 symbols each. The late and missing locks
 start within a sixteenth of a symbol of a symbol centre, where the Gardner
-detector starts near its unstable zero and leaves it slowly, and 4 and 5 cases
-of the two tests lock in time and then clear a flag, slip or lock falsely.
+detector starts near its unstable zero and leaves it slowly. The 5 QPSK cases
+set both flags at symbols 313, 333, 350 and 449 or not within the run, and
+none drops a flag, slips or locks falsely. 4 cases of ``sweep_8psk_16`` lock
+in time and then have a false-lock block, one of them with a drop.
 ``sweep_qpsk_16`` passes (281 symbols worst). On the model the same sweep
 with 8 seeds misses 16 of 512 8PSK runs at 25 kbaud and 70 at 6.25 kbaud,
-and 31 and 47 QPSK runs at 10 dB (``python3 dv/model/acquisition_study.py
+and 12 and 18 QPSK runs at 10 dB (``python3 dv/model/acquisition_study.py
 --phase-sweep``). A half-symbol flip of the timing on a negative timing
 lock metric, with a wider first timing gear, the tracking gear during the
 carrier lock dwell and early FLL rows, brought these to 1 in 500 runs or

@@ -340,11 +340,14 @@ record 4,096, and a channel that never locks starts its schedule again every
 4,096 records. A flag that is set again before the wrap brings the count back
 to 3,584 at most, which is still the last row of every order.
 
-While ``carrier_lock`` is 0 the record runs in the acquisition gear of the
-row, and while it is 1 in the tracking gear of the row, where
-``carrier_lock`` is the flag as it stands before the record's own lock update
-(section 9). Each gear adds its offsets to the loop settings of section 11, so
-the gain shifts are
+A record runs in the tracking gear of its row while ``carrier_lock`` is 1,
+and for ``m`` of 1 or 2 also while ``dwell`` is not 0. Otherwise it runs in
+the acquisition gear of the row. Both values are taken as they stand before
+the record's own lock update (section 9). While ``carrier_lock`` is 0,
+``dwell`` is not 0 only while the lock metric counts towards its set level, so
+for ``m`` of 1 or 2 the set dwell runs in the gear that the flag then selects.
+Each gear adds its offsets to the loop settings of section 11, so the gain
+shifts are
 
 ``kp = pll_kp_shift + Dp``, ``ki = pll_ki_shift + Di`` in the acquisition gear
 
@@ -352,8 +355,10 @@ the gain shifts are
 
 and an acquisition gear whose ``Di`` is marked none has no integral term. The
 FLL column names the frequency detector of the acquisition gear's FLL term
-(section 8), whose shift is ``fll_shift + Df``. The tracking gears have no
-FLL. The rows are listed below.
+(section 8), whose shift is ``fll_shift + Df + n``. The near-lock step ``n`` is
+1 for ``m`` of 1 or 2 while ``lmetric``, as it stands before the record's own
+update, is at least ``carrier_lock_threshold >> 2``, and 0 otherwise. The
+tracking gears have no FLL. The rows are listed below.
 
 =====  ===  ============  ====  ====  =============  ====  ====  ====
 m      Row  First record  Dp    Di    FLL detector   Df    Tp    Ti
@@ -379,6 +384,15 @@ falls below the clear level at 10 dB. Before row 3 it is the wider tracking
 gear of the other orders, in which a channel locked at 16 dB settles its
 frequency before the narrow gear takes over at record 1,792. An acquisition
 gear without integral term holds the lock flag at 0 (section 9).
+
+At 10 dB the folded FLL of ``m`` of 1 or 2 at full gain moves the loop
+frequency by several degrees per symbol from record to record, while the wide
+proportional term keeps the symbols on their points. The lock metric can then
+reach its set level with the frequency beyond the reach of the tracking gear.
+Because the set dwell runs in the tracking gear, such a frequency turns the
+constellation and ends the dwell before the flag sets. The FLL takes half its
+gain once the metric reaches a quarter of its set level, where its noise
+rather than the offset sets the frequency error.
 
 **Loop filter.** The second-order loop is
 
@@ -480,16 +494,18 @@ result is used in the gears that name it.
 
 **FLL term.** The FLL term of the frequency update is
 
-* ``f = rq(256 fe, fll_shift + Df, 24)`` in a gear with the folded detector,
-* ``f = rq(256 fx, fll_shift + Df, 24)`` in a gear with the cross-product
+* ``f = rq(256 fe, fll_shift + Df + n, 24)`` in a gear with the folded
+  detector,
+* ``f = rq(256 fx, fll_shift + Df + n, 24)`` in a gear with the cross-product
   detector, and
 * ``f = 0`` in a gear without FLL, in the tracking gear, and whenever
   ``fll_shift`` is 0,
 
-with the gear of section 7. A term whose shift is 24 or more is 0, and the
-shift ``fll_shift + Df`` may take any value up to 261. The term enters ``freq``
-in the same update as the integral term, so its delay is the carrier loop
-delay of one symbol. ``fll_shift`` of 0 switches the FLL off in every gear.
+with the gear and the near-lock step ``n`` of section 7. A term whose shift is
+24 or more is 0, and the shift ``fll_shift + Df + n`` may take any value up to
+261. The term enters ``freq`` in the same update as the integral term, so its
+delay is the carrier loop delay of one symbol. ``fll_shift`` of 0 switches the
+FLL off in every gear.
 
 9 Lock Detectors
 ================
@@ -569,7 +585,9 @@ the other side of its level. A threshold of 0 holds ``carrier_lock`` and
 without integral term (section 7) never counts, so it sets ``dwell`` to 0 and
 the flag stays 0. A first-order loop with the cross-product FLL follows the
 carrier closely enough to set the flag while its frequency is still too far
-off for the tracking gear to hold, which then slips.
+off for the tracking gear to hold, which then slips. For ``m`` of 1 or 2,
+``dwell`` and ``lmetric`` also select the gear and the FLL shift of the next
+record (section 7).
 
 The metric of a held 8PSK carrier at 10 dB, about 2,500 in the narrowest gear,
 lies within one RMS of the 8PSK set level, so the clear level of 8PSK is half

@@ -72,7 +72,7 @@ target that measured it.
 | Throughput, 2,048 channels at 25 kbaud, ready low half the time, four frames | no sample dropped, no record lost | 0 samples dropped, 0 records lost, 0 overruns, every record bit-exact, every channel within one symbol of time times rate | `make test` (`top_load/throughput`) |
 | Selectivity, 64 positions 12.5 kHz or more beyond the band edge | 75 dB | 89.8 dB worst on the RTL, 89.5 dB worst on the model | `make test` (`top_load/selectivity`), `make model-measure` |
 | Accuracy, -50 to -6 dBFS                 | 55 dB                    | 64.5 dB at -50 dBFS and 65.2 dB at -6 dBFS on the RTL, 58.4 dB worst on the model | `make test` (`top_load/accuracy`), `make model-measure` |
-| QPSK lock, 10 and 16 dB, 200 ppm, 300 Hz | 300 symbols              | 284 symbols worst of 24 cases; over 16 initial timing phases not met at 10 dB, 12 of 192 cases miss (7 lock late or not in 480 symbols, 5 drop a flag after lock), and at 16 dB 0 of 192 miss (281 worst) | `make test` (`loops/lock_qpsk_10`, `loops/lock_qpsk_16`, `loops/sweep_qpsk_10`, `loops/sweep_qpsk_16`), `make model-loops` |
+| QPSK lock, 10 and 16 dB, 200 ppm, 300 Hz | 300 symbols              | 261 symbols worst of 24 cases; over 16 initial timing phases not met at 10 dB, 5 of 192 cases miss (4 lock late and 1 not in 480 symbols, none drops a flag after lock), and at 16 dB 0 of 192 miss (281 worst) | `make test` (`loops/lock_qpsk_10`, `loops/lock_qpsk_16`, `loops/sweep_qpsk_10`, `loops/sweep_qpsk_16`), `make model-loops` |
 | 8PSK lock, 16 dB, 200 ppm, 300 Hz        | 300 symbols              | 292 symbols worst of 12 cases; over 16 initial timing phases not met, 9 of 192 cases miss (4 never lock in 480 symbols, 1 locks at 304, 4 have a false-lock block after lock) | `make test` (`loops/lock_8psk_16`, `loops/sweep_8psk_16`), `make model-loops` |
 | 8PSK lock, 10 dB, 200 ppm, 300 Hz        | 300 symbols              | not met, none of the 12 cases locks within 300 symbols; 7 of 12 lock within 5,000 (symbols 2,073 to 3,296) | `make test` (`loops/lock_8psk_10`, `loops/lock_8psk_10_long`), `make model-loops` |
 | QPSK BER at 1e-3                         | within 0.5 dB of theory  | 0.26 dB                                              | `make test` (`loops/ber_curve`), `make model-loops` |
@@ -182,9 +182,9 @@ not fail CI.
   frequency only 4, because timing lock also comes late and the lock metric
   stands little above its set level (`python3 dv/model/acquisition_study.py`).
   Neither candidate is built.
-- pi/4-QPSK at 10 dB locks at symbol 455 in one case, and DQPSK at 10 dB at
-  symbols 307 and 365 in two 6.25 kbaud cases, because the timing loop locks
-  late there (`loops/lock_pi4qpsk`, `loops/lock_dqpsk`, `make test`).
+- pi/4-QPSK at 10 dB locks at symbol 478 in one case, and DQPSK at 10 dB at
+  symbol 365 in one 6.25 kbaud case, because the timing loop locks late there
+  (`loops/lock_pi4qpsk`, `loops/lock_dqpsk`, `make test`).
 - A QPSK signal with 8PSK configured sets carrier lock at 16 dB, because QPSK
   points are 8PSK points and the decisions are correct
   (`loops/no_lock_qpsk_as_8psk`, `make test`).
@@ -240,11 +240,11 @@ not fail CI.
 - 8PSK at 16 dB and QPSK at 10 dB miss the 300-symbol lock from some initial
   timing phases. Over 16 phases, both offset signs and 3 noise seeds at
   25 kbaud, 9 of 192 8PSK cases miss, 4 of them with no lock in 480 symbols,
-  and 12 of 192 QPSK cases, the late ones all from phases within a sixteenth
+  and 5 of 192 QPSK cases, the late ones all from phases within a sixteenth
   of a symbol of a symbol centre, where the Gardner detector starts near its
   unstable zero (`loops/sweep_8psk_16`, `loops/sweep_qpsk_10`, `make test`).
   On the model 16 of 512 8PSK runs miss at 25 kbaud and 70 of 512 at
-  6.25 kbaud, and 31 and 47 of 512 QPSK runs at 10 dB (`python3
+  6.25 kbaud, and 12 and 18 of 512 QPSK runs at 10 dB (`python3
   dv/model/acquisition_study.py --phase-sweep`). A half-symbol flip of the
   timing on a negative timing lock metric, with a wider first timing gear and
   the carrier's tracking gear during its lock dwell, brought these to 1 in 500
