@@ -69,6 +69,7 @@ module gdc_carrier
     logic          timing_lock;
     logic          carrier_lock;
     logic          dwelling;
+    logic          near;
   } carry_t;
 
   function automatic logic signed [AGC_W-1:0] round_sample(
@@ -186,6 +187,7 @@ module gdc_carrier
   logic                        timing_lock;
   logic                        carrier_lock;
   logic                        carrier_dwelling;
+  logic                        carrier_near;
 
   assign store_state.phase     = phase[store_slot];
   assign store_state.frequency = frequency[store_slot];
@@ -217,7 +219,7 @@ module gdc_carrier
     carry_at[FIRST] <= '{slot: symbol_slot, meta: symbol_meta, mode: symbol_mode,
                          row: schedule_row(symbol_mode.order, acquire[symbol_slot]),
                          timing_lock: timing_lock, carrier_lock: carrier_lock,
-                         dwelling: carrier_dwelling};
+                         dwelling: carrier_dwelling, near: carrier_near};
     for (int stage = FIRST + 1; stage <= LAST; stage++) begin
       carry_at[stage] <= carry_at[stage-1];
     end
@@ -475,7 +477,8 @@ module gdc_carrier
   logic signed [CARRIER_W-1:0]     integral_line [44:46];
 
   assign setting_41 = carrier_gear(carry_at[41].mode.order, carry_at[41].row,
-                                   carry_at[41].carrier_lock, carry_at[41].dwelling);
+                                   carry_at[41].carrier_lock, carry_at[41].dwelling,
+                                   carry_at[41].near);
 
   always_ff @(posedge clk) begin
     kp_42         <= SHIFT_W'(kp_shift) + SHIFT_W'(setting_41.kp_offset);
@@ -625,6 +628,7 @@ module gdc_carrier
     .timing_lock           (timing_lock),
     .carrier_lock          (carrier_lock),
     .carrier_dwelling      (carrier_dwelling),
+    .carrier_near          (carrier_near),
     .load_valid            (load_valid),
     .load_slot             (load_slot),
     .load_timing_metric    (load_state.timing_metric),

@@ -30,6 +30,7 @@ module gdc_lock
   output logic                               timing_lock,
   output logic                               carrier_lock,
   output logic                               carrier_dwelling,
+  output logic                               carrier_near,
 
   // Slot state load and store
   input  logic                               load_valid,
@@ -78,10 +79,12 @@ module gdc_lock
   logic [ENGINE_SLOTS-1:0]           timing_flag;
   logic [ENGINE_SLOTS-1:0]           carrier_flag;
   logic [ENGINE_SLOTS-1:0]           counting;
+  logic [ENGINE_SLOTS-1:0]           near_flag;
 
   assign timing_lock            = timing_flag[flag_slot];
   assign carrier_lock           = carrier_flag[flag_slot];
   assign carrier_dwelling       = counting[flag_slot];
+  assign carrier_near           = near_flag[flag_slot];
   assign store_timing_metric    = timing_metric[store_slot];
   assign store_lock_metric      = lock_metric[store_slot];
   assign store_dwell            = dwell[store_slot];
@@ -101,6 +104,7 @@ module gdc_lock
   logic signed [LEVEL_W-1:0]       four_clear;
   logic signed [LEVEL_W-1:0]       eight_set;
   logic signed [LEVEL_W-1:0]       eight_clear;
+  logic signed [LEVEL_W-1:0]       four_near;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -120,6 +124,7 @@ module gdc_lock
     four_clear   <= LEVEL_W'(carrier_threshold) - LEVEL_W'(carrier_threshold >> 2);
     eight_set    <= LEVEL_W'(carrier_threshold >> 1);
     eight_clear  <= LEVEL_W'(carrier_threshold >> 2);
+    four_near    <= LEVEL_W'(carrier_threshold >> 2);
   end
 
   // ===========================================================================
@@ -236,6 +241,7 @@ module gdc_lock
   logic                              carrier_hold_5;
   logic                              above_5;
   logic                              below_5;
+  logic                              near_5;
   logic signed [LOCK_METRIC_W-1:0]   lock_next;
 
   always_ff @(posedge clk) begin
@@ -284,6 +290,7 @@ module gdc_lock
     carrier_hold_5  <= carrier_hold_4;
     above_5         <= LEVEL_W'(lock_next_4) >= (carrier_eight_4 ? eight_set : four_set);
     below_5         <= LEVEL_W'(lock_next_4) < (carrier_eight_4 ? eight_clear : four_clear);
+    near_5          <= LEVEL_W'(lock_next_4) >= four_near;
   end
 
   // ===========================================================================
@@ -325,17 +332,21 @@ module gdc_lock
     end
   end
 
-  // Whether the carrier dwell stands above 0, kept apart for the gear choice
+  // A dwell under way and a metric at a quarter of the set level, kept apart
+  // for the gear of the slot's next record
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      counting <= '0;
+      counting  <= '0;
+      near_flag <= '0;
     end else begin
       if (carrier_valid_5) begin
-        counting[carrier_slot_5] <= carrier_enable && counts_5 &&
-                                    (dwell[carrier_slot_5] != DWELL_LAST);
+        counting[carrier_slot_5]  <= carrier_enable && counts_5 &&
+                                     (dwell[carrier_slot_5] != DWELL_LAST);
+        near_flag[carrier_slot_5] <= near_5;
       end
       if (load_valid) begin
-        counting[load_slot] <= (load_dwell != '0);
+        counting[load_slot]  <= (load_dwell != '0);
+        near_flag[load_slot] <= LEVEL_W'(load_lock_metric) >= four_near;
       end
     end
   end

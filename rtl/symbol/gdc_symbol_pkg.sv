@@ -176,6 +176,7 @@ package gdc_symbol_pkg;
   typedef logic [$clog2(EIGHT_ROWS)-1:0] schedule_row_t;
 
   localparam gear_setting_t FOLDED_WIDE  = '{2'd0, 4'sd0,  1'b1, FLL_FOLDED, 4'sd0};
+  localparam gear_setting_t FOLDED_NEAR  = '{2'd0, 4'sd0,  1'b1, FLL_FOLDED, 4'sd1};
   localparam gear_setting_t FOLDED_FAST  = '{2'd0, -4'sd1, 1'b1, FLL_FOLDED, -4'sd1};
   localparam gear_setting_t SETTLE_WIDE  = '{2'd0, 4'sd0,  1'b1, FLL_OFF,    4'sd0};
   localparam gear_setting_t CROSS_WIDE   = '{2'd1, 4'sd0,  1'b0, FLL_CROSS,  4'sd3};
@@ -187,8 +188,8 @@ package gdc_symbol_pkg;
   localparam gear_setting_t TRACK_WIDE   = '{2'd1, 4'sd2,  1'b1, FLL_OFF,    4'sd0};
   localparam gear_setting_t TRACK_NARROW = '{2'd3, 4'sd5,  1'b1, FLL_OFF,    4'sd0};
 
-  // Single row of the other orders
-  localparam gear_row_t SINGLE_ROW = '{12'd0, FOLDED_WIDE, FOLDED_WIDE, TRACK_WIDE};
+  // Single row of the other orders, which settle in their tracking gear
+  localparam gear_row_t SINGLE_ROW = '{12'd0, FOLDED_WIDE, TRACK_WIDE, TRACK_WIDE};
 
   // Schedule of 8PSK
   localparam gear_row_t [EIGHT_ROWS-1:0] EIGHT_SCHEDULE = {
@@ -222,7 +223,8 @@ package gdc_symbol_pkg;
     input fold_order_t   order,
     input schedule_row_t row,
     input logic          locked,
-    input logic          dwelling
+    input logic          dwelling,
+    input logic          near
   );
     schedule_row_t index;
 
@@ -230,7 +232,13 @@ package gdc_symbol_pkg;
     // so that no state of the row register leaves the table
     index = (row < schedule_row_t'(EIGHT_ROWS)) ? row : '0;
     if (order != ORDER_EIGHT) begin
-      return locked ? SINGLE_ROW.tracking : dwelling ? SINGLE_ROW.settling : SINGLE_ROW.acquisition;
+      if (locked) begin
+        return SINGLE_ROW.tracking;
+      end
+      if (dwelling) begin
+        return SINGLE_ROW.settling;
+      end
+      return near ? FOLDED_NEAR : SINGLE_ROW.acquisition;
     end
     if (locked) begin
       return EIGHT_SCHEDULE[index].tracking;

@@ -47,8 +47,8 @@ FLL_CROSS  = 2
 # integral term), FLL detector and FLL shift offset, the kp and ki offsets of
 # the settling gear (None: no settling gear), then those of the tracking gear
 CARRIER_GEARS = {
-    1: ((0,    0, 0,    FLL_FOLDED, 0,  None, None, 1, 2),),
-    2: ((0,    0, 0,    FLL_FOLDED, 0,  None, None, 1, 2),),
+    1: ((0,    0, 0,    FLL_FOLDED, 0,  1,    2,    1, 2),),
+    2: ((0,    0, 0,    FLL_FOLDED, 0,  1,    2,    1, 2),),
     3: ((0,    0, -1,   FLL_FOLDED, -1, 0,    0,    1, 2),
         (320,  1, None, FLL_CROSS,  3,  None, None, 1, 2),
         (704,  1, None, FLL_CROSS,  6,  None, None, 1, 2),
@@ -291,10 +291,11 @@ def cross_detector(q, ymid, freq, p=FULL):
     return rq(u_im * cos - u_re * sin, CROSS_OUT_SHIFT, p.AGC_W)
 
 
-def carrier_gear(exponent, acquire, locked, cfg, settling=False):
+def carrier_gear(exponent, acquire, locked, cfg, settling=False, near=False):
     """Proportional shift, integral shift (None for no term), FLL and FLL shift of a record.
 
-    A shift whose setting and offset sum below 0 is 0.
+    A shift whose setting and offset sum below 0 is 0. Orders 1 and 2 halve
+    the FLL gain of their acquisition gear once the lock metric is near.
     """
     row = [row for row in CARRIER_GEARS[exponent] if row[0] <= acquire][-1]
     _, kp, ki, detector, fll, settle_kp, settle_ki, track_kp, track_ki = row
@@ -305,6 +306,8 @@ def carrier_gear(exponent, acquire, locked, cfg, settling=False):
         kp, ki, detector, fll_shift = settle_kp, settle_ki, FLL_OFF, 0
     elif cfg.fll_shift == 0:
         detector = FLL_OFF
+    elif near and exponent != 3:
+        fll_shift = max(0, cfg.fll_shift + fll + 1)
     ki = None if ki is None else max(0, cfg.pll_ki_shift + ki)
     return max(0, cfg.pll_kp_shift + kp), ki, detector, fll_shift
 
@@ -482,9 +485,11 @@ def _on_time(state, q, channel, overload, cfg, p, mod):
     state.psiprev = psi
     frequency_error = triangle(step) >> exponent
 
-    # Loop filter in the gear of the flags, the dwell and the record count as they stand
+    # Loop filter in the gear of the flags, the dwell, the metric and the record
+    # count as they stand
+    near = state.lmetric >= cfg.carrier_lock_threshold >> 2
     kp, ki, detector, fll_shift = carrier_gear(exponent, state.acquire, state.carrier_lock, cfg,
-                                               state.dwell > 0)
+                                               state.dwell > 0, near)
     state.acquire = next_acquire(state.acquire, state.carrier_lock, state.timing_lock, exponent)
     integral = 0 if ki is None else loop_term(phase_error, ki)
     fll = 0

@@ -230,7 +230,7 @@ def test_gear_rows_by_count_and_flag():
     assert gear(3, 0, 1, cfg, True) == (3, 8, symbol.FLL_OFF, 0)
     assert gear(3, 320, 0, cfg, True) == (3, None, symbol.FLL_CROSS, 7)
     assert gear(3, 1792, 0, cfg, True) == (2, 7, symbol.FLL_OFF, 4)
-    assert gear(2, 0, 0, cfg, True) == (2, 6, symbol.FLL_FOLDED, 4)
+    assert gear(2, 0, 0, cfg, True) == (3, 8, symbol.FLL_OFF, 0)
     assert gear(3, 0, 0, symbol.LoopConfig(pll_ki_shift=0, fll_shift=1)) == \
         (2, 0, symbol.FLL_FOLDED, 0)
     assert gear(3, 320, 0, cfg) == (3, None, symbol.FLL_CROSS, 7)
@@ -242,6 +242,17 @@ def test_gear_rows_by_count_and_flag():
     assert gear(2, 4095, 0, cfg) == (2, 6, symbol.FLL_FOLDED, 4)
     assert gear(1, 4095, 1, cfg) == (3, 8, symbol.FLL_OFF, 0)
     assert gear(3, 500, 0, symbol.LoopConfig(fll_shift=0))[2] == symbol.FLL_OFF
+
+
+def test_four_point_gear_tracks_in_the_set_dwell_and_slows_its_fll_near_lock():
+    cfg = symbol.LoopConfig()
+    gear = symbol.carrier_gear
+    assert gear(2, 0, 0, cfg) == (2, 6, symbol.FLL_FOLDED, 4)
+    assert gear(2, 0, 0, cfg, False, True) == (2, 6, symbol.FLL_FOLDED, 5)
+    assert gear(1, 0, 0, cfg, True, True) == (3, 8, symbol.FLL_OFF, 0)
+    assert gear(2, 0, 1, cfg, False, True) == (3, 8, symbol.FLL_OFF, 0)
+    assert gear(2, 0, 0, symbol.LoopConfig(fll_shift=0), False, True)[2] == symbol.FLL_OFF
+    assert gear(3, 0, 0, cfg, False, True) == (2, 5, symbol.FLL_FOLDED, 3)
 
 
 def test_cross_detector_follows_the_turn_less_half_the_loop_frequency():
