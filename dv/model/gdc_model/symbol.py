@@ -20,6 +20,11 @@ MOD_DQPSK   = 4
 TMETRIC_W    = 20
 TIMING_RANGE = 1 << 14
 
+# Nudges of the timing loop output while tmetric stands low, per restart
+TIMING_NUDGE       = 1 << 19
+TIMING_NUDGE_LEVEL = -512
+TIMING_NUDGES      = 15
+
 # Folded-angle carrier loop
 ANGLE_W           = 16
 ANGLE_MODULO      = 1 << ANGLE_W
@@ -157,6 +162,8 @@ class SymbolState:
         self.restart_pending = 1
         self.integ = 0
         self.v = 0
+        self.nudges = TIMING_NUDGES
+        self.nudge_down = 0
         self.skip_seen = 0
         self.stuff_seen = 0
         self.dropped = 0
@@ -443,12 +450,19 @@ def _on_time(state, q, channel, overload, cfg, p, mod):
     # Cross product before ymid is replaced
     cross = cross_detector(q, state.ymid, state.freq, p)
 
-    # Gardner detector and PI filter
+    # Gardner detector and PI filter, nudged while the timing flag and metric
+    # as they stand put the on-time interpolants on the symbol transitions
     error = (state.ymid[0] * (q[0] - state.yprev[0])
              + state.ymid[1] * (q[1] - state.yprev[1]))
     error = rq(error, 4, 24)
+    nudge = 0
+    if not state.timing_lock and state.tmetric < TIMING_NUDGE_LEVEL and state.nudges:
+        if state.nudges == TIMING_NUDGES:
+            state.nudge_down = int(state.integ < 0)
+        nudge = -TIMING_NUDGE if state.nudge_down else TIMING_NUDGE
+        state.nudges -= 1
     state.integ = sat(state.integ + rq(error, cfg.timing_ki_shift, 22), 22)
-    state.v = sat(state.integ + rq(error, cfg.timing_kp_shift, 22), 22)
+    state.v = sat(state.integ + rq(error, cfg.timing_kp_shift, 22) + nudge, 22)
     state.yprev = q
 
     # Derotation

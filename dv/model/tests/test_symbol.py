@@ -198,6 +198,24 @@ def test_zero_thresholds_hold_flags_low():
     assert state.lmetric > 8000 and state.dwell == 0
 
 
+def test_nudges_keep_their_first_direction_and_stop():
+    state = symbol.SymbolState()
+    cfg = symbol.LoopConfig()
+    state.integ = -5
+    values = []
+    for record in range(symbol.TIMING_NUDGES + 2):
+        state.tmetric = symbol.TIMING_NUDGE_LEVEL - 1
+        symbol._on_time(state, (0, 0), 0, False, cfg, symbol.FULL, symbol.MOD_QPSK)
+        values.append(state.v - state.integ)
+        state.integ = 100
+    assert values == [-symbol.TIMING_NUDGE] * symbol.TIMING_NUDGES + [0, 0]
+
+    state = symbol.SymbolState()
+    state.timing_lock, state.tmetric, state.tdwell = 1, symbol.TIMING_NUDGE_LEVEL - 1, 0
+    symbol._on_time(state, (0, 0), 0, False, cfg, symbol.FULL, symbol.MOD_QPSK)
+    assert state.v == 0 and state.nudges == symbol.TIMING_NUDGES
+
+
 # -----------------------------------------------------------------------------
 # Acquisition schedule and cross-product detector
 # -----------------------------------------------------------------------------
