@@ -22,6 +22,10 @@ module gdc_carrier
   input  carrier_mode_t             symbol_mode,
   input  symbol_meta_t              symbol_meta,
 
+  // Timing flag and metric of the interpolant's slot as they stand
+  output logic                              timing_flag,
+  output logic signed [TIMING_METRIC_W-1:0] timing_metric,
+
   // Soft symbol, fourteen clocks later
   output logic                      soft_valid,
   output slot_t                     soft_slot,
@@ -180,6 +184,8 @@ module gdc_carrier
   assign store_state.previous  = previous[store_slot];
   assign store_state.folded    = folded_previous[store_slot];
   assign store_state.acquire   = acquire[store_slot];
+
+  assign timing_flag           = timing_lock;
 
   // ===========================================================================
   // Token line
@@ -604,6 +610,7 @@ module gdc_carrier
     .flag_slot             (symbol_slot),
     .timing_lock           (timing_lock),
     .carrier_lock          (carrier_lock),
+    .flag_timing_metric    (timing_metric),
     .load_valid            (load_valid),
     .load_slot             (load_slot),
     .load_timing_metric    (load_state.timing_metric),

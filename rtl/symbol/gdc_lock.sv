@@ -25,10 +25,11 @@ module gdc_lock
   input  logic                               fold_hold,
   input  logic signed [ANGLE_W-1:0]          folded,
 
-  // Flags as they stand
+  // Flags and timing metric as they stand
   input  slot_t                              flag_slot,
   output logic                               timing_lock,
   output logic                               carrier_lock,
+  output logic signed [TIMING_METRIC_W-1:0]  flag_timing_metric,
 
   // Slot state load and store
   input  logic                               load_valid,
@@ -79,6 +80,7 @@ module gdc_lock
 
   assign timing_lock            = timing_flag[flag_slot];
   assign carrier_lock           = carrier_flag[flag_slot];
+  assign flag_timing_metric     = timing_metric[flag_slot];
   assign store_timing_metric    = timing_metric[store_slot];
   assign store_lock_metric      = lock_metric[store_slot];
   assign store_dwell            = dwell[store_slot];

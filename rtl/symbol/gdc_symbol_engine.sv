@@ -223,6 +223,7 @@ module gdc_symbol_engine
       load_timing.parity          = staging[0][49];
       load_timing.sequence_number = staging[0][61:50];
       load_timing.restart_pending = staging[0][62];
+      load_timing.nudge_down      = staging[0][63];
       load_timing.integral        = staging[1][21:0];
       load_timing.control         = staging[1][43:22];
       load_timing.skip_seen       = staging[1][44];
@@ -241,6 +242,7 @@ module gdc_symbol_engine
       load_timing.window[3]       = staging[5][35:0];
       load_carrier.previous.im    = staging[5][53:36];
       load_carrier.folded[15:8]   = staging[5][61:54];
+      load_timing.nudges          = {staging[5][63:62], staging[4][63:62]};
       load_timing.middle          = staging[6][35:0];
       load_carrier.lock_metric    = staging[6][51:36];
       load_carrier.dwell          = staging[6][57:52];
@@ -250,6 +252,7 @@ module gdc_symbol_engine
       load_carrier.acquire[7:0]   = staging[7][63:56];
     end else begin
       load_timing.restart_pending = 1'b1;
+      load_timing.nudges          = NUDGE_COUNT_W'(TIMING_NUDGES);
     end
   end
 
@@ -305,6 +308,10 @@ module gdc_symbol_engine
   timing_state_t            store_timing;
   carrier_state_t           store_carrier;
 
+  // Timing flag and metric of the interpolant's slot
+  logic                              timing_flag;
+  logic signed [TIMING_METRIC_W-1:0] timing_metric;
+
   gdc_agc u_agc (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -337,6 +344,8 @@ module gdc_symbol_engine
     .symbol        (symbol),
     .symbol_middle (symbol_middle),
     .symbol_meta   (symbol_meta),
+    .timing_flag   (timing_flag),
+    .timing_metric (timing_metric),
     .load_valid    (state_load),
     .load_slot     (state_slot),
     .load_state    (load_timing),
@@ -358,6 +367,8 @@ module gdc_symbol_engine
     .symbol_middle     (symbol_middle),
     .symbol_mode       (mode[symbol_slot]),
     .symbol_meta       (symbol_meta),
+    .timing_flag       (timing_flag),
+    .timing_metric     (timing_metric),
     .soft_valid        (soft_valid),
     .soft_slot         (soft_slot),
     .soft_i            (soft_i),
@@ -475,9 +486,9 @@ module gdc_symbol_engine
   always_comb begin
     store_data = '0;
     case (store_beat[BEAT_W-1:0])
-      BEAT_W'(0): store_data = {1'b0, store_timing.restart_pending, store_timing.sequence_number,
-                                store_timing.parity, store_timing.hold, store_timing.eta,
-                                store_gain};
+      BEAT_W'(0): store_data = {store_timing.nudge_down, store_timing.restart_pending,
+                                store_timing.sequence_number, store_timing.parity,
+                                store_timing.hold, store_timing.eta, store_gain};
       BEAT_W'(1): store_data = {2'b00, dropped[store_slot], store_timing.stuff_seen,
                                 store_timing.skip_seen, store_timing.control,
                                 store_timing.integral};
@@ -485,10 +496,10 @@ module gdc_symbol_engine
                                 store_carrier.phase, store_timing.window[0]};
       BEAT_W'(3): store_data = {store_carrier.timing_dwell[5:3], store_carrier.carrier_lock,
                                 store_carrier.frequency, store_timing.window[1]};
-      BEAT_W'(4): store_data = {2'b00, store_carrier.folded[7:0], store_carrier.previous.re,
-                                store_timing.window[2]};
-      BEAT_W'(5): store_data = {2'b00, store_carrier.folded[15:8], store_carrier.previous.im,
-                                store_timing.window[3]};
+      BEAT_W'(4): store_data = {store_timing.nudges[1:0], store_carrier.folded[7:0],
+                                store_carrier.previous.re, store_timing.window[2]};
+      BEAT_W'(5): store_data = {store_timing.nudges[3:2], store_carrier.folded[15:8],
+                                store_carrier.previous.im, store_timing.window[3]};
       BEAT_W'(6): store_data = {2'b00, store_carrier.acquire[11:8], store_carrier.dwell,
                                 store_carrier.lock_metric, store_timing.middle};
       default:    store_data = {store_carrier.acquire[7:0], store_carrier.timing_metric,

@@ -31,6 +31,12 @@ package gdc_symbol_pkg;
   // Loop state of one channel
   // ===========================================================================
 
+  // Timing loop nudges per restart
+  localparam int TIMING_NUDGE       = 1 << 19;
+  localparam int TIMING_NUDGE_LEVEL = -512;
+  localparam int TIMING_NUDGES      = 15;
+  localparam int NUDGE_COUNT_W      = 4;
+
   typedef struct packed {
     logic [ETA_W-1:0]              eta;
     logic                          hold;
@@ -39,6 +45,8 @@ package gdc_symbol_pkg;
     logic                          restart_pending;
     logic signed [TIMING_W-1:0]    integral;
     logic signed [TIMING_W-1:0]    control;
+    logic [NUDGE_COUNT_W-1:0]      nudges;
+    logic                          nudge_down;
     logic                          skip_seen;
     logic                          stuff_seen;
     agc_sample_t [WINDOW_TAPS-1:0] window;

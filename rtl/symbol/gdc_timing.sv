@@ -28,6 +28,10 @@ module gdc_timing
   output agc_sample_t              symbol_middle,
   output symbol_meta_t             symbol_meta,
 
+  // Timing flag and metric of the interpolant's slot as they stand
+  input  logic                              timing_flag,
+  input  logic signed [TIMING_METRIC_W-1:0] timing_metric,
+
   // Slot state load and store
   input  logic                     load_valid,
   input  slot_t                    load_slot,
@@ -52,6 +56,11 @@ module gdc_timing
   localparam logic [RECIP_W-1:0] RECIP_BASE = RECIP_W'(3 << RATE_STEP_FRAC);
   localparam logic [MU_W-1:0]    MU_MAX     = MU_W'((1 << (MU_W - 1)) - 1);
   localparam int                 ONE        = 1 << 24;
+
+  localparam logic signed [TIMING_METRIC_W-1:0] NUDGE_LEVEL = TIMING_METRIC_W'(TIMING_NUDGE_LEVEL);
+  localparam logic [NUDGE_COUNT_W-1:0]          NUDGE_FIRST = NUDGE_COUNT_W'(TIMING_NUDGES);
+  localparam logic signed [TIMING_W:0]          NUDGE_UP    = (TIMING_W + 1)'(TIMING_NUDGE);
+  localparam logic signed [TIMING_W:0]          NUDGE_DOWN  = -(TIMING_W + 1)'(TIMING_NUDGE);
 
   // Interpolant delay from the window stage
   localparam int FARROW_DEPTH = STAGE_INTERPOLANT - STAGE_WINDOW;
@@ -88,6 +97,8 @@ module gdc_timing
   logic [ENGINE_SLOTS-1:0]       restart_pending;
   logic signed [TIMING_W-1:0]    integral [ENGINE_SLOTS];
   logic signed [TIMING_W-1:0]    control [ENGINE_SLOTS];
+  logic [NUDGE_COUNT_W-1:0]      nudges [ENGINE_SLOTS];
+  logic [ENGINE_SLOTS-1:0]       nudge_down;
   logic [ENGINE_SLOTS-1:0]       skip_seen;
   logic [ENGINE_SLOTS-1:0]       stuff_seen;
   agc_sample_t [WINDOW_TAPS-1:0] window [ENGINE_SLOTS];
@@ -102,6 +113,8 @@ module gdc_timing
     store_state.restart_pending = restart_pending[store_slot];
     store_state.integral        = integral[store_slot];
     store_state.control         = control[store_slot];
+    store_state.nudges          = nudges[store_slot];
+    store_state.nudge_down      = nudge_down[store_slot];
     store_state.skip_seen       = skip_seen[store_slot];
     store_state.stuff_seen      = stuff_seen[store_slot];
     store_state.window          = window[store_slot];
@@ -493,6 +506,53 @@ module gdc_timing
   end
 
   // ===========================================================================
+  // Nudge
+  // ===========================================================================
+
+  logic                     wanted_20;
+  logic                     wanted_21;
+  logic                     wanted_22;
+  logic                     wanted_23;
+  logic                     wanted_24;
+  logic                     nudge;
+  logic                     direction;
+  logic                     nudge_25;
+  logic                     nudge_down_25;
+  logic signed [TIMING_W:0] nudge_term_26;
+
+  // The first nudge after a restart takes the integrator's sign, and the
+  // others keep it, so that a loop near the unstable zero is pushed one way
+  assign nudge     = wanted_24 && (nudges[slot_24] != '0);
+  assign direction = (nudges[slot_24] == NUDGE_FIRST) ? integral[slot_24][TIMING_W-1] :
+                                                       nudge_down[slot_24];
+
+  always_ff @(posedge clk) begin
+    wanted_20     <= !timing_flag && (timing_metric < NUDGE_LEVEL);
+    wanted_21     <= wanted_20;
+    wanted_22     <= wanted_21;
+    wanted_23     <= wanted_22;
+    wanted_24     <= wanted_23;
+    nudge_25      <= nudge;
+    nudge_down_25 <= direction;
+    if (!nudge_25) begin
+      nudge_term_26 <= '0;
+    end else begin
+      nudge_term_26 <= nudge_down_25 ? NUDGE_DOWN : NUDGE_UP;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (detect_24 && nudge) begin
+      nudges[slot_24]     <= nudges[slot_24] - 1'b1;
+      nudge_down[slot_24] <= direction;
+    end
+    if (load_valid) begin
+      nudges[load_slot]     <= load_state.nudges;
+      nudge_down[load_slot] <= load_state.nudge_down;
+    end
+  end
+
+  // ===========================================================================
   // Proportional-integral filter
   // ===========================================================================
 
@@ -509,7 +569,7 @@ module gdc_timing
   logic                       detect_27;
   slot_t                      slot_27;
   logic signed [TIMING_W-1:0] integral_27;
-  logic signed [TIMING_W-1:0] proportional_27;
+  logic signed [TIMING_W:0]   proportional_27;
   logic signed [TIMING_W-1:0] next_integral;
   logic signed [TIMING_W-1:0] next_control;
 
@@ -538,7 +598,7 @@ module gdc_timing
         (half_proportional_25 + $signed((ERROR_W + 1)'(round_proportional_25))) >>> 1));
     slot_27               <= slot_26;
     integral_27           <= next_integral;
-    proportional_27       <= proportional_term_26;
+    proportional_27       <= (TIMING_W + 1)'(proportional_term_26) + nudge_term_26;
   end
 
   assign next_integral = saturate_timing((ERROR_W + 2)'(integral[slot_26]) +
