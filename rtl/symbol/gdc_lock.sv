@@ -25,12 +25,13 @@ module gdc_lock
   input  logic                               fold_hold,
   input  logic signed [ANGLE_W-1:0]          folded,
 
-  // Flags as they stand
+  // Flags and timing metric as they stand
   input  slot_t                              flag_slot,
   output logic                               timing_lock,
   output logic                               carrier_lock,
   output logic                               carrier_dwelling,
   output logic                               carrier_near,
+  output logic signed [TIMING_METRIC_W-1:0]  flag_timing_metric,
 
   // Slot state load and store
   input  logic                               load_valid,
@@ -85,6 +86,7 @@ module gdc_lock
   assign carrier_lock           = carrier_flag[flag_slot];
   assign carrier_dwelling       = counting[flag_slot];
   assign carrier_near           = near_flag[flag_slot];
+  assign flag_timing_metric     = timing_metric[flag_slot];
   assign store_timing_metric    = timing_metric[store_slot];
   assign store_lock_metric      = lock_metric[store_slot];
   assign store_dwell            = dwell[store_slot];
