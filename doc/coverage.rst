@@ -208,16 +208,16 @@ waived.
 6 Not Run
 =========
 
-Every testbench was built and run. The tests below failed, as the known
-issues list, so their databases were deleted and their stimulus does not
-count.
+Every testbench is built and run. The tests below fail, as the known issues
+list, so their databases are deleted and their stimulus does not count.
 
 =================================  =============================================
 Test                               Outcome
 =================================  =============================================
 ``loops/lock_8psk_10``             8PSK at 10 dB does not lock in 300 symbols
-``loops/lock_pi4qpsk``             One case locks at symbol 478
-``loops/lock_dqpsk``               One case locks at symbol 365
+``loops/lock_8psk_10_long``        8PSK at 10 dB locks 3 of 12 cases without a
+                                   drop or slip in 5,000 symbols
+``loops/sweep_8psk_16_6k25``       One case of 128 sets no carrier lock
 ``loops/no_lock_qpsk_as_8psk``     QPSK read as 8PSK locks at 16 dB
 ``top/overrun``                    Its overloaded plan is rejected by the load
                                    check

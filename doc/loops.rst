@@ -10,13 +10,17 @@ The carrier loop of the symbol engine measures the angle of every derotated
 symbol and folds it by the number of constellation points, so its phase
 detector, its folded frequency detector and its lock detector are free of the
 data and of the signal level. BPSK and the 4-point modulations acquire with a
-wide second-order loop and an FLL, and shift to a narrower loop without the FLL
-once the carrier lock flag is set. 8PSK starts in a gear of the same kind with
-twice the integral and FLL gain, drops its FLL while the lock flag's dwell
-counts and, if it has not locked by symbol 320, follows a schedule of gears by
-symbol count: a cross-product FLL with a first-order loop, then second-order
-loops that narrow in four steps. Its count waits at symbol 128 until timing
-lock. The Symbol Engine section, Carrier Loop to Lock Detectors, gives
+wide second-order loop and an FLL, whose gain halves once the carrier lock
+metric reaches a quarter of its set level. They run in a narrower loop without
+the FLL while the metric counts its dwell towards the set level and while the
+flag is set. 8PSK starts in a gear of the same kind with twice the integral
+and FLL gain, drops its FLL while the lock flag's dwell counts and, if it has
+not locked by symbol 320, follows a schedule of gears by symbol count: a
+cross-product FLL with a first-order loop, then second-order loops that narrow
+in four steps. Its count waits at symbol 128 until timing lock. While the
+timing lock flag is clear and its metric is low, the timing loop output is
+nudged off the Gardner detector's unstable zero. The Symbol Engine section,
+Gardner Detector and Timing Filter and Carrier Loop to Lock Detectors, gives
 the arithmetic.
 
 The requirements are lock within 300 symbols for QPSK and 8PSK at Es/N0 of 10
@@ -162,49 +166,21 @@ Row      First symbol    kp shift   ki shift   FLL               Settling   Trac
 6        3,392           5          11         none              none       5, 11
 =======  ==============  =========  =========  ================  =========  =========
 
-Row 0 acquires 8PSK at 16 dB. Its gears were set on the model with the phase
-sweep of section 5, and three effects decided them. First, the folded FLL keeps
-adding its noise to the loop frequency after the phase loop has pulled in, by 1
-to 4 degrees per symbol at 16 dB, and a flag that sets on such a frequency
-leaves the tracking gear close to a slip, which gave the false-lock blocks,
-slips and drops after lock. The settling gear, the acquisition gear of the
-other orders without FLL, runs for the 64 records of the dwell, so the
-frequency settles on that of the phase loop before the flag sets. Alone it
-removed every slip, false lock and drop from 1,536 runs at 25, 12.5 and 6.25
-kbaud, against 45 runs with one without it. Second, at 6.25 kbaud a 300 Hz
-offset folds to 138 degrees per symbol, where the folded detector has little
-slope and the beat of the phase loop pulls the wrong way, so the carrier took a
-median of 142 records after timing lock. Twice the integral and FLL gain bring
-that to about 100. Without the narrower integral term of the settling gear, the
-wider one slipped in 3 of 1,536 runs. Third, a channel whose timing locked
-after record 200 or so reached row 1 before its carrier could lock and then
-showed no lock until record 1,792. With the wait at 128, none of 186 runs with
-timing lock after record 150 took more than 200 records from timing lock to
-lock, against 28 that took more than 1,000 without it. These runs used the
-study's stimulus outside the make targets, with 12.5 kbaud added and 2,200
-symbols for the last figure.
-
-The table gives the 8PSK runs at 16 dB, of 512 per rate, that do not hold
-both flags from symbol 300 on
-(``python3 dv/model/acquisition_study.py --phase-sweep``, 600 symbols), with
-the schedule of the table and with row 0 of the other orders, no settling gear
-and no wait.
-
-==============  ===========  ========  ===================
-Seeds           Symbol rate  Schedule  Row 0 of the others
-==============  ===========  ========  ===================
-0 to 7          25 kbaud     11        16
-0 to 7          6.25 kbaud   15        70
-8 to 15         25 kbaud     13        16
-8 to 15         6.25 kbaud   23        69
-==============  ===========  ========  ===================
-
-Most of the remaining runs set timing lock after record 200. The wait shifts
-the later rows by the time by which timing lock comes after record 128. At
-8PSK 10 dB that reshuffles which cases lock within 5,000 symbols, and the
-detector comparison below locks 31 of its 48 cases against 30 with row 0 of
-the others and no wait, 20 against 19 without slip or false lock, and 12
-against 13 of those without a drop.
+Row 0 acquires 8PSK at 16 dB, and three effects set its gears. First, the
+folded FLL keeps adding its noise to the loop frequency after the phase loop
+has pulled in, by 1 to 4 degrees per symbol at 16 dB, and a flag that sets on
+such a frequency leaves the tracking gear close to a slip. The settling gear,
+the acquisition gear of the other orders without FLL, runs for the 64 records
+of the dwell, so the frequency settles on that of the phase loop before the
+flag sets. Second, at 6.25 kbaud a 300 Hz offset folds to 138 degrees per
+symbol, where the folded detector has little slope and the beat of the phase
+loop pulls the wrong way. Twice the integral and FLL gain shorten the time
+from timing lock to carrier lock there from a median of about 140 records to
+about 100. Third, a channel whose timing locked after record 200 or so would
+reach row 1 before its carrier could lock, and rows 1 and 2 then hold the flag
+at 0 until record 1,792. The wait at 128 keeps such a channel in row 0 for at
+least 192 records after timing lock. These figures come from runs of the
+study's stimulus outside the make targets.
 
 Rows 1 and 2 pull the frequency in with the cross product, first fast and then
 with a longer average. Their first-order loop keeps the lock flag from being
@@ -213,14 +189,28 @@ the frequency error is still beyond the reach of the tracking gear. Rows 3 to
 6 narrow the second-order loop, each pulling in what the wider one left, to the
 gear that holds the carrier. The tracking gear narrows at row 3, so a channel
 locked at 16 dB in row 0 settles its frequency in the wider tracking gear
-first. BPSK, QPSK, pi/4-QPSK and DQPSK keep the single gear of the earlier
-loop, without settling gear or wait, so their records are unchanged.
+first. BPSK, QPSK, pi/4-QPSK and DQPSK keep a single row without wait, whose
+gear is chosen as in the next paragraph.
 
 The step points and gains were chosen on the model over 5,000 symbols. In runs
 outside the make targets on 24 cases, step points moved by 250 to 500 symbols
 or a third cross-product stage gave 10 to 11 locks without slip against 12 for
 the table, a difference smaller than the spread between seed sets, so the
 schedule is not fitted to the cases of the tests.
+
+**Gear of BPSK and the 4-point modulations.** At Es/N0 10 dB the folded FLL at
+full gain (shift 4) moves the loop frequency of QPSK by 3 to 6 degrees per
+symbol from record to record, while the wide proportional term keeps the
+symbols on their points. The lock metric can then stay above its set level for
+the 64 records of the dwell with the frequency 3 to 9 degrees per symbol off,
+beyond the reach of the tracking gear, which has no FLL. Such a lock turns the
+constellation within about 25 records, and the clear dwell holds the flag over
+a block of errors before it clears. The set dwell therefore runs in the
+tracking gear, so a frequency that the tracking gear cannot hold ends the
+dwell instead of setting the flag. The FLL takes half its gain once the metric
+reaches a quarter of its set level, where the detector's noise rather than the
+offset sets the frequency error. The gear and the FLL step were chosen on
+seeds 0 to 7 of the phase sweep below, and seeds 8 to 15 were held out.
 
 **Detector comparison.** The schedule was run with each detector in rows 1
 and 2, the folded one with its FLL shifts 5 lower to make up for its slope
@@ -232,8 +222,8 @@ counts the cases that set both flags without a slip or a false lock in the
 =============  ==================  ===============
 FLL detector   Locked, no slip     Also no drop
 =============  ==================  ===============
-Cross product  20 of 48            12
-Folded         14 of 48            10
+Cross product  20 of 48            14
+Folded         12 of 48            9
 =============  ==================  ===============
 
 The cross-product detector acquires more cases and is kept.
@@ -256,12 +246,59 @@ level, and its clear level is three quarters of its set level, or half of it
 for 8PSK. The metric of a held 8PSK carrier at 10 dB lies within one RMS of the
 set level. With the clear level at three quarters, the flag cleared after lock
 in six of the seven cases of ``lock_8psk_10_long`` that locked, four of them
-without a slip. With the clear level at half, 15 rather than 8 of the 48 cases
-of the detector comparison held both flags to the end. A lock on a
+without a slip. With the clear level at half, 14 of the 48 cases of the
+detector comparison hold both flags to the end. A lock on a
 constellation turned by a multiple of the point spacing, and a lock of a
 constellation whose points are a subset of those of the setting, cannot be told
 from a correct lock and are not flagged as false. In the second case the
 decisions are correct.
+
+**Timing acquisition.** A channel whose first samples fall within about a
+sixteenth of a symbol of a symbol centre starts with its on-time interpolants
+on the symbol transitions. The Gardner detector has its unstable zero there,
+with little slope, and the loop alone can take 200 records or more to leave
+it, which leaves the carrier too few of the 300. The timing lock metric is
+then clearly negative, because the mid interpolants sit on the symbol centres.
+While the timing flag is clear and the metric is below -512, each record
+nudges the timing loop output by 1/32 symbol, at most 15 times per restart and
+always in the direction of the integrator's sign at the first nudge (Symbol
+Engine section, Gardner Detector and Timing Filter). No record is dropped or
+added, the mid and on-time interpolants keep alternating, and the 15 nudges
+move the timing by less than half a symbol, so the symbol count of a channel
+stays within one of elapsed time times rate.
+
+Other mends were run on the model outside the make targets and not built. A
+wider proportional timing gain while the timing flag is clear shortens the
+records on average through its jitter, so a channel whose timing does not
+lock loses symbols (up to 3 of 128 in the ``top_load`` throughput test). A
+half-symbol jump of the timing drops a record, and one that adds a record
+places two records of a channel one step apart, which the carrier loop's
+pipeline cannot serve. Nudges that take the integrator's sign at every record
+cancel while the integrator stays near 0, and a level of -256 fires on records
+whose metric has not settled.
+
+The table gives the phase sweep on the model
+(``python3 dv/model/acquisition_study.py --phase-sweep --seeds 8`` with
+``--first-seed 0`` and ``--first-seed 8``, 16 initial timing phases, the four
+offset sign pairs, 600 symbols, 512 runs per line and seed set). A miss is a
+run that holds both flags only after record 300, or not at all. The worst and
+median columns give the record from which both flags stay set, and the last
+column the latest first timing lock, each over both seed sets.
+
+=========================  ==========  ===========  =====  ======  ===========
+Configuration              Seeds 0-7   Seeds 8-15   Worst  Median  Timing lock
+=========================  ==========  ===========  =====  ======  ===========
+8PSK, 16 dB, 25 kbaud      1           0            none   130     162
+8PSK, 16 dB, 6.25 kbaud    2           4            none   166     176
+QPSK, 10 dB, 25 kbaud      0           0            254    131     189
+QPSK, 10 dB, 6.25 kbaud    0           0            277    169     201
+QPSK, 16 dB, 25 kbaud      0           0            172    103     163
+QPSK, 16 dB, 6.25 kbaud    0           0            208    126     178
+=========================  ==========  ===========  =====  ======  ===========
+
+Every run sets its timing flag by record 201. The 7 8PSK misses set timing
+lock at records 48 to 153, so the carrier loop sets them: 4 hold both flags
+not within the 600 symbols and 3 only from records 310 to 329 (section 5).
 
 2 Conditions
 ============
@@ -312,14 +349,14 @@ dropped a flag, slipped or locked falsely.
 =========  ======  ======  ========  ========  ==========  ==========
 Mod        Es/N0   Rate    Carrier   25 kbaud  12.5 kbaud  6.25 kbaud
 =========  ======  ======  ========  ========  ==========  ==========
-QPSK       10 dB   +200    +300 Hz   117       123         188
-QPSK       10 dB   -200    -300 Hz   284       142         170
-QPSK       10 dB   +200    -300 Hz   84        107         265
-QPSK       10 dB   -200    +300 Hz   106       156         142
-QPSK       16 dB   +200    +300 Hz   151       96          132
-QPSK       16 dB   -200    -300 Hz   95        100         124
-QPSK       16 dB   +200    -300 Hz   127       149         174
-QPSK       16 dB   -200    +300 Hz   87        107         124
+QPSK       10 dB   +200    +300 Hz   115       159         164
+QPSK       10 dB   -200    -300 Hz   194       142         167
+QPSK       10 dB   +200    -300 Hz   84        100         261
+QPSK       10 dB   -200    +300 Hz   105       171         156
+QPSK       16 dB   +200    +300 Hz   129       96          136
+QPSK       16 dB   -200    -300 Hz   96        100         124
+QPSK       16 dB   +200    -300 Hz   126       122         112
+QPSK       16 dB   -200    +300 Hz   87        106         125
 8PSK       10 dB   +200    +300 Hz   none      none        none
 8PSK       10 dB   -200    -300 Hz   none      none        none
 8PSK       10 dB   +200    -300 Hz   none      none        none
@@ -327,34 +364,30 @@ QPSK       16 dB   -200    +300 Hz   87        107         124
 8PSK       16 dB   +200    +300 Hz   171       121         274
 8PSK       16 dB   -200    -300 Hz   166       147         220
 8PSK       16 dB   +200    -300 Hz   72        129         136
-8PSK       16 dB   -200    +300 Hz   218       274         138
-BPSK       10 dB   +200    +300 Hz   88        174         99
-BPSK       10 dB   -200    -300 Hz   92        158         102
+8PSK       16 dB   -200    +300 Hz   188       151         138
+BPSK       10 dB   +200    +300 Hz   88        96          104
+BPSK       10 dB   -200    -300 Hz   92        109         103
 BPSK       10 dB   +200    -300 Hz   79        95          99
-BPSK       10 dB   -200    +300 Hz   81        162         108
-pi/4-QPSK  10 dB   +200    +300 Hz   106       127         230
-pi/4-QPSK  10 dB   -200    -300 Hz   455       263         171
-pi/4-QPSK  10 dB   +200    -300 Hz   111       208         134
-pi/4-QPSK  10 dB   -200    +300 Hz   203       111         232
-DQPSK      10 dB   +200    +300 Hz   197       88          307
-DQPSK      10 dB   -200    -300 Hz   131       149         216
-DQPSK      10 dB   +200    -300 Hz   214       205         227
-DQPSK      10 dB   -200    +300 Hz   179       128         365
+BPSK       10 dB   -200    +300 Hz   81        104         109
+pi/4-QPSK  10 dB   +200    +300 Hz   101       128         205
+pi/4-QPSK  10 dB   -200    -300 Hz   121       218         165
+pi/4-QPSK  10 dB   +200    -300 Hz   95        214         136
+pi/4-QPSK  10 dB   -200    +300 Hz   140       111         176
+DQPSK      10 dB   +200    +300 Hz   143       88          178
+DQPSK      10 dB   -200    -300 Hz   132       149         247
+DQPSK      10 dB   +200    -300 Hz   152       140         142
+DQPSK      10 dB   -200    +300 Hz   215       129         158
 =========  ======  ======  ========  ========  ==========  ==========
 
 The rate column is the offset of ``rate_step`` in ppm. The 12.5 kbaud column
 uses one half-band stage, and the 6.25 kbaud column two. The two high-level
-cases (QPSK and 8PSK at 25 kbaud, 16 dB, +200 ppm and +300 Hz) locked at 85
-and 184 symbols.
+cases (QPSK and 8PSK at 25 kbaud, 16 dB, +200 ppm and +300 Hz) locked at 84
+and 185 symbols.
 
-QPSK at 10 and 16 dB, 8PSK at 16 dB and BPSK meet the 300-symbol target in
-every case, with 284 symbols as the latest (QPSK, 10 dB, 25 kbaud, -200 ppm,
--300 Hz). 8PSK at 10 dB does not lock within 800 symbols, and one pi/4-QPSK
-case and two DQPSK cases lock late (section 5). The schedule leaves BPSK,
-QPSK, pi/4-QPSK and DQPSK in their single gear, and their lock times, run
-again after the change, are those of the earlier loop. 8PSK at 16 dB locks in
-row 0, before the schedule steps, with 274 symbols as its latest (12.5 kbaud,
--200 ppm, +300 Hz, and 6.25 kbaud, +200 ppm, +300 Hz).
+Every case of QPSK at 10 and 16 dB, 8PSK at 16 dB, BPSK, pi/4-QPSK and DQPSK
+meets the 300-symbol target, with 274 symbols as the latest (8PSK, 16 dB,
+6.25 kbaud, +200 ppm, +300 Hz). 8PSK at 16 dB locks in row 0, before the
+schedule steps. 8PSK at 10 dB does not lock within 800 symbols (section 5).
 
 **8PSK at 10 dB over 5,000 symbols.** The same 12 cases ran for 5,000 symbols
 on the RTL (test ``lock_8psk_10_long`` of ``python3 dv/run_tests.py loops``),
@@ -372,18 +405,18 @@ Symbol rate  Rate    Carrier   Lock   Drops  Slips  False
 25 kbaud     -200    +300 Hz   2,084  1      1      2
 12.5 kbaud   +200    +300 Hz   none
 12.5 kbaud   -200    -300 Hz   2,073  1      0      0
-12.5 kbaud   +200    -300 Hz   2,925  1      0      0
+12.5 kbaud   +200    -300 Hz   2,910  0      0      0
 12.5 kbaud   -200    +300 Hz   2,677  2      0      1
 6.25 kbaud   +200    +300 Hz   2,640  0      0      0
 6.25 kbaud   -200    -300 Hz   none
 6.25 kbaud   +200    -300 Hz   2,316  0      0      0
-6.25 kbaud   -200    +300 Hz   3,296  1      0      0
+6.25 kbaud   -200    +300 Hz   1,880  2      8      8
 ===========  ======  ========  =====  =====  =====  =====
 
-Seven of the 12 cases set both flags within 5,000 symbols, from symbol 2,073
-to 3,296. Two of them hold both flags from then on without a slip, which
-passes the rule of the test with a 5,000-symbol limit. Four clear a flag once
-or twice after lock, one of them with a false-lock block, and one slips. The
+Seven of the 12 cases set both flags within 5,000 symbols, from symbol 1,880
+to 2,910. Three of them hold both flags from then on without a slip, which
+passes the rule of the test with a 5,000-symbol limit. Two clear a flag once
+or twice after lock, one of them with a false-lock block, and two slip. The
 other five do not lock in 5,000 symbols.
 
 **Relock after a lost lock.** A channel whose carrier lock flag stays clear
@@ -399,18 +432,18 @@ flags never cleared.
 ==========  ===========  ======  ========  ==========  ==========
 Mod         Symbol rate  Rate    Carrier   Step        Fade
 ==========  ===========  ======  ========  ==========  ==========
-QPSK 10 dB  25 kbaud     +200    +300 Hz   0           159
-QPSK 10 dB  6.25 kbaud   -200    -300 Hz   255         243
+QPSK 10 dB  25 kbaud     +200    +300 Hz   0           162
+QPSK 10 dB  6.25 kbaud   -200    -300 Hz   247         243
 8PSK 16 dB  25 kbaud     +200    -300 Hz   850         93
 8PSK 16 dB  6.25 kbaud   -200    +300 Hz   831         37
 ==========  ===========  ======  ========  ==========  ==========
 
-The 8PSK step clears the carrier flag within 253 records, and the count then
-runs for 512 records before row 0, whose wide loop relocks within 85 to 195
-records. Without the restart such a channel would stay in the narrowest gear,
-which cannot pull in 300 Hz. The fade is short enough that the 8PSK loop
-keeps its frequency and relocks in the last row before the count wraps. Each test has 4
-channels of 5,000 symbols and runs in about 9 s on one core.
+After the 8PSK step the carrier flag clears, the count runs for 512 records
+and row 0 relocks. Without the restart such a channel would stay in the
+narrowest gear, which cannot pull in 300 Hz. The fade is short enough that the
+8PSK loop keeps its frequency and relocks in the last row before the count
+wraps. Each test has 4 channels of 5,000 symbols and runs in about 9 s on one
+core.
 
 **Burst after silence.** After silence the AGC gain has risen far above its
 settled value, and the first records of a burst leave the AGC several times
@@ -422,7 +455,7 @@ Engine section, Lock Detectors). The test ``burst_after_silence`` runs 8 QPSK
 channels (25 and 6.25 kbaud, the four offset pairs) whose first 64 symbols
 carry only noise 30 dB below the burst, with a lock limit of 364 records from
 the restart. On the RTL no timing flag clears after it was first set, and the
-channels lock at records 149 to 302. Without the hold, the model clears the
+channels lock at records 149 to 217. Without the hold, the model clears the
 timing flag after its first set in 13 of 24 such channels (the 8 of the test
 and 16 more with other seeds), in runs outside the make targets.
 
@@ -437,8 +470,8 @@ sets on the first record at its level.
 **Carrier offset at 300 symbols.** The model ran the 12 cases of 8PSK at
 10 dB (both rate offsets, both carrier signs, the three rate columns) at
 carrier offsets of 0, 25, 50, 100, 150, 200 and 300 Hz over 400 symbols
-(``make model-loops``). One case locked within 300 symbols, at symbol 193
-(6.25 kbaud, +200 ppm, -200 Hz), and no other at any offset, so
+(``make model-loops``). One case locked within 300 symbols, at symbol 214
+with a 200 Hz offset, and no other at any offset, so
 there is no carrier offset, not even 0 Hz, at which all cases lock within
 300 symbols. The estimation limit of section 1 explains the miss at the
 larger offsets. At 0 Hz the 320 symbols of row 0, whose wide loop slips at
@@ -448,9 +481,8 @@ its set level, leave no room in 300 symbols.
 Noise alone, in every modulation setting and rate column (15 channels), and
 an 8PSK signal read as QPSK at 10 and 16 dB (24 cases) set no carrier lock
 flag in 2,000 symbols. A QPSK signal read as 8PSK sets carrier lock in the 12
-cases at 16 dB and in one at 10 dB, as the Symbol Engine section, Lock
-Detectors, allows. That case (25 kbaud, -200 ppm, -300 Hz) sets timing lock at
-symbol 252, waits in row 0 and locks at symbol 1,980 in row 3.
+cases at 16 dB and in none at 10 dB, as the Symbol Engine section, Lock
+Detectors, allows.
 
 4 Bit Error Rate
 ================
@@ -464,15 +496,15 @@ measured curve.
 =======  =======  ========  ========  ===========
 Es/N0    Eb/N0    Bits      BER       Theory
 =======  =======  ========  ========  ===========
-8.8 dB   5.79 dB  157,686   4.20e-3   2.94e-3
-9.8 dB   6.79 dB  158,820   1.32e-3   1.00e-3
-10.8 dB  7.79 dB  158,940   4.59e-4   2.63e-4
-11.8 dB  8.79 dB  158,958   8.81e-5   5.00e-5
+8.8 dB   5.79 dB  158,560   4.20e-3   2.94e-3
+9.8 dB   6.79 dB  158,802   1.32e-3   1.00e-3
+10.8 dB  7.79 dB  159,038   4.59e-4   2.63e-4
+11.8 dB  8.79 dB  159,034   8.17e-5   5.00e-5
 =======  =======  ========  ========  ===========
 
 BER 1e-3 is reached at Eb/N0 of 7.05 dB, a loss of 0.26 dB against the 0.5 dB
 allowed. At Es/N0 of 10.30 dB (test ``ber``), sixteen channels of 2,500
-symbols gave 58 errors in 75,552 bits (7.68e-4), below the 1e-3 limit.
+symbols gave 55 errors in 75,992 bits (7.24e-4), below the 1e-3 limit.
 
 5 Known Issues
 ==============
@@ -481,52 +513,31 @@ The cases below miss the lock target and are listed in the known issues of
 the testbench.
 
 **8PSK at 10 dB** (``lock_8psk_10``, 0 of 12 cases, and
-``lock_8psk_10_long``, 2 of 12). No case of ``lock_8psk_10`` locks within
-its 800 symbols, and over carrier offsets from 0 to 300 Hz the model locks one
-case of 84 within 300 symbols (``make model-loops``). The miss is set by the estimation limit of section 1.
+``lock_8psk_10_long``, 3 of 12). No case of ``lock_8psk_10`` locks within its
+800 symbols, and over carrier offsets from 0 to 300 Hz the model locks one case of 84 within 300
+symbols (``make model-loops``). The miss is set by the estimation limit of section 1.
 A frequency estimate at this level needs about 7,900 symbols of the
 cross-product detector for an error of 1 degree per symbol RMS, against the
 300 symbols of the target, and the lock flag needs a further 64-record dwell
 on a metric close to its set level. Over 5,000 symbols the schedule locks 7
 of the 12 cases on the RTL (``python3 dv/run_tests.py loops``, test
-``lock_8psk_10_long``), 2 of them without a later drop or slip. Two designs
-before the schedule were tried on the model and acquired no case: the FLL at
-``fll_shift`` 0 to 8 with acquisition gears of ``pll_kp_shift`` 2 to 5, and a
-phase detector on the angle of a running mean of the folded vector over 4 to
-16 symbols. Best figures: 0 of 12 within 300 symbols, 7 of 12 within 5,000
-symbols (3 of 12 without a drop or slip, with row 0 of the other orders and no
-wait), earliest lock at symbol 2,073.
+``lock_8psk_10_long``), 3 of them without a later drop or slip. Two other
+designs were run on the model and acquired no case: the FLL at ``fll_shift``
+0 to 8 with acquisition gears of ``pll_kp_shift`` 2 to 5, and a phase detector
+on the angle of a running mean of the folded vector over 4 to 16 symbols.
+Best figures: 0 of 12 within 300 symbols, 7 of 12 within 5,000 symbols (3 of
+12 without a drop or slip), earliest lock at symbol 1,880.
 
-**pi/4-QPSK at 10 dB** (``lock_pi4qpsk``, 11 of 12). The 25 kbaud case at
--200 ppm and -300 Hz locks at symbol 455. Its timing lock flag is first set
-at symbol 367, and the carrier locks 88 symbols later.
-
-**DQPSK at 10 dB** (``lock_dqpsk``, 10 of 12). The 6.25 kbaud cases at
-+200 ppm, +300 Hz and at -200 ppm, +300 Hz lock at symbols 307 and 365. In
-the second, timing lock comes at symbol 353. In the first, timing lock comes
-at symbol 132, and the carrier lock metric crosses its set level near symbol
-190 and falls back below it several times before the 64 records of the dwell
-are complete. The late timing lock of the pi/4-QPSK case and of the second
-DQPSK case comes from the timing loop, whose gains were left as they were.
-
-**Initial timing phase** (``sweep_8psk_16``, 6 of 192 cases miss, and
-``sweep_qpsk_10``, 12 of 192). The sweeps start 25 kbaud channels at 16
-timing phases over one symbol, with both signs of the rate and carrier
-offsets and 3 noise seeds, for 480 symbols each. The late and missing locks
-start within a sixteenth of a symbol of a symbol centre, where the Gardner
-detector starts near its unstable zero and leaves it slowly. Three 8PSK cases
-set no timing lock in 480 symbols, and three set it at symbols 170 to 219 and
-lock at 308 to 315. No 8PSK case clears a flag, slips or locks falsely after
-lock, and 5 QPSK cases do. ``sweep_qpsk_16`` passes (281 symbols worst). On
-the model the same sweep with 8 seeds misses 11 of 512 8PSK runs at 25 kbaud
-and 15 at 6.25 kbaud, and 31 and 47 QPSK runs at 10 dB (``python3 dv/model/acquisition_study.py
---phase-sweep``). A half-symbol flip of the timing on a negative timing
-lock metric, with a wider first timing gear, the tracking gear during the
-carrier lock dwell and early FLL rows, brought these to 1 in 500 runs or
-fewer, but every flip drops a record, and the symbol count of a channel
-then fell two short of elapsed time times rate in ``top_load`` tests. A flip
-that adds a record places two records of a channel one step apart, which the
-carrier loop's pipeline cannot serve, so the loops were left as they are.
+**8PSK at 16 dB, 6.25 kbaud, initial timing phase** (``sweep_8psk_16_6k25``,
+1 of 128 cases misses). The sweep starts channels at 16 timing phases over
+one symbol, with both signs of the rate and carrier offsets and 2 noise seeds,
+for 480 symbols each. The case at -200 ppm and -300 Hz, phase 3/16, seed 0
+sets no carrier lock in the run, and the other 127 lock by record 290. The
+25 and 12.5 kbaud sweeps of 8PSK at 16 dB and every QPSK sweep pass. On the
+model the phase sweep of section 1 misses 6 of 1,024 runs at 6.25 kbaud and
+1 of 1,024 at 25 kbaud, every one with timing lock by record 153: 4 set no
+lasting carrier lock within 600 symbols, and 3 hold both flags only from
+records 310 to 329.
 
 6 Commands
 ==========
@@ -551,6 +562,9 @@ Command                                            Result
 ``python3 dv/model/acquisition_study.py``          Spectral FLL and hypothesis search
                                                    against the schedule and the bound of
                                                    the true frequency (section 1)
+``python3 dv/model/acquisition_study.py``          With ``--phase-sweep --seeds 8`` and
+                                                   ``--first-seed`` 0 or 8, the timing
+                                                   phase sweep (sections 1 and 5)
 =================================================  ========================================
 
 The loop tests are ``lock_qpsk_10``, ``lock_qpsk_16``, ``lock_8psk_10``,

@@ -119,6 +119,8 @@ Field                Bits     Format      Restart      Meaning
 ``restart_pending``  1                    1            Next record carries the restart flag
 ``integ``            22       signed      0            Timing filter integrator, 2^-24 units
 ``v``                22       signed      0            Timing filter output, 2^-24 units
+``nudges``           4        unsigned    15           Timing nudges left (section 6)
+``nudge_down``       1                    0            Timing nudges lower ``v``
 ``skip_seen``        1                    0            A skip since the previous record
 ``stuff_seen``       1                    0            A stuff since the previous record
 ``dropped``          16       unsigned    0            Records of the channel dropped at the output
@@ -145,13 +147,15 @@ The context holds the state in ``SYM_CTX_BEATS`` (8) beats of ``CTX_BEAT_W``
 Beat  Bits
 ====  =========================================================================================
 0     ``G`` [21:0], ``eta`` [47:22], ``hold`` [48], ``parity`` [49], ``sequence`` [61:50],
-      ``restart_pending`` [62]
+      ``restart_pending`` [62], ``nudge_down`` [63]
 1     ``integ`` [21:0], ``v`` [43:22], ``skip_seen`` [44], ``stuff_seen`` [45],
       ``dropped`` [61:46]
 2     ``h0`` [35:0], ``theta`` [59:36], ``timing_lock`` [60], ``tdwell`` [2:0] at [63:61]
 3     ``h1`` [35:0], ``freq`` [59:36], ``carrier_lock`` [60], ``tdwell`` [5:3] at [63:61]
-4     ``h2`` [35:0], ``zprev.re`` [53:36], ``psiprev`` [7:0] at [61:54]
-5     ``h3`` [35:0], ``zprev.im`` [53:36], ``psiprev`` [15:8] at [61:54]
+4     ``h2`` [35:0], ``zprev.re`` [53:36], ``psiprev`` [7:0] at [61:54], ``nudges`` [1:0]
+      at [63:62]
+5     ``h3`` [35:0], ``zprev.im`` [53:36], ``psiprev`` [15:8] at [61:54], ``nudges`` [3:2]
+      at [63:62]
 6     ``ymid`` [35:0], ``lmetric`` [51:36], ``dwell`` [57:52], ``acquire`` [11:8] at [61:58]
 7     ``yprev`` [35:0], ``tmetric`` [55:36], ``acquire`` [7:0] at [63:56]
 ====  =========================================================================================
@@ -247,11 +251,32 @@ and the proportional-integral filter computes
 
 ``integ <- sat(integ + rq(et, timing_ki_shift, 22), 22)``
 
-``v <- sat(integ + rq(et, timing_kp_shift, 22), 22)``
+``v <- sat(integ + rq(et, timing_kp_shift, 22) + n, 22)``
 
 with ``integ`` written at once and ``v`` written with the delay of section 2.
 The timing lock detector of section 9 uses the same ``q`` and the ``ymid``
 read here, before ``ymid`` is replaced by the next symbol.
+
+**Nudge.** The term ``n`` is 0 unless ``timing_lock`` is 0, ``tmetric`` is
+below ``TIMING_NUDGE_LEVEL`` (-512) and ``nudges`` is not 0, all as they stand
+before the record's own updates. Such a record is nudged:
+
+* if ``nudges`` equals ``TIMING_NUDGES`` (15), ``nudge_down`` is set to 1 when
+  ``integ`` before the record's update is negative and to 0 otherwise,
+* ``n = -TIMING_NUDGE`` when ``nudge_down`` is 1 and ``n = TIMING_NUDGE``
+  otherwise, with ``TIMING_NUDGE`` = 2^19, and
+* ``nudges`` is decremented.
+
+A restart sets ``nudges`` to 15 and ``nudge_down`` to 0. The term stays in
+``v`` for the steps up to the next on-time interpolant, which moves the symbol
+timing by 1/32 symbol at every rate, and the 15 nudges of a restart move it by
+15/32 symbol at most, always in one direction. A negative ``tmetric`` means
+that the on-time interpolants lie nearer the symbol transitions than the mid
+interpolants, where the Gardner detector has its unstable zero and a small
+slope, and the nudges carry the loop off that zero. Because the nudges of a
+restart add up to less than half a symbol, they cannot by themselves carry a
+channel past the next symbol, on noise as well, and no record is dropped or
+added.
 
 7 Carrier Loop
 ==============
@@ -349,11 +374,12 @@ or a wrap, waits there in row 0, so row 0 lasts at least 192 records after the
 timing lock flag sets. The count waits at that value only, and a timing lock
 flag that clears at any other count does not stop the schedule.
 
-While ``carrier_lock`` is 1 the record runs in the tracking gear of the row.
-While it is 0 the record runs in the settling gear of the row if the row has
-one and ``dwell`` (section 9) is above 0, and in the acquisition gear
-otherwise. ``carrier_lock`` and ``dwell`` are taken as they stand before the
-record's own lock update. Each gear adds its offsets to the loop settings of
+A record runs in the tracking gear of its row while ``carrier_lock`` is 1. While
+it is 0, the record runs in the settling gear of the row if ``dwell``
+(section 9) is above 0, and in the acquisition gear otherwise. ``carrier_lock``
+and ``dwell`` are taken as they stand before the record's own lock update.
+While the flag is 0, ``dwell`` is above 0 only while the lock metric counts
+towards its set level. Each gear adds its offsets to the loop settings of
 section 11, so the gain shifts are
 
 ``kp = pll_kp_shift + Dp``, ``ki = pll_ki_shift + Di`` in the acquisition gear
@@ -362,16 +388,19 @@ section 11, so the gain shifts are
 
 ``kp = pll_kp_shift + Tp``, ``ki = pll_ki_shift + Ti`` in the tracking gear
 
-and a shift whose sum is below 0 is 0. An acquisition gear whose ``Di`` is
-marked none has no integral term, and a row whose ``Sp`` and ``Si`` are marked
-none has no settling gear. The FLL column names the frequency detector of the
-acquisition gear's FLL term (section 8), whose shift is ``fll_shift + Df``.
-The settling and tracking gears have no FLL. The rows are listed below.
+and a shift whose sum is below 0 is 0. A gear whose integral offset is marked
+none has no integral term, and a row whose ``Sp`` and ``Si`` are marked none
+settles in its acquisition gear, FLL included. The FLL column names the
+frequency detector of the acquisition gear's FLL term (section 8), whose shift
+is ``fll_shift + Df + Dn``. The near-lock step ``Dn`` is 1 for ``m`` of 1 or 2
+while ``lmetric``, as it stands before the record's own update, is at least
+``carrier_lock_threshold >> 2``, and 0 otherwise. The settling and tracking
+gears of the table have no FLL. The rows are listed below.
 
 =====  ===  ============  ====  ====  =============  ====  ====  ====  ====  ====
 m      Row  First record  Dp    Di    FLL detector   Df    Sp    Si    Tp    Ti
 =====  ===  ============  ====  ====  =============  ====  ====  ====  ====  ====
-1, 2   0    0             0     0     Folded         0     none  none  1     2
+1, 2   0    0             0     0     Folded         0     1     2     1     2
 3      0    0             0     -1    Folded         -1    0     0     1     2
 3      1    320           1     none  Cross product  3     none  none  1     2
 3      2    704           1     none  Cross product  6     none  none  1     2
@@ -381,8 +410,17 @@ m      Row  First record  Dp    Di    FLL detector   Df    Sp    Si    Tp    Ti
 3      6    3392          3     5     none           0     none  none  3     5
 =====  ===  ============  ====  ====  =============  ====  ====  ====  ====  ====
 
-BPSK, QPSK, pi/4-QPSK and DQPSK keep one row, and their tracking gear has half
-the proportional and a quarter of the integral gain of the acquisition gear.
+BPSK, QPSK, pi/4-QPSK and DQPSK keep one row, whose settling and tracking
+gears have half the proportional and a quarter of the integral gain of the
+acquisition gear. At 10 dB their folded FLL at full gain moves the loop
+frequency by several degrees per symbol from record to record, while the wide
+proportional term keeps the symbols on their points, so the lock metric can
+reach its set level with the frequency beyond the reach of the tracking gear.
+Because the set dwell runs in the tracking gear, such a frequency turns the
+constellation and ends the dwell before the flag sets. The FLL takes half its
+gain once the metric reaches a quarter of its set level, where its noise
+rather than the offset sets the frequency error.
+
 Row 0 of 8PSK acquires it at 16 dB. Its acquisition gear has twice the
 integral and FLL gain of the other orders, because a 300 Hz offset at
 6.25 kbaud folds to 138 degrees per symbol, where the folded detector has
@@ -499,14 +537,16 @@ result is used in the gears that name it.
 
 **FLL term.** The FLL term of the frequency update is
 
-* ``f = rq(256 fe, fll_shift + Df, 24)`` in a gear with the folded detector,
-* ``f = rq(256 fx, fll_shift + Df, 24)`` in a gear with the cross-product
+* ``f = rq(256 fe, fll_shift + Df + Dn, 24)`` in a gear with the folded
+  detector,
+* ``f = rq(256 fx, fll_shift + Df + Dn, 24)`` in a gear with the cross-product
   detector, and
-* ``f = 0`` in a gear without FLL, in the settling and tracking gears, and
-  whenever ``fll_shift`` is 0,
+* ``f = 0`` in a gear without FLL, in the settling and tracking gears of the
+  table, and whenever ``fll_shift`` is 0,
 
-with the gear of section 7. A term whose shift is 24 or more is 0, and the
-shift ``fll_shift + Df`` may take any value up to 261. The term enters ``freq``
+with the gear and the near-lock step ``Dn`` of section 7. A term whose shift is
+24 or more is 0, and the shift ``fll_shift + Df + Dn`` may take any value up to
+261. The term enters ``freq``
 in the same update as the integral term, so its delay is the carrier loop
 delay of one symbol. ``fll_shift`` of 0 switches the FLL off in every gear.
 
@@ -588,7 +628,9 @@ the other side of its level. A threshold of 0 holds ``carrier_lock`` and
 without integral term (section 7) never counts, so it sets ``dwell`` to 0 and
 the flag stays 0. A first-order loop with the cross-product FLL follows the
 carrier closely enough to set the flag while its frequency is still too far
-off for the tracking gear to hold, which then slips.
+off for the tracking gear to hold, which then slips. ``dwell`` and
+``lmetric`` also select the gear and the FLL shift of the next record
+(section 7).
 
 The metric of a held 8PSK carrier at 10 dB, about 2,500 in the narrowest gear,
 lies within one RMS of the 8PSK set level, so the clear level of 8PSK is half
@@ -661,8 +703,7 @@ Bits       Field
 
 The reset values of ``loop_cfg_t`` are given below. They set an output level
 of 2^13 RMS for the AGC and the acquisition gear of BPSK and the four-point
-modulations (gear 0) of the carrier loop. Every other gear adds the offsets of
-its order from section 7.
+modulations (row 0 of ``m`` 1 and 2) of the carrier loop. Every other gear adds the offsets of its order from section 7.
 
 ==========================  ==========  ==========================================
 Field                       Reset       Effect
@@ -682,8 +723,8 @@ Field                       Reset       Effect
 The package constants used above are ``AGC_W`` (18), ``GAIN_W`` (22),
 ``ANGLE_W`` (16), ``CORDIC_STEPS`` (12), ``LOCK_METRIC_SHIFT`` (5),
 ``LOCK_DWELL`` (64), ``TIMING_RANGE`` (2^14), ``ACQUIRE_W`` (12),
-``REACQUIRE_COUNT`` (512) and ``ACQUIRE_WAIT`` (128), with the gear tables of
-section 7.
+``REACQUIRE_COUNT`` (512), ``ACQUIRE_WAIT`` (128), ``TIMING_NUDGE`` (2^19),
+``TIMING_NUDGE_LEVEL`` (-512) and ``TIMING_NUDGES`` (15), with the gear tables of section 7.
 
 12 Pipeline
 ===========
@@ -699,6 +740,7 @@ Path                              Read    Written  Next use
 AGC gain ``G``                    3       11       Step ``k + 1``, clock 19
 NCO ``eta``, ``hold``             1       3        Step ``k + 1``, clocks 16 and 17
 Timing filter ``v``               1       27       Step ``k + 2``, clock 33 (not step ``k + 1``)
+``nudges``, ``nudge_down``        24      24       Next on-time interpolant
 ``integ``, ``ymid``, ``yprev``    19, 26  19, 26   Next interpolant, 16 clocks later or more
 Carrier ``theta``                 19, 49  49       Next on-time interpolant, clock 51 or later
 Carrier ``freq``                  19, 47  48       Next on-time interpolant, clock 51 or later
@@ -727,10 +769,16 @@ ten and lower nine bits of the gap and their sum, and the phase update, which ad
 one 24-bit stage as in the earlier release. The last write lands at clock 49,
 so a slot waits four visits after its last step before its context is stored.
 
+The timing flag and ``tmetric`` that decide a nudge are read at clock 19 and
+compared at clock 20. ``nudges`` and ``nudge_down`` are read and written at
+clock 24, the nudge term is formed at clock 26 and added to the proportional
+term at clock 27.
+
 The row of the gear schedule is chosen at clock 20 from ``acquire`` and the
-order, and travels with the symbol, as do both flags and whether ``dwell`` is
-above 0, which the lock detector keeps as one bit per slot and the carrier
-loop reads at clock 19. The gain shifts of the gear are formed at
+order, and travels with the symbol, as do both flags and two bits that the
+lock detector keeps per slot and the carrier loop reads at clock 19: whether
+``dwell`` is above 0 and whether ``lmetric`` is at least a quarter of the set
+level. The gain shifts of the gear are formed at
 clock 42 and the FLL shift at clock 44. The cross-product detector takes ``q``
 and ``ymid`` at clock 20, forms its four products at clock 21, their sums at
 clock 22 and ``u`` at clock 23. A second sine and cosine generator takes

@@ -39,10 +39,12 @@ Python transaction model bit for bit.
   spectra, and a 128-bin window per channel with a matched-filter profile.
 - Per-channel 24-bit NCO, up to two 23-tap half-band stages, log-domain AGC
   with Mitchell logarithm and antilogarithm, cubic Farrow timing recovery with
-  a Gardner detector, and a carrier loop for BPSK, QPSK, 8PSK, pi/4-QPSK and
-  DQPSK. The carrier loop folds the symbol angle by the number of
-  constellation points, pulls in with an FLL and a wide loop, and shifts to a
-  narrow loop on lock. 8PSK pulls in with a faster first gear, which drops its
+  a Gardner detector whose loop is nudged off its unstable zero while the
+  timing lock metric is low, and a carrier loop for BPSK, QPSK, 8PSK,
+  pi/4-QPSK and DQPSK. The carrier loop folds the symbol angle by the number
+  of constellation points, pulls in with an FLL and a wide loop, halves the
+  FLL gain near lock, and runs in a narrow loop while the lock dwell counts
+  and on lock. 8PSK pulls in with a faster first gear, which drops its
   FLL while the lock dwell counts, and if it has not locked by symbol 320
   (waiting at symbol 128 for timing lock) steps through a schedule of gears
   by symbol count, first with a cross-product FLL on the on-time and
@@ -74,21 +76,21 @@ target that measured it.
 | Throughput, 2,048 channels at 25 kbaud, ready low half the time, four frames | no sample dropped, no record lost | 0 samples dropped, 0 records lost, 0 overruns, every record bit-exact, every channel within one symbol of time times rate | `make test` (`top_load/throughput`) |
 | Selectivity, 64 positions 12.5 kHz or more beyond the band edge | 75 dB | 89.8 dB worst on the RTL, 89.5 dB worst on the model | `make test` (`top_load/selectivity`), `make model-measure` |
 | Accuracy, -50 to -6 dBFS                 | 55 dB                    | 64.5 dB at -50 dBFS and 65.2 dB at -6 dBFS on the RTL, 58.4 dB worst on the model | `make test` (`top_load/accuracy`), `make model-measure` |
-| QPSK lock, 10 and 16 dB, 200 ppm, 300 Hz | 300 symbols              | 284 symbols worst of 24 cases; over 16 initial timing phases not met at 10 dB, 12 of 192 cases miss (7 lock late or not in 480 symbols, 5 drop a flag after lock), and at 16 dB 0 of 192 miss (281 worst) | `make test` (`loops/lock_qpsk_10`, `loops/lock_qpsk_16`, `loops/sweep_qpsk_10`, `loops/sweep_qpsk_16`), `make model-loops` |
-| 8PSK lock, 16 dB, 200 ppm, 300 Hz        | 300 symbols              | 274 symbols worst of 12 cases; over 16 initial timing phases not met, 6 of 192 cases miss (3 never set timing lock in 480 symbols, 3 set it at symbols 170 to 219 and lock at 308 to 315) | `make test` (`loops/lock_8psk_16`, `loops/sweep_8psk_16`), `make model-loops` |
-| 8PSK lock, 10 dB, 200 ppm, 300 Hz        | 300 symbols              | not met, none of the 12 cases locks within 300 symbols; 7 of 12 lock within 5,000 (symbols 2,073 to 3,296) | `make test` (`loops/lock_8psk_10`, `loops/lock_8psk_10_long`), `make model-loops` |
+| QPSK lock, 10 and 16 dB, 200 ppm, 300 Hz | 300 symbols              | 261 symbols worst of 24 cases; over 16 initial timing phases at 25, 12.5 and 6.25 kbaud no case misses (448 cases per level, 289 symbols worst at 10 dB and 189 at 16 dB); 10 QPSK channels of the top level lock at records 86 to 171 | `make test` (`loops/lock_qpsk_10`, `loops/lock_qpsk_16`, `loops/sweep_qpsk_10*`, `loops/sweep_qpsk_16*`, `top/lock_target`), `make model-loops` |
+| 8PSK lock, 16 dB, 200 ppm, 300 Hz        | 300 symbols              | 274 symbols worst of 12 cases; over 16 initial timing phases no case of 192 at 25 kbaud (288 worst) or of 128 at 12.5 kbaud (279) misses, and at 6.25 kbaud not met, 1 of 128 sets no carrier lock in 480 symbols (the other 127 by 290); 7 8PSK channels of the top level lock at records 93 to 176 | `make test` (`loops/lock_8psk_16`, `loops/sweep_8psk_16*`, `top/lock_target`), `make model-loops` |
+| 8PSK lock, 10 dB, 200 ppm, 300 Hz        | 300 symbols              | not met, none of the 12 cases locks within 300 symbols; 7 of 12 lock within 5,000 (symbols 1,880 to 2,910) | `make test` (`loops/lock_8psk_10`, `loops/lock_8psk_10_long`), `make model-loops` |
 | QPSK BER at 1e-3                         | within 0.5 dB of theory  | 0.26 dB                                              | `make test` (`loops/ber_curve`), `make model-loops` |
 | Line and branch coverage of the RTL      | 90%                      | 99.2% of lines and 99.2% of branches overall with the transmitter in the last CI run (7,410 of 7,470 and 3,662 of 3,692), `gdc_carrier.sv` alone below 90% of its branches (80.0%), every cover point hit | `make coverage` |
 | Full-size synthesis at 384 MHz, slow corner | no negative slack     | 477,819 cells, 808,502 um2, +29 ps estimated, -297.3 ps on the bare netlist (a Farrow product of the timing loop) | `make synth` |
 
-BPSK locks within 174 symbols at 10 dB in all 12 cases. pi/4-QPSK and DQPSK,
-for which the requirements set no lock time, lock within 300 symbols in 11
-and 10 of their 12 cases at 10 dB. Lock times and BER are measured on the
+BPSK locks within 109 symbols at 10 dB in all 12 cases. pi/4-QPSK and DQPSK,
+for which the requirements set no lock time, lock within 218 and 247 symbols
+in all 12 of their cases at 10 dB. Lock times and BER are measured on the
 symbol engine's own testbench. Noise-only channels and channels read with the
 wrong modulation set no lock in 2,000 symbols (`loops/no_lock_noise`,
 `loops/no_lock_8psk_as_qpsk`). A channel whose carrier lock flag stays clear
 for 512 records after a lock held past record 3,584 starts its acquisition
-again. After a +300 Hz carrier step QPSK at 10 dB relocks within 255 records
+again. After a +300 Hz carrier step QPSK at 10 dB relocks within 247 records
 and 8PSK at 16 dB within 850, and after 256 symbols of fade within 243 and 93
 (`loops/relock_step`, `loops/relock_fade`).
 
@@ -175,8 +177,8 @@ not fail CI.
 - 8PSK at Es/N0 10 dB locks in none of its 12 cases within 300 symbols
   (`loops/lock_8psk_10`, `make test`), and the model locks one case of 84
   within 300 symbols over carrier offsets from 0 to 300 Hz (`make
-  model-loops`). Over 5,000 symbols 7 of the 12 cases lock (symbols 2,073 to
-  3,296), 2 of them without a drop or slip, and 5 never lock
+  model-loops`). Over 5,000 symbols 7 of the 12 cases lock (symbols 1,880 to
+  2,910), 3 of them without a drop or slip, and 5 never lock
   (`loops/lock_8psk_10_long`). At this level the cross-product frequency
   estimate needs about 7,900 symbols for 1 degree per symbol RMS. On the
   model a spectral FLL on the channel's bin window locks at most 1 of the 12
@@ -184,13 +186,9 @@ not fail CI.
   narrow loop started on the true frequency only 4, because timing lock also
   comes late and the lock metric stands little above its set level (`python3
   dv/model/acquisition_study.py`). Neither candidate is built.
-- pi/4-QPSK at 10 dB locks at symbol 455 in one case, and DQPSK at 10 dB at
-  symbols 307 and 365 in two 6.25 kbaud cases, because the timing loop locks
-  late there (`loops/lock_pi4qpsk`, `loops/lock_dqpsk`, `make test`).
-- A QPSK signal with 8PSK configured sets carrier lock at 16 dB, and in one
-  case of four at 10 dB and 25 kbaud, because QPSK points are 8PSK points and
-  the decisions are correct
-  (`loops/no_lock_qpsk_as_8psk`, `make test`).
+- A QPSK signal with 8PSK configured sets carrier lock in all 12 cases at
+  16 dB and in none at 10 dB, because QPSK points are 8PSK points and the
+  decisions are correct (`loops/no_lock_qpsk_as_8psk`, `make test`).
 - Noise alone sets the timing lock flag in every channel of
   `loops/no_lock_noise`, in 7,662 of its 30,068 records (1,667 before the
   flag had its 64-record clear dwell), because the timing metric's noise
@@ -240,23 +238,14 @@ not fail CI.
   instances on datapath operands with large fan-out, while the estimate of
   the layout meets it with 29 ps to spare (`make synth`). The same paths meet the clock in the layouts
   of the reduced units.
-- 8PSK at 16 dB and QPSK at 10 dB miss the 300-symbol lock from some initial
-  timing phases. Over 16 phases, both offset signs and 3 noise seeds at
-  25 kbaud, 6 of 192 8PSK cases miss, 3 of them with no lock in 480 symbols,
-  and 12 of 192 QPSK cases, the late ones all from phases within a sixteenth
-  of a symbol of a symbol centre, where the Gardner detector starts near its
-  unstable zero (`loops/sweep_8psk_16`, `loops/sweep_qpsk_10`, `make test`).
-  On the model 11 of 512 8PSK runs miss at 25 kbaud and 15 of 512 at
-  6.25 kbaud, and 31 and 47 of 512 QPSK runs at 10 dB (`python3
-  dv/model/acquisition_study.py --phase-sweep`). A half-symbol flip of the
-  timing on a negative timing lock metric, with a wider first timing gear and
-  the carrier's tracking gear during its lock dwell, brought these to 1 in 500
-  runs or fewer on the model, but each flip drops one record, and with the
-  loop's own pull during acquisition a channel of `top_load/throughput` and
-  one of `top_load/admission_dense` delivered 126 symbols of 128, against the
-  rule of one symbol. A flip that adds a record puts two records of a channel
-  one step apart, which the carrier loop's pipeline cannot serve, so neither
-  is built.
+- 8PSK at 16 dB and 6.25 kbaud misses the 300-symbol lock from one initial
+  timing phase of the sweep: over 16 phases, both offset signs and 2 noise
+  seeds, 1 of 128 cases (-200 ppm, -300 Hz, phase 3/16) sets no carrier lock
+  in 480 symbols (`loops/sweep_8psk_16_6k25`, `make test`). On the model the
+  phase sweep over 16 seeds misses 6 of 1,024 8PSK runs at 6.25 kbaud and 1 of
+  1,024 at 25 kbaud, every one with timing lock by record 153, and no QPSK run
+  at 10 or 16 dB (`python3 dv/model/acquisition_study.py --phase-sweep --seeds
+  8`, with `--first-seed` 0 and 8).
 - The reduced build has no admission test, because by the model its load
   check can never reject a plan of 256 channels.
 - Only `reset_x` and `registers` run on the synthesized netlist. The other
