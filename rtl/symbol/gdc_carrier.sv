@@ -487,7 +487,7 @@ module gdc_carrier
                                    carry_at[41].near);
 
   always_ff @(posedge clk) begin
-    kp_42         <= SHIFT_W'(kp_shift) + SHIFT_W'(setting_41.kp_offset);
+    kp_42         <= offset_shift(kp_shift, setting_41.kp_offset);
     ki_42         <= offset_shift(ki_shift, setting_41.ki_offset);
     integral_42   <= setting_41.integral;
     detector_42   <= setting_41.detector;

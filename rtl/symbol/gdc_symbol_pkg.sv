@@ -160,7 +160,7 @@ package gdc_symbol_pkg;
   // Offsets to the loop settings. A gear without integral term holds the
   // carrier lock flag.
   typedef struct packed {
-    logic [1:0]        kp_offset;
+    logic signed [3:0] kp_offset;
     logic signed [3:0] ki_offset;
     logic              integral;
     fll_detector_e     detector;
@@ -183,18 +183,18 @@ package gdc_symbol_pkg;
 
   typedef logic [$clog2(EIGHT_ROWS)-1:0] schedule_row_t;
 
-  localparam gear_setting_t FOLDED_WIDE  = '{2'd0, 4'sd0,  1'b1, FLL_FOLDED, 4'sd0};
-  localparam gear_setting_t FOLDED_NEAR  = '{2'd0, 4'sd0,  1'b1, FLL_FOLDED, 4'sd1};
-  localparam gear_setting_t FOLDED_FAST  = '{2'd0, -4'sd1, 1'b1, FLL_FOLDED, -4'sd1};
-  localparam gear_setting_t SETTLE_WIDE  = '{2'd0, 4'sd0,  1'b1, FLL_OFF,    4'sd0};
-  localparam gear_setting_t CROSS_WIDE   = '{2'd1, 4'sd0,  1'b0, FLL_CROSS,  4'sd3};
-  localparam gear_setting_t CROSS_NARROW = '{2'd1, 4'sd0,  1'b0, FLL_CROSS,  4'sd6};
-  localparam gear_setting_t STEP_ONE     = '{2'd0, 4'sd1,  1'b1, FLL_OFF,    4'sd0};
-  localparam gear_setting_t STEP_TWO     = '{2'd1, 4'sd2,  1'b1, FLL_OFF,    4'sd0};
-  localparam gear_setting_t STEP_THREE   = '{2'd2, 4'sd3,  1'b1, FLL_OFF,    4'sd0};
-  localparam gear_setting_t STEP_FOUR    = '{2'd3, 4'sd5,  1'b1, FLL_OFF,    4'sd0};
-  localparam gear_setting_t TRACK_WIDE   = '{2'd1, 4'sd2,  1'b1, FLL_OFF,    4'sd0};
-  localparam gear_setting_t TRACK_NARROW = '{2'd3, 4'sd5,  1'b1, FLL_OFF,    4'sd0};
+  localparam gear_setting_t FOLDED_WIDE  = '{4'sd0,  4'sd0,  1'b1, FLL_FOLDED, 4'sd0};
+  localparam gear_setting_t FOLDED_NEAR  = '{4'sd0,  4'sd0,  1'b1, FLL_FOLDED, 4'sd1};
+  localparam gear_setting_t FOLDED_FAST  = '{4'sd0,  -4'sd2, 1'b1, FLL_FOLDED, -4'sd1};
+  localparam gear_setting_t SETTLE_WIDE  = '{-4'sd1, 4'sd0,  1'b1, FLL_OFF,    4'sd0};
+  localparam gear_setting_t CROSS_WIDE   = '{4'sd1,  4'sd0,  1'b0, FLL_CROSS,  4'sd3};
+  localparam gear_setting_t CROSS_NARROW = '{4'sd1,  4'sd0,  1'b0, FLL_CROSS,  4'sd6};
+  localparam gear_setting_t STEP_ONE     = '{4'sd0,  4'sd1,  1'b1, FLL_OFF,    4'sd0};
+  localparam gear_setting_t STEP_TWO     = '{4'sd1,  4'sd2,  1'b1, FLL_OFF,    4'sd0};
+  localparam gear_setting_t STEP_THREE   = '{4'sd2,  4'sd3,  1'b1, FLL_OFF,    4'sd0};
+  localparam gear_setting_t STEP_FOUR    = '{4'sd3,  4'sd5,  1'b1, FLL_OFF,    4'sd0};
+  localparam gear_setting_t TRACK_WIDE   = '{4'sd1,  4'sd2,  1'b1, FLL_OFF,    4'sd0};
+  localparam gear_setting_t TRACK_NARROW = '{4'sd3,  4'sd5,  1'b1, FLL_OFF,    4'sd0};
 
   // Single row of the other orders, which settle in their tracking gear
   localparam gear_row_t SINGLE_ROW = '{12'd0, FOLDED_WIDE, TRACK_WIDE, TRACK_WIDE};
