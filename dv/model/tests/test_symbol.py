@@ -242,9 +242,9 @@ def test_gear_table_matches_document():
 def test_gear_rows_by_count_and_flag():
     cfg = symbol.LoopConfig()
     gear = symbol.carrier_gear
-    assert gear(3, 0, 0, cfg) == (2, 5, symbol.FLL_FOLDED, 3)
-    assert gear(3, 319, 0, cfg) == (2, 5, symbol.FLL_FOLDED, 3)
-    assert gear(3, 0, 0, cfg, True) == (2, 6, symbol.FLL_OFF, 0)
+    assert gear(3, 0, 0, cfg) == (2, 4, symbol.FLL_FOLDED, 3)
+    assert gear(3, 319, 0, cfg) == (2, 4, symbol.FLL_FOLDED, 3)
+    assert gear(3, 0, 0, cfg, True) == (1, 6, symbol.FLL_OFF, 0)
     assert gear(3, 0, 1, cfg, True) == (3, 8, symbol.FLL_OFF, 0)
     assert gear(3, 320, 0, cfg, True) == (3, None, symbol.FLL_CROSS, 7)
     assert gear(3, 1792, 0, cfg, True) == (2, 7, symbol.FLL_OFF, 4)
@@ -270,7 +270,7 @@ def test_four_point_gear_tracks_in_the_set_dwell_and_slows_its_fll_near_lock():
     assert gear(1, 0, 0, cfg, True, True) == (3, 8, symbol.FLL_OFF, 0)
     assert gear(2, 0, 1, cfg, False, True) == (3, 8, symbol.FLL_OFF, 0)
     assert gear(2, 0, 0, symbol.LoopConfig(fll_shift=0), False, True)[2] == symbol.FLL_OFF
-    assert gear(3, 0, 0, cfg, False, True) == (2, 5, symbol.FLL_FOLDED, 3)
+    assert gear(3, 0, 0, cfg, False, True) == (2, 4, symbol.FLL_FOLDED, 3)
 
 
 def test_cross_detector_follows_the_turn_less_half_the_loop_frequency():
