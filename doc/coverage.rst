@@ -217,7 +217,6 @@ Test                               Outcome
 ``loops/lock_8psk_10``             8PSK at 10 dB does not lock in 300 symbols
 ``loops/lock_8psk_10_long``        8PSK at 10 dB locks 3 of 12 cases without a
                                    drop or slip in 5,000 symbols
-``loops/sweep_8psk_16_6k25``       One case of 128 sets no carrier lock
 ``loops/no_lock_qpsk_as_8psk``     QPSK read as 8PSK locks at 16 dB
 ``top/overrun``                    Its overloaded plan is rejected by the load
                                    check

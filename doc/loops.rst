@@ -13,8 +13,9 @@ data and of the signal level. BPSK and the 4-point modulations acquire with a
 wide second-order loop and an FLL, whose gain halves once the carrier lock
 metric reaches a quarter of its set level. They run in a narrower loop without
 the FLL while the metric counts its dwell towards the set level and while the
-flag is set. 8PSK starts in a gear of the same kind with twice the integral
-and FLL gain, drops its FLL while the lock flag's dwell counts and, if it has
+flag is set. 8PSK starts in a gear of the same kind with four times the
+integral and twice the FLL gain, drops its FLL while the lock flag's dwell
+counts and, if it has
 not locked by symbol 320, follows a schedule of gears by symbol count: a
 cross-product FLL with a first-order loop, then second-order loops that narrow
 in four steps. Its count waits at symbol 128 until timing lock. While the
@@ -157,7 +158,7 @@ for 8PSK, with the loop settings at their reset values, are listed below
 =======  ==============  =========  =========  ================  =========  =========
 Row      First symbol    kp shift   ki shift   FLL               Settling   Tracking
 =======  ==============  =========  =========  ================  =========  =========
-0        0               2          5          Folded, 2^-3      2, 6       3, 8
+0        0               2          4          Folded, 2^-3      1, 6       3, 8
 1        320             3          none       Cross, 2^-7       none       3, 8
 2        704             3          none       Cross, 2^-10      none       3, 8
 3        1,792           2          7          none              none       5, 11
@@ -168,19 +169,18 @@ Row      First symbol    kp shift   ki shift   FLL               Settling   Trac
 
 Row 0 acquires 8PSK at 16 dB, and three effects set its gears. First, the
 folded FLL keeps adding its noise to the loop frequency after the phase loop
-has pulled in, by 1 to 4 degrees per symbol at 16 dB, and a flag that sets on
-such a frequency leaves the tracking gear close to a slip. The settling gear,
-the acquisition gear of the other orders without FLL, runs for the 64 records
-of the dwell, so the frequency settles on that of the phase loop before the
-flag sets. Second, at 6.25 kbaud a 300 Hz offset folds to 138 degrees per
-symbol, where the folded detector has little slope and the beat of the phase
-loop pulls the wrong way. Twice the integral and FLL gain shorten the time
-from timing lock to carrier lock there from a median of about 140 records to
-about 100. Third, a channel whose timing locked after record 200 or so would
-reach row 1 before its carrier could lock, and rows 1 and 2 then hold the flag
-at 0 until record 1,792. The wait at 128 keeps such a channel in row 0 for at
-least 192 records after timing lock. These figures come from runs of the
-study's stimulus outside the make targets.
+has pulled in, by 1 to 4 degrees per symbol at 16 dB in runs of the study's
+stimulus outside the make targets, and a flag that sets on such a frequency
+leaves the tracking gear close to a slip. The settling gear, a wide
+second-order loop without FLL, runs for the 64 records of the dwell, so the
+frequency settles on that of the phase loop before the flag sets. Second, at
+6.25 kbaud a 300 Hz offset folds to 138 degrees per symbol, where the folded
+detector has little slope and the beat of the phase loop pulls the wrong way,
+which the faster integral and FLL gains of row 0 make up for. Third, a
+channel whose timing locked after record 200 or so would reach row 1 before
+its carrier could lock, and rows 1 and 2 then hold the flag at 0 until
+record 1,792. The wait at 128 keeps such a channel in row 0 for at least 192
+records after timing lock.
 
 Rows 1 and 2 pull the frequency in with the cross product, first fast and then
 with a longer average. Their first-order loop keeps the lock flag from being
@@ -222,8 +222,8 @@ counts the cases that set both flags without a slip or a false lock in the
 =============  ==================  ===============
 FLL detector   Locked, no slip     Also no drop
 =============  ==================  ===============
-Cross product  20 of 48            14
-Folded         12 of 48            9
+Cross product  22 of 48            16
+Folded         13 of 48            9
 =============  ==================  ===============
 
 The cross-product detector acquires more cases and is kept.
@@ -246,7 +246,7 @@ level, and its clear level is three quarters of its set level, or half of it
 for 8PSK. The metric of a held 8PSK carrier at 10 dB lies within one RMS of the
 set level. With the clear level at three quarters, the flag cleared after lock
 in six of the seven cases of ``lock_8psk_10_long`` that locked, four of them
-without a slip. With the clear level at half, 14 of the 48 cases of the
+without a slip. With the clear level at half, 16 of the 48 cases of the
 detector comparison hold both flags to the end. A lock on a
 constellation turned by a multiple of the point spacing, and a lock of a
 constellation whose points are a subset of those of the setting, cannot be told
@@ -267,7 +267,7 @@ added, the mid and on-time interpolants keep alternating, and the 15 nudges
 move the timing by less than half a symbol, so the symbol count of a channel
 stays within one of elapsed time times rate.
 
-Other mends were run on the model outside the make targets and not built. A
+Other designs were run on the model outside the make targets and not built. A
 wider proportional timing gain while the timing flag is clear shortens the
 records on average through its jitter, so a channel whose timing does not
 lock loses symbols (up to 3 of 128 in the ``top_load`` throughput test). A
@@ -281,24 +281,25 @@ The table gives the phase sweep on the model
 (``python3 dv/model/acquisition_study.py --phase-sweep --seeds 8`` with
 ``--first-seed 0`` and ``--first-seed 8``, 16 initial timing phases, the four
 offset sign pairs, 600 symbols, 512 runs per line and seed set). A miss is a
-run that holds both flags only after record 300, or not at all. The worst and
-median columns give the record from which both flags stay set, and the last
-column the latest first timing lock, each over both seed sets.
+run that holds both flags only after record 300, or not at all. The worst
+column gives the latest record from which both flags stay set, the medians
+column its median in each seed set, and the last column the latest first
+timing lock, each over both seed sets.
 
-=========================  ==========  ===========  =====  ======  ===========
-Configuration              Seeds 0-7   Seeds 8-15   Worst  Median  Timing lock
-=========================  ==========  ===========  =====  ======  ===========
-8PSK, 16 dB, 25 kbaud      1           0            none   130     162
-8PSK, 16 dB, 6.25 kbaud    2           4            none   166     176
-QPSK, 10 dB, 25 kbaud      0           0            254    131     189
-QPSK, 10 dB, 6.25 kbaud    0           0            277    169     201
-QPSK, 16 dB, 25 kbaud      0           0            172    103     163
-QPSK, 16 dB, 6.25 kbaud    0           0            208    126     178
-=========================  ==========  ===========  =====  ======  ===========
+=========================  ==========  ===========  =====  ========  ===========
+Configuration              Seeds 0-7   Seeds 8-15   Worst  Medians   Timing lock
+=========================  ==========  ===========  =====  ========  ===========
+8PSK, 16 dB, 25 kbaud      0           0            286    126, 127  162
+8PSK, 16 dB, 6.25 kbaud    2           0            311    153, 155  176
+QPSK, 10 dB, 25 kbaud      0           0            254    128, 131  189
+QPSK, 10 dB, 6.25 kbaud    0           0            277    169, 166  201
+QPSK, 16 dB, 25 kbaud      0           0            172    103, 101  163
+QPSK, 16 dB, 6.25 kbaud    0           0            208    126, 125  178
+=========================  ==========  ===========  =====  ========  ===========
 
-Every run sets its timing flag by record 201. The 7 8PSK misses set timing
-lock at records 48 to 153, so the carrier loop sets them: 4 hold both flags
-not within the 600 symbols and 3 only from records 310 to 329 (section 5).
+Every run sets its timing flag by record 201. The two misses, 8PSK at
+6.25 kbaud, -200 ppm, phase 1/8 of a symbol, set timing lock at records 128
+and 152 and hold both flags from records 307 and 311 (section 5).
 
 2 Conditions
 ============
@@ -361,10 +362,10 @@ QPSK       16 dB   -200    +300 Hz   87        106         125
 8PSK       10 dB   -200    -300 Hz   none      none        none
 8PSK       10 dB   +200    -300 Hz   none      none        none
 8PSK       10 dB   -200    +300 Hz   none      none        none
-8PSK       16 dB   +200    +300 Hz   171       121         274
-8PSK       16 dB   -200    -300 Hz   166       147         220
-8PSK       16 dB   +200    -300 Hz   72        129         136
-8PSK       16 dB   -200    +300 Hz   188       151         138
+8PSK       16 dB   +200    +300 Hz   160       109         214
+8PSK       16 dB   -200    -300 Hz   133       134         199
+8PSK       16 dB   +200    -300 Hz   72        147         129
+8PSK       16 dB   -200    +300 Hz   186       141         138
 BPSK       10 dB   +200    +300 Hz   88        96          104
 BPSK       10 dB   -200    -300 Hz   92        109         103
 BPSK       10 dB   +200    -300 Hz   79        95          99
@@ -382,11 +383,11 @@ DQPSK      10 dB   -200    +300 Hz   215       129         158
 The rate column is the offset of ``rate_step`` in ppm. The 12.5 kbaud column
 uses one half-band stage, and the 6.25 kbaud column two. The two high-level
 cases (QPSK and 8PSK at 25 kbaud, 16 dB, +200 ppm and +300 Hz) locked at 84
-and 185 symbols.
+and 165 symbols.
 
 Every case of QPSK at 10 and 16 dB, 8PSK at 16 dB, BPSK, pi/4-QPSK and DQPSK
-meets the 300-symbol target, with 274 symbols as the latest (8PSK, 16 dB,
-6.25 kbaud, +200 ppm, +300 Hz). 8PSK at 16 dB locks in row 0, before the
+meets the 300-symbol target, with 261 symbols as the latest (QPSK, 10 dB,
+6.25 kbaud, +200 ppm, -300 Hz). 8PSK at 16 dB locks in row 0, before the
 schedule steps. 8PSK at 10 dB does not lock within 800 symbols (section 5).
 
 **8PSK at 10 dB over 5,000 symbols.** The same 12 cases ran for 5,000 symbols
@@ -402,22 +403,21 @@ Symbol rate  Rate    Carrier   Lock   Drops  Slips  False
 25 kbaud     +200    +300 Hz   none
 25 kbaud     -200    -300 Hz   none
 25 kbaud     +200    -300 Hz   none
-25 kbaud     -200    +300 Hz   2,084  1      1      2
+25 kbaud     -200    +300 Hz   2,091  1      1      2
 12.5 kbaud   +200    +300 Hz   none
 12.5 kbaud   -200    -300 Hz   2,073  1      0      0
 12.5 kbaud   +200    -300 Hz   2,910  0      0      0
-12.5 kbaud   -200    +300 Hz   2,677  2      0      1
+12.5 kbaud   -200    +300 Hz   2,677  1      2      2
 6.25 kbaud   +200    +300 Hz   2,640  0      0      0
 6.25 kbaud   -200    -300 Hz   none
-6.25 kbaud   +200    -300 Hz   2,316  0      0      0
-6.25 kbaud   -200    +300 Hz   1,880  2      8      8
+6.25 kbaud   +200    -300 Hz   2,121  0      0      0
+6.25 kbaud   -200    +300 Hz   3,522  1      0      0
 ===========  ======  ========  =====  =====  =====  =====
 
-Seven of the 12 cases set both flags within 5,000 symbols, from symbol 1,880
-to 2,910. Three of them hold both flags from then on without a slip, which
+Seven of the 12 cases set both flags within 5,000 symbols, from symbol 2,073
+to 3,522. Three of them hold both flags from then on without a slip, which
 passes the rule of the test with a 5,000-symbol limit. Two clear a flag once
-or twice after lock, one of them with a false-lock block, and two slip. The
-other five do not lock in 5,000 symbols.
+after lock, and two slip. The other five do not lock in 5,000 symbols.
 
 **Relock after a lost lock.** A channel whose carrier lock flag stays clear
 for 512 records after a lock held past record 3,584 starts its schedule again
@@ -434,8 +434,8 @@ Mod         Symbol rate  Rate    Carrier   Step        Fade
 ==========  ===========  ======  ========  ==========  ==========
 QPSK 10 dB  25 kbaud     +200    +300 Hz   0           162
 QPSK 10 dB  6.25 kbaud   -200    -300 Hz   247         243
-8PSK 16 dB  25 kbaud     +200    -300 Hz   850         93
-8PSK 16 dB  6.25 kbaud   -200    +300 Hz   831         37
+8PSK 16 dB  25 kbaud     +200    -300 Hz   844         93
+8PSK 16 dB  6.25 kbaud   -200    +300 Hz   830         37
 ==========  ===========  ======  ========  ==========  ==========
 
 After the 8PSK step the carrier flag clears, the count runs for 512 records
@@ -470,8 +470,7 @@ sets on the first record at its level.
 **Carrier offset at 300 symbols.** The model ran the 12 cases of 8PSK at
 10 dB (both rate offsets, both carrier signs, the three rate columns) at
 carrier offsets of 0, 25, 50, 100, 150, 200 and 300 Hz over 400 symbols
-(``make model-loops``). One case locked within 300 symbols, at symbol 214
-with a 200 Hz offset, and no other at any offset, so
+(``make model-loops``). No case locked within 300 symbols at any offset, so
 there is no carrier offset, not even 0 Hz, at which all cases lock within
 300 symbols. The estimation limit of section 1 explains the miss at the
 larger offsets. At 0 Hz the 320 symbols of row 0, whose wide loop slips at
@@ -512,32 +511,29 @@ symbols gave 55 errors in 75,992 bits (7.24e-4), below the 1e-3 limit.
 The cases below miss the lock target and are listed in the known issues of
 the testbench.
 
-**8PSK at 10 dB** (``lock_8psk_10``, 0 of 12 cases, and
-``lock_8psk_10_long``, 3 of 12). No case of ``lock_8psk_10`` locks within its
-800 symbols, and over carrier offsets from 0 to 300 Hz the model locks one case of 84 within 300
-symbols (``make model-loops``). The miss is set by the estimation limit of section 1.
-A frequency estimate at this level needs about 7,900 symbols of the
-cross-product detector for an error of 1 degree per symbol RMS, against the
-300 symbols of the target, and the lock flag needs a further 64-record dwell
-on a metric close to its set level. Over 5,000 symbols the schedule locks 7
-of the 12 cases on the RTL (``python3 dv/run_tests.py loops``, test
-``lock_8psk_10_long``), 3 of them without a later drop or slip. Two other
-designs were run on the model and acquired no case: the FLL at ``fll_shift``
-0 to 8 with acquisition gears of ``pll_kp_shift`` 2 to 5, and a phase detector
-on the angle of a running mean of the folded vector over 4 to 16 symbols.
-Best figures: 0 of 12 within 300 symbols, 7 of 12 within 5,000 symbols (3 of
-12 without a drop or slip), earliest lock at symbol 1,880.
+**8PSK at 10 dB** (``lock_8psk_10``, 0 of 12 cases, and ``lock_8psk_10_long``,
+3 of 12). No case of ``lock_8psk_10`` locks within its 800 symbols, and over
+carrier offsets from 0 to 300 Hz the model locks none of 84 within 300 symbols
+(``make model-loops``). The miss is set by the estimation limit of section 1. A
+frequency estimate at this level needs about 7,900 symbols of the cross-product
+detector for an error of 1 degree per symbol RMS, against the 300 symbols of
+the target, and the lock flag needs a further 64-record dwell on a metric close
+to its set level. Over 5,000 symbols the schedule locks 7 of the 12 cases on
+the RTL (``python3 dv/run_tests.py loops``, test ``lock_8psk_10_long``), 3 of
+them without a later drop or slip. Two other designs were run on the model and
+acquired no case: the FLL at ``fll_shift`` 0 to 8 with acquisition gears of
+``pll_kp_shift`` 2 to 5, and a phase detector on the angle of a running mean of
+the folded vector over 4 to 16 symbols. Best figures: 0 of 12 within 300
+symbols, 7 of 12 within 5,000 symbols (3 of 12 without a drop or slip),
+earliest lock at symbol 2,073.
 
-**8PSK at 16 dB, 6.25 kbaud, initial timing phase** (``sweep_8psk_16_6k25``,
-1 of 128 cases misses). The sweep starts channels at 16 timing phases over
-one symbol, with both signs of the rate and carrier offsets and 2 noise seeds,
-for 480 symbols each. The case at -200 ppm and -300 Hz, phase 3/16, seed 0
-sets no carrier lock in the run, and the other 127 lock by record 290. The
-25 and 12.5 kbaud sweeps of 8PSK at 16 dB and every QPSK sweep pass. On the
-model the phase sweep of section 1 misses 6 of 1,024 runs at 6.25 kbaud and
-1 of 1,024 at 25 kbaud, every one with timing lock by record 153: 4 set no
-lasting carrier lock within 600 symbols, and 3 hold both flags only from
-records 310 to 329.
+**Acquisition tail on the model.** Every sweep test passes, but the phase
+sweep of section 1 misses 2 of 1,024 runs of 8PSK at 16 dB and 6.25 kbaud,
+which hold both flags only from records 307 and 311. Both set timing lock by
+record 152, so the carrier loop sets the miss. At 6.25 kbaud a 300 Hz offset
+folds to 138 degrees per symbol, near the 180 degrees at which the folded
+frequency detector has no slope. No QPSK run at 10 or 16 dB and no 8PSK run
+at 25 kbaud misses.
 
 6 Commands
 ==========

@@ -374,8 +374,8 @@ or a wrap, waits there in row 0, so row 0 lasts at least 192 records after the
 timing lock flag sets. The count waits at that value only, and a timing lock
 flag that clears at any other count does not stop the schedule.
 
-A record runs in the tracking gear of its row while ``carrier_lock`` is 1. While
-it is 0, the record runs in the settling gear of the row if ``dwell``
+A record runs in the tracking gear of its row while ``carrier_lock`` is 1.
+While it is 0, the record runs in the settling gear of the row if ``dwell``
 (section 9) is above 0, and in the acquisition gear otherwise. ``carrier_lock``
 and ``dwell`` are taken as they stand before the record's own lock update.
 While the flag is 0, ``dwell`` is above 0 only while the lock metric counts
@@ -401,7 +401,7 @@ gears of the table have no FLL. The rows are listed below.
 m      Row  First record  Dp    Di    FLL detector   Df    Sp    Si    Tp    Ti
 =====  ===  ============  ====  ====  =============  ====  ====  ====  ====  ====
 1, 2   0    0             0     0     Folded         0     1     2     1     2
-3      0    0             0     -1    Folded         -1    0     0     1     2
+3      0    0             0     -2    Folded         -1    -1    0     1     2
 3      1    320           1     none  Cross product  3     none  none  1     2
 3      2    704           1     none  Cross product  6     none  none  1     2
 3      3    1792          0     1     none           0     none  none  3     5
@@ -421,21 +421,21 @@ constellation and ends the dwell before the flag sets. The FLL takes half its
 gain once the metric reaches a quarter of its set level, where its noise
 rather than the offset sets the frequency error.
 
-Row 0 of 8PSK acquires it at 16 dB. Its acquisition gear has twice the
-integral and FLL gain of the other orders, because a 300 Hz offset at
+Row 0 of 8PSK acquires it at 16 dB. Its acquisition gear has four times the
+integral and twice the FLL gain of the other orders, because a 300 Hz offset at
 6.25 kbaud folds to 138 degrees per symbol, where the folded detector has
 little slope. The FLL noise then moves the loop frequency by several degrees
 per symbol, so while the lock dwell counts the row runs in its settling gear,
-the acquisition gear of the other orders without FLL, and the flag sets on the
-frequency of the phase loop. A channel that has not locked by record 320 then
-pulls its frequency in with the cross-product FLL and a first-order loop, and
-narrows its second-order loop in four steps to the gear that holds the 8PSK
-carrier at 10 dB. From row 3 on the tracking gear of 8PSK is that last gear,
-because the carrier lock metric of a wider loop falls below the clear level at
-10 dB. Before row 3 it is the wider tracking gear of the other orders, in which
-a channel locked at 16 dB settles its frequency before the narrow gear takes
-over at record 1,792. An acquisition gear without integral term holds the lock
-flag at 0 (section 9).
+which has no FLL and twice the proportional gain of the other orders'
+acquisition gear, and the flag sets on the frequency of the phase loop. A
+channel that has not locked by record 320 then pulls its frequency in with the
+cross-product FLL and a first-order loop, and narrows its second-order loop in
+four steps to the gear that holds the 8PSK carrier at 10 dB. From row 3 on the
+tracking gear of 8PSK is that last gear, because the carrier lock metric of a
+wider loop falls below the clear level at 10 dB. Before row 3 it is the wider
+tracking gear of the other orders, in which a channel locked at 16 dB settles
+its frequency before the narrow gear takes over at record 1,792. An acquisition
+gear without integral term holds the lock flag at 0 (section 9).
 
 **Loop filter.** The second-order loop is
 
@@ -546,9 +546,9 @@ result is used in the gears that name it.
 
 with the gear and the near-lock step ``Dn`` of section 7. A term whose shift is
 24 or more is 0, and the shift ``fll_shift + Df + Dn`` may take any value up to
-261. The term enters ``freq``
-in the same update as the integral term, so its delay is the carrier loop
-delay of one symbol. ``fll_shift`` of 0 switches the FLL off in every gear.
+261. The term enters ``freq`` in the same update as the integral term, so its
+delay is the carrier loop delay of one symbol. ``fll_shift`` of 0 switches the
+FLL off in every gear.
 
 9 Lock Detectors
 ================
@@ -701,9 +701,10 @@ Bits       Field
 11 Loop Settings
 ================
 
-The reset values of ``loop_cfg_t`` are given below. They set an output level
-of 2^13 RMS for the AGC and the acquisition gear of BPSK and the four-point
-modulations (row 0 of ``m`` 1 and 2) of the carrier loop. Every other gear adds the offsets of its order from section 7.
+The reset values of ``loop_cfg_t`` are given below. They set an output level of
+2^13 RMS for the AGC and the acquisition gear of BPSK and the four-point
+modulations (row 0 of ``m`` 1 and 2) of the carrier loop. Every other gear adds
+the offsets of its order from section 7.
 
 ==========================  ==========  ==========================================
 Field                       Reset       Effect
@@ -724,7 +725,8 @@ The package constants used above are ``AGC_W`` (18), ``GAIN_W`` (22),
 ``ANGLE_W`` (16), ``CORDIC_STEPS`` (12), ``LOCK_METRIC_SHIFT`` (5),
 ``LOCK_DWELL`` (64), ``TIMING_RANGE`` (2^14), ``ACQUIRE_W`` (12),
 ``REACQUIRE_COUNT`` (512), ``ACQUIRE_WAIT`` (128), ``TIMING_NUDGE`` (2^19),
-``TIMING_NUDGE_LEVEL`` (-512) and ``TIMING_NUDGES`` (15), with the gear tables of section 7.
+``TIMING_NUDGE_LEVEL`` (-512) and ``TIMING_NUDGES`` (15), with the gear tables
+of section 7.
 
 12 Pipeline
 ===========

@@ -77,8 +77,8 @@ target that measured it.
 | Selectivity, 64 positions 12.5 kHz or more beyond the band edge | 75 dB | 89.8 dB worst on the RTL, 89.5 dB worst on the model | `make test` (`top_load/selectivity`), `make model-measure` |
 | Accuracy, -50 to -6 dBFS                 | 55 dB                    | 64.5 dB at -50 dBFS and 65.2 dB at -6 dBFS on the RTL, 58.4 dB worst on the model | `make test` (`top_load/accuracy`), `make model-measure` |
 | QPSK lock, 10 and 16 dB, 200 ppm, 300 Hz | 300 symbols              | 261 symbols worst of 24 cases; over 16 initial timing phases at 25, 12.5 and 6.25 kbaud no case misses (448 cases per level, 289 symbols worst at 10 dB and 189 at 16 dB); 10 QPSK channels of the top level lock at records 86 to 171 | `make test` (`loops/lock_qpsk_10`, `loops/lock_qpsk_16`, `loops/sweep_qpsk_10*`, `loops/sweep_qpsk_16*`, `top/lock_target`), `make model-loops` |
-| 8PSK lock, 16 dB, 200 ppm, 300 Hz        | 300 symbols              | 274 symbols worst of 12 cases; over 16 initial timing phases no case of 192 at 25 kbaud (288 worst) or of 128 at 12.5 kbaud (279) misses, and at 6.25 kbaud not met, 1 of 128 sets no carrier lock in 480 symbols (the other 127 by 290); 7 8PSK channels of the top level lock at records 93 to 176 | `make test` (`loops/lock_8psk_16`, `loops/sweep_8psk_16*`, `top/lock_target`), `make model-loops` |
-| 8PSK lock, 10 dB, 200 ppm, 300 Hz        | 300 symbols              | not met, none of the 12 cases locks within 300 symbols; 7 of 12 lock within 5,000 (symbols 1,880 to 2,910) | `make test` (`loops/lock_8psk_10`, `loops/lock_8psk_10_long`), `make model-loops` |
+| 8PSK lock, 16 dB, 200 ppm, 300 Hz        | 300 symbols              | 214 symbols worst of 12 cases; over 16 initial timing phases no case misses at 25 kbaud (192 cases, 267 worst), 12.5 kbaud (128, 244) or 6.25 kbaud (128, 254); 7 8PSK channels of the top level lock at records 89 to 162 | `make test` (`loops/lock_8psk_16`, `loops/sweep_8psk_16*`, `top/lock_target`), `make model-loops` |
+| 8PSK lock, 10 dB, 200 ppm, 300 Hz        | 300 symbols              | not met, none of the 12 cases locks within 300 symbols; 7 of 12 lock within 5,000 (symbols 2,073 to 3,522) | `make test` (`loops/lock_8psk_10`, `loops/lock_8psk_10_long`), `make model-loops` |
 | QPSK BER at 1e-3                         | within 0.5 dB of theory  | 0.26 dB                                              | `make test` (`loops/ber_curve`), `make model-loops` |
 | Line and branch coverage of the RTL      | 90%                      | 99.2% of lines and 99.2% of branches overall with the transmitter in the last CI run (7,410 of 7,470 and 3,662 of 3,692), `gdc_carrier.sv` alone below 90% of its branches (80.0%), every cover point hit | `make coverage` |
 | Full-size synthesis at 384 MHz, slow corner | no negative slack     | 477,819 cells, 808,502 um2, +29 ps estimated, -297.3 ps on the bare netlist (a Farrow product of the timing loop) | `make synth` |
@@ -91,7 +91,7 @@ wrong modulation set no lock in 2,000 symbols (`loops/no_lock_noise`,
 `loops/no_lock_8psk_as_qpsk`). A channel whose carrier lock flag stays clear
 for 512 records after a lock held past record 3,584 starts its acquisition
 again. After a +300 Hz carrier step QPSK at 10 dB relocks within 247 records
-and 8PSK at 16 dB within 850, and after 256 symbols of fade within 243 and 93
+and 8PSK at 16 dB within 844, and after 256 symbols of fade within 243 and 93
 (`loops/relock_step`, `loops/relock_fade`).
 
 ## Sign-off
@@ -175,10 +175,10 @@ it. The failing tests among them are listed in `dv/known_issues.txt` and do
 not fail CI.
 
 - 8PSK at Es/N0 10 dB locks in none of its 12 cases within 300 symbols
-  (`loops/lock_8psk_10`, `make test`), and the model locks one case of 84
-  within 300 symbols over carrier offsets from 0 to 300 Hz (`make
-  model-loops`). Over 5,000 symbols 7 of the 12 cases lock (symbols 1,880 to
-  2,910), 3 of them without a drop or slip, and 5 never lock
+  (`loops/lock_8psk_10`, `make test`), and the model locks none of 84 within
+  300 symbols over carrier offsets from 0 to 300 Hz (`make model-loops`).
+  Over 5,000 symbols 7 of the 12 cases lock (symbols 2,073 to 3,522), 3 of
+  them without a drop or slip, and 5 never lock
   (`loops/lock_8psk_10_long`). At this level the cross-product frequency
   estimate needs about 7,900 symbols for 1 degree per symbol RMS. On the
   model a spectral FLL on the channel's bin window locks at most 1 of the 12
@@ -238,14 +238,12 @@ not fail CI.
   instances on datapath operands with large fan-out, while the estimate of
   the layout meets it with 29 ps to spare (`make synth`). The same paths meet the clock in the layouts
   of the reduced units.
-- 8PSK at 16 dB and 6.25 kbaud misses the 300-symbol lock from one initial
-  timing phase of the sweep: over 16 phases, both offset signs and 2 noise
-  seeds, 1 of 128 cases (-200 ppm, -300 Hz, phase 3/16) sets no carrier lock
-  in 480 symbols (`loops/sweep_8psk_16_6k25`, `make test`). On the model the
-  phase sweep over 16 seeds misses 6 of 1,024 8PSK runs at 6.25 kbaud and 1 of
-  1,024 at 25 kbaud, every one with timing lock by record 153, and no QPSK run
-  at 10 or 16 dB (`python3 dv/model/acquisition_study.py --phase-sweep --seeds
-  8`, with `--first-seed` 0 and 8).
+- Every timing phase sweep of the loop tests passes, but on the model the
+  phase sweep over 16 seeds misses 2 of 1,024 runs of 8PSK at 16 dB and
+  6.25 kbaud, which hold both flags only from records 307 and 311 after
+  timing lock at 128 and 152, and no 8PSK run at 25 kbaud or QPSK run at 10
+  or 16 dB (`python3 dv/model/acquisition_study.py --phase-sweep --seeds 8`,
+  with `--first-seed` 0 and 8).
 - The reduced build has no admission test, because by the model its load
   check can never reject a plan of 256 channels.
 - Only `reset_x` and `registers` run on the synthesized netlist. The other
