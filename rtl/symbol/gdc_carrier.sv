@@ -73,7 +73,7 @@ module gdc_carrier
     logic          timing_lock;
     logic          carrier_lock;
     logic          dwelling;
-    logic          near;
+    logic          nearing;
   } carry_t;
 
   function automatic logic signed [AGC_W-1:0] round_sample(
@@ -225,7 +225,7 @@ module gdc_carrier
     carry_at[FIRST] <= '{slot: symbol_slot, meta: symbol_meta, mode: symbol_mode,
                          row: schedule_row(symbol_mode.order, acquire[symbol_slot]),
                          timing_lock: timing_lock, carrier_lock: carrier_lock,
-                         dwelling: carrier_dwelling, near: carrier_near};
+                         dwelling: carrier_dwelling, nearing: carrier_near};
     for (int stage = FIRST + 1; stage <= LAST; stage++) begin
       carry_at[stage] <= carry_at[stage-1];
     end
@@ -484,7 +484,7 @@ module gdc_carrier
 
   assign setting_41 = carrier_gear(carry_at[41].mode.order, carry_at[41].row,
                                    carry_at[41].carrier_lock, carry_at[41].dwelling,
-                                   carry_at[41].near);
+                                   carry_at[41].nearing);
 
   always_ff @(posedge clk) begin
     kp_42         <= SHIFT_W'(kp_shift) + SHIFT_W'(setting_41.kp_offset);
