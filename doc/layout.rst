@@ -73,7 +73,7 @@ Unit           Cells    Macros  Area um2  Setup WC  Hold WC  Setup BC  Hold BC  
 ``spectrum``   17,829   36      14,266    +404.0    +67.5    +678.4    +25.5    0    proved
 ``condition``  49,932   0       6,684     +295.4    +74.6    +1002.7   +24.3    0    proved
 ``scheduler``  100,189  19      74,542    +3.1      +36.9    +254.2    +10.3    0    proved
-``symbol``     122,229  8       18,134    +86.8     +42.3    +858.7    +19.3    0    proved
+``symbol``     123,938  8       18,372    +106.1    +47.1    +859.2    +25.5    0    proved
 ``output``     31,802   4       16,903    +48.7     +64.6    +271.2    +14.6    0    proved
 ``regs``       3,168    0       346       +547.4    +54.0    +842.8    +29.9    0    proved
 =============  =======  ======  ========  ========  =======  ========  =======  ===  ===========
@@ -117,21 +117,22 @@ negative. The table gives the results of the present RTL.
 =====================================  ==========================================  ===============
 Figure                                 Result                                      Make target
 =====================================  ==========================================  ===============
-Cells, registers                       477,819, 108,057                            ``make synth``
-Area                                   808,502.4 um\ :sup:`2`                      ``make synth``
-Worst slack, estimate                  +29 ps (Farrow product of the timing loop)  ``make synth``
-Worst slack, bare netlist              -297.3 ps (Farrow product of the timing     ``make synth``
+Cells, registers                       479,204, 108,231                            ``make synth``
+Area                                   808,603.6 um\ :sup:`2`                      ``make synth``
+Worst slack, estimate                  +27 ps (cross-product detector of the       ``make synth``
+                                       carrier loop)
+Worst slack, bare netlist              -311.8 ps (Farrow product of the timing     ``make synth``
                                        loop), not met
-Total negative slack, bare netlist     -106,097.3 ps                               ``make synth``
-Endpoints below 0 ps, bare netlist     1,389                                       ``make synth``
+Total negative slack, bare netlist     -136,559.4 ps                               ``make synth``
+Endpoints below 0 ps, bare netlist     1,243                                       ``make synth``
 Sub-band buffer worst slack, bare      above +200 ps (no endpoint listed)          ``make synth``
-CPU time of the run                    109 s                                       ``make synth``
+CPU time of the run                    81 s                                        ``make synth``
 =====================================  ==========================================  ===============
 
-The estimate path runs from ``u_symbol.u_timing.u_farrow_re.rounded_10`` to
-``u_symbol.u_timing.u_farrow_re.product_11``. The bare path runs from
-``u_symbol.u_timing.u_farrow_re.mu_line`` to
-``u_symbol.u_timing.u_farrow_re.product_9``, a Farrow product whose
+The estimate path runs from ``u_symbol.u_carrier.carry_at[28]`` to
+``u_symbol.u_carrier.im_im_29``, a product of the cross-product frequency
+detector. The bare path runs from ``u_symbol.u_timing.u_farrow_re.mu_line``
+to ``u_symbol.u_timing.u_farrow_im.product_3``, a Farrow product whose
 fractional interval drives both interpolators. Synthesis spends the
 slack of every path on area at this clock, so the estimate of the latest
 path lands within a few picoseconds of the clock whatever its depth, and the
@@ -147,26 +148,23 @@ macro rows with request registers of their own (Channel Scheduler and
 Context Manager, section 8.1), so no context net drives more than four
 macros.
 
-The bare netlist misses the clock in eight instances. The table gives the
-worst bare slack of each instance below 0 ps. Each but the scheduler's is a
-product or a butterfly sum in a datapath, where an operand or a valid
-register drives tens of unbuffered loads. The scheduler's is the count of
-deferred jobs, read from the plan buffer's walk (``u_scheduler.u_issue.deferred_count``),
-one endpoint of which misses. Each meets the clock by the estimate and in the
-layout of its reduced unit (section 4). They were not changed, so the bare
-figure is not met.
+The bare netlist misses the clock in six instances. The table gives the
+worst bare slack of each instance below 0 ps. Each is a product or a
+butterfly sum in a datapath, where an operand or a valid register drives tens
+of unbuffered loads. Each meets the clock by the estimate and in the layout
+of its reduced unit (section 4). They were not changed, so the bare figure is
+not met. The spectrum selector and the scheduler have no endpoint below 0 ps
+in this run.
 
 ===============  ========
 Instance         Slack ps
 ===============  ========
-``u_symbol``     -297.3
-``u_fft128``     -272.1
-``u_fft1024``    -224.1
-``u_condition``  -222.5
-``u_pfb``        -187.7
-``u_fft256``     -121.7
-``u_spectrum``   -113.4
-``u_scheduler``  -32.1
+``u_symbol``     -311.8
+``u_fft128``     -259.1
+``u_fft1024``    -205.5
+``u_condition``  -164.7
+``u_pfb``        -105.1
+``u_fft256``     -78.9
 ===============  ========
 
 The Gardner product takes two clocks, the products of the upper ten and
@@ -176,31 +174,31 @@ the timing filter output is written at clock 27 and first read by the NCO at
 clock 33, as before.
 
 ``make synth-symbol`` synthesizes the symbol engine alone at full size,
-behind its wrapper and with the same SDC. It was last run after the Gardner
-split and the timing lock dwell, on the present RTL of the symbol engine. The
-table gives the results of that run.
+behind its wrapper and with the same SDC. The table gives the results of the
+present RTL.
 
 =====================================  ==========================================  ====================
 Figure                                 Result                                      Make target
 =====================================  ==========================================  ====================
-Cells, registers                       90,446, 18,535                              ``make synth-symbol``
-Area                                   15,667 um\ :sup:`2`                         ``make synth-symbol``
-Worst slack, estimate                  +7 ps (AGC power, ``u_agc.square_im_1``     ``make synth-symbol``
-                                       to ``u_agc.power_2``)
-Worst slack, bare netlist              -171.7 ps (Farrow product,                  ``make synth-symbol``
+Cells, registers                       91,372, 18,711                              ``make synth-symbol``
+Area                                   15,801 um\ :sup:`2`                         ``make synth-symbol``
+Worst slack, estimate                  +21 ps (Farrow product,                     ``make synth-symbol``
                                        ``u_farrow_re.mu_line`` to
-                                       ``u_farrow_re.product_6``), not met
-Total negative slack, bare netlist     -4,542.9 ps                                 ``make synth-symbol``
-Gardner term, bare netlist             +15.5 ps (``u_timing.term_im_22`` to        ``make synth-symbol``
+                                       ``u_farrow_im.product_9``)
+Worst slack, bare netlist              -127.9 ps (Farrow product,                  ``make synth-symbol``
+                                       ``u_farrow_im.sum_8`` to
+                                       ``u_farrow_im.product_9``), not met
+Total negative slack, bare netlist     -2,608.1 ps                                 ``make synth-symbol``
+Gardner term, bare netlist             +37.7 ps (``u_timing.term_im_22`` to        ``make synth-symbol``
                                        ``u_timing.detector_23``)
 =====================================  ==========================================  ====================
 
-In that run the Gardner term no longer limited the unit. Its first clock
-showed +65.7 ps on the bare netlist (``u_timing.middle_20`` to
-``u_timing.upper_im_21``). The same mid-interpolant register also drives the
-products of the cross-product frequency detector in the carrier loop, whose
-worst bare slack was -42.0 ps (``u_carrier.on_mid_im_im_21``). The worst bare
-paths were the Farrow products and the AGC squares, which the estimate met.
+The Gardner term does not limit the unit. Its first clock shows +155.7 ps on
+the bare netlist (``u_timing.middle_20`` to ``u_timing.upper_im_21``). The
+same mid-interpolant register also drives the products of the cross-product
+frequency detector in the carrier loop, whose worst bare slack is -88.7 ps
+(``u_carrier.on_mid_im_im_21``). The worst bare paths are the Farrow
+products, which the estimate meets.
 
 6 Gate-Level Test
 =================
@@ -227,7 +225,7 @@ events, and refuses a prototype write once ``CTRL.RUN`` is set and input
 flows. Its channel numbers are scaled to the 256 channels of the reduced
 build.
 
-The reduced receiver synthesizes to 361,835 cells (82,258 registers) on the
+The reduced receiver synthesizes to 362,770 cells (82,433 registers) on the
 present RTL. The table gives the results of ``make gate`` on this netlist.
 
 =============  ======  ======  =============
