@@ -528,12 +528,18 @@ symbols, 7 of 12 within 5,000 symbols (3 of 12 without a drop or slip),
 earliest lock at symbol 2,073.
 
 **Acquisition tail on the model.** Every sweep test passes, but the phase
-sweep of section 1 misses 2 of 1,024 runs of 8PSK at 16 dB and 6.25 kbaud,
-which hold both flags only from records 307 and 311. Both set timing lock by
+sweep of section 1 over 32 noise seeds (2,048 runs per configuration) has 6
+late runs. Four are 8PSK at 16 dB and 6.25 kbaud, which hold both flags only
+from records 307, 309, 311 and 313, and two are QPSK at 10 dB, from records
+307 (6.25 kbaud) and 308 (25 kbaud). Every one of them sets timing lock by
 record 152, so the carrier loop sets the miss. At 6.25 kbaud a 300 Hz offset
 folds to 138 degrees per symbol, near the 180 degrees at which the folded
-frequency detector has no slope. No QPSK run at 10 or 16 dB and no 8PSK run
-at 25 kbaud misses.
+frequency detector has no slope. No QPSK run at 16 dB and no 8PSK run at
+25 kbaud misses (``python3 dv/model/acquisition_study.py --phase-sweep
+--seeds 8`` with ``--first-seed`` 0, 8, 16 and 24). A wider triangle for the
+8PSK frequency detector while timing is locked and the lock metric is low
+moved the late runs to other seeds rather than removing them, and was not
+built. Best figure: 6 of 12,288 runs late, latest at record 313.
 
 6 Commands
 ==========

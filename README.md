@@ -81,7 +81,7 @@ target that measured it.
 | 8PSK lock, 10 dB, 200 ppm, 300 Hz        | 300 symbols              | not met, none of the 12 cases locks within 300 symbols; 7 of 12 lock within 5,000 (symbols 2,073 to 3,522) | `make test` (`loops/lock_8psk_10`, `loops/lock_8psk_10_long`), `make model-loops` |
 | QPSK BER at 1e-3                         | within 0.5 dB of theory  | 0.26 dB                                              | `make test` (`loops/ber_curve`), `make model-loops` |
 | Line and branch coverage of the RTL      | 90%                      | 99.2% of lines and 99.2% of branches overall with the transmitter in the last CI run (7,410 of 7,470 and 3,662 of 3,692), `gdc_carrier.sv` alone below 90% of its branches (80.0%), every cover point hit | `make coverage` |
-| Full-size synthesis at 384 MHz, slow corner | no negative slack     | 477,819 cells, 808,502 um2, +29 ps estimated, -297.3 ps on the bare netlist (a Farrow product of the timing loop) | `make synth` |
+| Full-size synthesis at 384 MHz, slow corner | no negative slack     | 479,204 cells, 808,604 um2, +27 ps estimated, -311.8 ps on the bare netlist (a Farrow product of the timing loop) | `make synth` |
 
 BPSK locks within 109 symbols at 10 dB in all 12 cases. pi/4-QPSK and DQPSK,
 for which the requirements set no lock time, lock within 218 and 247 symbols
@@ -130,14 +130,15 @@ figures are in the transmitter synthesis and layout section.
 | `tx_fft1024`   | +526.1   | +25.0   | `make pnr-tx_fft1024`    |
 
 `make synth` synthesizes the full-size receiver. The estimate of the layout
-meets the clock with 29 ps to spare, on a Farrow product of the timing loop. Each bank of the sub-band buffer (64 macros) is distributed,
+meets the clock with 27 ps to spare, on a product of the carrier loop's
+cross-product frequency detector. Each bank of the sub-band buffer (64 macros) is distributed,
 so the sub-band buffer has no endpoint below +200 ps on the bare netlist,
 where it showed -575.8 ps before. The bare netlist still misses the clock on datapath operands with
 large fan-out (see the known issues).
 
 `make gate` synthesizes the reduced top and runs the top-level tests
 `reset_x` and `registers` on the netlist in the four-state simulator from an
-unknown state. On the present RTL (361,835 cells) every control output is
+unknown state. On the present RTL (362,770 cells) every control output is
 known after reset, and the register test passes (87,819 clocks). It does the same for the reduced transmitter with its `registers`
 test, which checks in every clock after reset that every control output is
 known, and passes (85,152 clocks, on a netlist of 369,186 cells of the
@@ -233,17 +234,18 @@ not fail CI.
   saturation arms are reached by no test, and the three package files get no
   coverage points (`make coverage`). The whole design, with the transmitter,
   was at 99.2% of lines and 99.2% of branches in the last CI run.
-- At full size the bare netlist misses the clock by up to 297.3 ps (TNS
-  -106,097 ps), on a Farrow product of the timing loop, and in seven other
+- At full size the bare netlist misses the clock by up to 311.8 ps (TNS
+  -136,559 ps), on a Farrow product of the timing loop, and in five other
   instances on datapath operands with large fan-out, while the estimate of
-  the layout meets it with 29 ps to spare (`make synth`). The same paths meet the clock in the layouts
-  of the reduced units.
+  the layout meets it with 27 ps to spare (`make synth`). The same paths meet
+  the clock in the layouts of the reduced units.
 - Every timing phase sweep of the loop tests passes, but on the model the
-  phase sweep over 16 seeds misses 2 of 1,024 runs of 8PSK at 16 dB and
-  6.25 kbaud, which hold both flags only from records 307 and 311 after
-  timing lock at 128 and 152, and no 8PSK run at 25 kbaud or QPSK run at 10
-  or 16 dB (`python3 dv/model/acquisition_study.py --phase-sweep --seeds 8`,
-  with `--first-seed` 0 and 8).
+  phase sweep over 32 noise seeds holds both flags only from records 307 to
+  313 in 6 of its 12,288 runs: 4 of 2,048 runs of 8PSK at 16 dB and
+  6.25 kbaud and 2 of 4,096 runs of QPSK at 10 dB, each with timing lock by
+  record 152, so the carrier loop is late there. No 8PSK run at 25 kbaud and
+  no QPSK run at 16 dB misses (`python3 dv/model/acquisition_study.py
+  --phase-sweep --seeds 8`, with `--first-seed` 0, 8, 16 and 24).
 - The reduced build has no admission test, because by the model its load
   check can never reject a plan of 256 channels.
 - Only `reset_x` and `registers` run on the synthesized netlist. The other
