@@ -75,7 +75,7 @@ regs            100.0% (242/242)        99.0% (98/99)
 scheduler       98.6% (780/791)         99.6% (260/261)
 spectrum        100.0% (160/160)        98.4% (62/63)
 subband         100.0% (134/134)        100.0% (56/56)
-symbol          97.3% (951/977)         94.8% (237/250)
+symbol          97.5% (995/1,021)       95.2% (257/270)
 tx/input        100.0% (342/342)        97.2% (105/108)
 tx/modulator    99.8% (492/493)         98.7% (151/153)
 tx/pfb          100.0% (313/313)        100.0% (106/106)
@@ -83,12 +83,12 @@ tx/place        100.0% (230/230)        100.0% (80/80)
 tx/regs         98.9% (176/178)         100.0% (68/68)
 tx/scheduler    96.6% (395/409)         98.0% (144/147)
 tx/subband      100.0% (205/205)        96.2% (77/80)
-Total           99.2% (7,410/7,470)     99.2% (3,662/3,692)
+Total           99.2% (7,454/7,514)     99.2% (3,682/3,712)
 ==============  ======================  ======================
 
 One file misses the goal on its own. The branch figure of
-``rtl/symbol/gdc_carrier.sv`` is 80.0% (32/40) and its line figure 92.6%
-(175/189), because the saturation arms of its loop arithmetic are reached by
+``rtl/symbol/gdc_carrier.sv`` is 81.8% (36/44) and its line figure 92.8%
+(180/194), because the saturation arms of its loop arithmetic are reached by
 no test. It is listed as a known issue. The saturation functions of
 ``gdc_requantize.sv`` and ``gdc_farrow.sv`` were rewritten with one return at
 the end, because Verilator counted no hit on an arm that returned early, and

@@ -752,15 +752,15 @@ failed. It meets the 8-core target and replays at 6,125 s (102 minutes) on
 2 cores.
 
 The last run of ``.ci/run`` from a clean clone with an empty HOME, with the
-one-clock reset tests, the register files' flag tests and the timing phase
-sweeps, on an 8-core machine on which a layout, a synthesis and a
-gate-level test ran beside it, took 1,107 s of wall time and 7,849 s of CPU
-time and counted 923 checks passed and none failed, with 12 known issues.
-The top-level builds, vectors and tests took 4,573 s of CPU time, the
-proofs 1,187 s, the unit testbenches 946 s and the mutants 793 s. Replayed, it takes 3,929 s (65 minutes) on 2 cores and 1,109 s on 8
+timing phase sweeps at three symbol rates and the top-level lock test, on an
+8-core machine with nothing else running, took 1,189 s of wall time and
+8,361 s of CPU time and counted 934 checks passed and none failed, with 8
+known issues. The top-level builds, vectors and tests took 4,757 s of CPU
+time, the proofs 1,401 s, the unit testbenches 1,039 s and the mutants
+814 s. Replayed, it takes 4,186 s (70 minutes) on 2 cores and 1,355 s on 8
 (``python3 dv/timing.py --estimate``). The replay meets both targets, but
-no run of it was held to 2 cores, and the CPU time of the earlier runs was
-1.6 times as large.
+no run of it was held to 2 cores, and the CPU time of earlier runs was up
+to 1.5 times as large.
 
 9.5 Build Options
 -----------------

@@ -80,7 +80,7 @@ target that measured it.
 | 8PSK lock, 16 dB, 200 ppm, 300 Hz        | 300 symbols              | 214 symbols worst of 12 cases; over 16 initial timing phases no case misses at 25 kbaud (192 cases, 267 worst), 12.5 kbaud (128, 244) or 6.25 kbaud (128, 254); 7 8PSK channels of the top level lock at records 89 to 162 | `make test` (`loops/lock_8psk_16`, `loops/sweep_8psk_16*`, `top/lock_target`), `make model-loops` |
 | 8PSK lock, 10 dB, 200 ppm, 300 Hz        | 300 symbols              | not met, none of the 12 cases locks within 300 symbols; 7 of 12 lock within 5,000 (symbols 2,073 to 3,522) | `make test` (`loops/lock_8psk_10`, `loops/lock_8psk_10_long`), `make model-loops` |
 | QPSK BER at 1e-3                         | within 0.5 dB of theory  | 0.26 dB                                              | `make test` (`loops/ber_curve`), `make model-loops` |
-| Line and branch coverage of the RTL      | 90%                      | 99.2% of lines and 99.2% of branches overall with the transmitter in the last CI run (7,410 of 7,470 and 3,662 of 3,692), `gdc_carrier.sv` alone below 90% of its branches (80.0%), every cover point hit | `make coverage` |
+| Line and branch coverage of the RTL      | 90%                      | 99.2% of lines and 99.2% of branches overall with the transmitter in the last CI run (7,454 of 7,514 and 3,682 of 3,712), `gdc_carrier.sv` alone below 90% of its branches (81.8%), every cover point hit | `make coverage` |
 | Full-size synthesis at 384 MHz, slow corner | no negative slack     | 479,204 cells, 808,604 um2, +27 ps estimated, -311.8 ps on the bare netlist (a Farrow product of the timing loop) | `make synth` |
 
 BPSK locks within 109 symbols at 10 dB in all 12 cases. pi/4-QPSK and DQPSK,
@@ -230,7 +230,7 @@ not fail CI.
   no formal run checks it.
 - Mutant M10 (an elaboration-time width check) is waived with its reason
   (`make mutants`).
-- Branch coverage of the carrier loop is 80.0% (32 of 40 arms), because its
+- Branch coverage of the carrier loop is 81.8% (36 of 44 arms), because its
   saturation arms are reached by no test, and the three package files get no
   coverage points (`make coverage`). The whole design, with the transmitter,
   was at 99.2% of lines and 99.2% of branches in the last CI run.
@@ -251,8 +251,8 @@ not fail CI.
 - Only `reset_x` and `registers` run on the synthesized netlist. The other
   top-level tests run millions of clocks (`make gate`).
 - The 2-core figure of `make ci` is a replay, not a run. The last run took
-  1,107 s on 8 cores and 7,849 s of CPU time, and replays at 3,929 s
-  (65 minutes) on 2 cores against its 90 (`python3 dv/timing.py --estimate
+  1,189 s on 8 cores and 8,361 s of CPU time, and replays at 4,186 s
+  (70 minutes) on 2 cores against its 90 (`python3 dv/timing.py --estimate
   2`). A run of an earlier commit held to 2 cores took 109 minutes with
   12,858 s of CPU time (test plan, section 9.4).
 
@@ -456,11 +456,11 @@ of the test plan gives the schedule, the limits and the CPU time of each
 piece.
 
 The CI aims at 30 minutes on 8 cores and 90 minutes on 2. The last run of
-`.ci/run` from a clean clone with an empty HOME, on an 8-core machine on
-which a layout, a synthesis and a gate-level test ran beside it, took
-1,107 s and 7,849 s of CPU time, and counted 923 checks passed and 0
-failed, with 12 known issues marked known and coverage at 99.2% of lines and
-99.2% of branches. Replayed on 2 cores it takes 3,929 s (65 minutes,
+`.ci/run` from a clean clone with an empty HOME, on an 8-core machine with
+nothing else running, took 1,189 s and 8,361 s of CPU time, and counted 934
+checks passed and 0 failed, with 8 known issues marked known and coverage at
+99.2% of lines and 99.2% of branches. Replayed on 2 cores it takes 4,186 s
+(70 minutes,
 `python3 dv/timing.py --estimate 2`). No run of this commit was held to 2
 cores, and an earlier run held to 2 cores took 6,521 s (109 minutes).
 The test plan (sections 9.4 to 9.7) gives the pieces that were cut and by
