@@ -460,8 +460,7 @@ The CI aims at 30 minutes on 8 cores and 90 minutes on 2. The last run of
 nothing else running, took 1,189 s and 8,361 s of CPU time, and counted 934
 checks passed and 0 failed, with 8 known issues marked known and coverage at
 99.2% of lines and 99.2% of branches. Replayed on 2 cores it takes 4,186 s
-(70 minutes,
-`python3 dv/timing.py --estimate 2`). No run of this commit was held to 2
+(70 minutes, `python3 dv/timing.py --estimate 2`). No run of this commit was held to 2
 cores, and an earlier run held to 2 cores took 6,521 s (109 minutes).
 The test plan (sections 9.4 to 9.7) gives the pieces that were cut and by
 how much.
