@@ -54,7 +54,9 @@ FLL_CROSS  = 2
 CARRIER_GEARS = {
     1: ((0,    0, 0,    FLL_FOLDED, 0,  1,    2,    1, 2),),
     2: ((0,    0, 0,    FLL_FOLDED, 0,  1,    2,    1, 2),),
-    3: ((0,    0, -2,   FLL_FOLDED, -1, -1,   0,    1, 2),
+    3: ((0,    0, -2,   FLL_FOLDED, -2, 1,    1,    1, 1),
+        (160,  0, -2,   FLL_FOLDED, -1, 1,    1,    1, 1),
+        (192,  0, -2,   FLL_FOLDED, 0,  1,    1,    1, 1),
         (320,  1, None, FLL_CROSS,  3,  None, None, 1, 2),
         (704,  1, None, FLL_CROSS,  6,  None, None, 1, 2),
         (1792, 0, 1,    FLL_OFF,    0,  None, None, 3, 5),
@@ -65,6 +67,10 @@ CARRIER_GEARS = {
 
 # An unlocked 8PSK count waits here for timing lock
 ACQUIRE_WAIT = 128
+
+# FLL shift step of a folded FLL gear once the lock metric is near, which
+# 8PSK takes only while timing is locked
+NEAR_FLL_STEP = {1: 3, 2: 3, 3: 2}
 
 
 # -----------------------------------------------------------------------------
@@ -298,11 +304,11 @@ def cross_detector(q, ymid, freq, p=FULL):
     return rq(u_im * cos - u_re * sin, CROSS_OUT_SHIFT, p.AGC_W)
 
 
-def carrier_gear(exponent, acquire, locked, cfg, settling=False, near=False):
+def carrier_gear(exponent, acquire, locked, cfg, settling=False, near=False, timing=True):
     """Proportional shift, integral shift (None for no term), FLL and FLL shift of a record.
 
-    A shift whose setting and offset sum below 0 is 0. Orders 1 and 2 halve
-    the FLL gain of their acquisition gear once the lock metric is near.
+    A shift whose setting and offset sum below 0 is 0. A folded FLL takes a
+    smaller gain once the lock metric is near, for 8PSK only with timing lock.
     """
     row = [row for row in CARRIER_GEARS[exponent] if row[0] <= acquire][-1]
     _, kp, ki, detector, fll, settle_kp, settle_ki, track_kp, track_ki = row
@@ -313,8 +319,8 @@ def carrier_gear(exponent, acquire, locked, cfg, settling=False, near=False):
         kp, ki, detector, fll_shift = settle_kp, settle_ki, FLL_OFF, 0
     elif cfg.fll_shift == 0:
         detector = FLL_OFF
-    elif near and exponent != 3:
-        fll_shift = max(0, cfg.fll_shift + fll + 1)
+    elif near and detector == FLL_FOLDED and (timing or exponent != 3):
+        fll_shift = max(0, cfg.fll_shift + fll + NEAR_FLL_STEP[exponent])
     ki = None if ki is None else max(0, cfg.pll_ki_shift + ki)
     return max(0, cfg.pll_kp_shift + kp), ki, detector, fll_shift
 
@@ -503,7 +509,8 @@ def _on_time(state, q, channel, overload, cfg, p, mod):
     # count as they stand
     near = state.lmetric >= cfg.carrier_lock_threshold >> 2
     kp, ki, detector, fll_shift = carrier_gear(exponent, state.acquire, state.carrier_lock, cfg,
-                                               state.dwell > 0, near)
+                                               state.dwell > 0, near, state.timing_lock)
+    held = ki is None or (exponent == 3 and not state.carrier_lock and not state.timing_lock)
     state.acquire = next_acquire(state.acquire, state.carrier_lock, state.timing_lock, exponent)
     integral = 0 if ki is None else loop_term(phase_error, ki)
     fll = 0
@@ -542,10 +549,11 @@ def _on_time(state, q, channel, overload, cfg, p, mod):
     elif level == 0:
         state.timing_lock, state.tdwell = 0, 0
 
-    # Carrier lock with dwell, held off in a gear without integral term
+    # Carrier lock with dwell, held off in a gear without integral term and,
+    # for an unlocked 8PSK carrier, while timing lock stood clear
     cosine = QUARTER_TURN - abs(psi)
     state.lmetric += rq(cosine - state.lmetric, LOCK_METRIC_SHIFT, LOCK_METRIC_RQ_W)
-    if ki is None:
+    if held:
         state.dwell = 0
     else:
         state.carrier_lock, state.dwell = carrier_lock_update(
