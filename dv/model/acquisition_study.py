@@ -7,7 +7,7 @@
 import argparse
 import sys
 from concurrent.futures import ProcessPoolExecutor
-from dataclasses import replace
+from dataclasses import dataclass, replace
 from pathlib import Path
 
 import numpy as np
@@ -309,22 +309,84 @@ def schedule_case(args):
 SWEEP_CONFIGS = (("8PSK 16 dB", symbol.MOD_8PSK, 16.0),
                  ("QPSK 10 dB", symbol.MOD_QPSK, 10.0),
                  ("QPSK 16 dB", symbol.MOD_QPSK, 16.0))
-SWEEP_RATES   = (("25k", 25000.0, 0), ("6k25", 6250.0, 2))
+SWEEP_RATES   = (("25k", 25000.0, 0), ("12k5", 12500.0, 1), ("6k25", 6250.0, 2))
 SWEEP_PHASES  = 16
+HELD_OUT      = (1000, 32)
+
+# A carrier flag that sets with the loop frequency further than this from the
+# carrier, in 2^-16 turn per symbol (about 2 degrees per symbol), is a false set
+FALSE_SET_BOUND = 364
+
+
+@dataclass
+class SweepRun:
+    held:       int
+    timing:     int
+    first:      int
+    drop:       int
+    false_sets: list
+
+    @property
+    def missed(self):
+        return (self.held is None or self.held > loops.LOCK_TARGET or self.drop is not None
+                or bool(self.false_sets))
+
+
+def traced_records(case, start):
+    """Model records of one run and the loop frequency after each of them."""
+    frequencies = []
+    on_time = symbol._on_time
+
+    def traced(state, *args, **kwargs):
+        record = on_time(state, *args, **kwargs)
+        frequencies.append(state.freq)
+        return record
+
+    symbol._on_time = traced
+    try:
+        samples, rate_step, per_job, _ = loops.stimulus(case, start=start)
+        records = loops.run_model(case, samples, rate_step, per_job)
+    finally:
+        symbol._on_time = on_time
+    return records, frequencies
 
 
 def sweep_settled(args):
-    """First record from which both flags stay set, None if not by the end,
-    and the first record with the timing lock flag."""
+    """First record from which both flags stay set (None if not by the end),
+    first timing lock, first record with both flags, first record after it
+    without both (the drop), and the carrier flag sets off the carrier as
+    (record, error in 2^-16 turn per symbol).
+
+    The flags of a record are those of the update after the record before,
+    so a set is judged on the frequency after that record.
+    """
     case, start = args
-    samples, rate_step, per_job, _ = loops.stimulus(case, start=start)
-    records = loops.run_model(case, samples, rate_step, per_job)
+    records, frequencies = traced_records(case, start)
     both = np.array([r.timing_lock and r.carrier_lock for r in records])
     timing = np.array([r.timing_lock for r in records])
+    carrier = np.array([r.carrier_lock for r in records])
     unlocked = np.nonzero(~both)[0]
     held = int(unlocked[-1]) + 1 if len(unlocked) else 0
-    return (held if held < len(both) else None,
-            int(np.argmax(timing)) if timing.any() else None)
+    first = int(np.argmax(both)) if both.any() else None
+    drop = None
+    if first is not None:
+        later = unlocked[unlocked > first]
+        drop = int(later[0]) if len(later) else None
+
+    carrier_turns = case.carrier_hz / case.baud * (1 << 24)
+    false_sets = []
+    for n in np.nonzero(carrier[1:] & ~carrier[:-1])[0] + 1:
+        error = (frequencies[n - 1] - carrier_turns) / 256
+        if abs(error) > FALSE_SET_BOUND:
+            false_sets.append((int(n), int(round(error))))
+    return SweepRun(held if held < len(both) else None,
+                    int(np.argmax(timing)) if timing.any() else None,
+                    first, drop, false_sets)
+
+
+def sweep_number(seed, phase, ppm, carrier, halfbands, esn0, mod):
+    return (10000 + 1000 * seed + 37 * phase + 5 * (ppm > 0) + 3 * (carrier > 0)
+            + 11 * halfbands + int(esn0) + 101 * mod)
 
 
 def sweep_cases(seeds, first_seed, symbols):
@@ -336,36 +398,49 @@ def sweep_cases(seeds, first_seed, symbols):
             for ppm, carrier in loops.OFFSETS:
                 for seed in range(first_seed, first_seed + seeds):
                     for phase in range(SWEEP_PHASES):
-                        number = (10000 + 1000 * seed + 37 * phase + 5 * (ppm > 0)
-                                  + 3 * (carrier > 0) + 11 * halfbands + int(esn0) + 101 * mod)
+                        number = sweep_number(seed, phase, ppm, carrier, halfbands, esn0, mod)
                         case = loops.Case(f"{name} {rate_name}", mod, baud, halfbands, esn0, ppm,
                                           carrier, symbols, number)
                         cases.append((case, phase / SWEEP_PHASES))
     return cases
 
 
+def miss_reasons(run):
+    reasons = [f"settled {'none' if run.held is None else run.held}",
+               f"timing lock {run.timing}"]
+    if run.drop is not None:
+        reasons.append(f"both set at {run.first}, cleared at {run.drop}")
+    for record, error in run.false_sets:
+        reasons.append(f"carrier set at {record} {error:+d} off")
+    return ", ".join(reasons)
+
+
 def phase_sweep_lines(pool, seeds, first_seed, symbols):
     cases = sweep_cases(seeds, first_seed, symbols)
     results = list(pool.map(sweep_settled, cases, chunksize=4))
     groups = {}
-    for (case, phase), (held, timing) in zip(cases, results):
-        groups.setdefault(case.name, []).append((held, timing, case, phase))
-    lines = [f"{'configuration':<16} {'runs':>5} {'misses':>6} {'worst':>6} {'median':>6} "
-             f"{'worst timing lock':>17}"]
+    for (case, phase), run in zip(cases, results):
+        groups.setdefault(case.name, []).append((run, case, phase))
+    lines = [f"{'configuration':<16} {'runs':>5} {'misses':>6} {'drops':>5} {'false':>5} "
+             f"{'worst':>6} {'median':>6} {'worst timing lock':>17}"]
     details = []
+    total = 0
     for name, rows in groups.items():
-        settled = [symbols if h is None else h for h, _, _, _ in rows]
-        timing = [symbols if t is None else t for _, t, _, _ in rows]
-        missed = [row for row in rows if row[0] is None or row[0] > loops.LOCK_TARGET]
+        settled = [symbols if run.held is None else run.held for run, _, _ in rows]
+        timing = [symbols if run.timing is None else run.timing for run, _, _ in rows]
+        missed = [row for row in rows if row[0].missed]
+        drops = sum(run.drop is not None for run, _, _ in rows)
+        false = sum(bool(run.false_sets) for run, _, _ in rows)
         worst = max(settled)
-        lines.append(f"{name:<16} {len(rows):>5} {len(missed):>6} "
+        total += len(missed)
+        lines.append(f"{name:<16} {len(rows):>5} {len(missed):>6} {drops:>5} {false:>5} "
                      f"{'none' if worst >= symbols else worst:>6} {int(np.median(settled)):>6} "
                      f"{max(timing):>17}")
-        for held, timing_lock, case, phase in missed:
+        for run, case, phase in missed:
             details.append(f"  miss {name}: {case.ppm:+.0f} ppm {case.carrier_hz:+.0f} Hz "
-                           f"phase {phase:.4f} seed {case.seed}: settled "
-                           f"{'none' if held is None else held}, timing lock {timing_lock}")
-    return lines + details
+                           f"phase {phase:.4f} seed {case.seed}: {miss_reasons(run)}")
+    closing = f"{total} of {len(results)} runs missed"
+    return lines + details + [closing]
 
 
 # -----------------------------------------------------------------------------
@@ -415,19 +490,27 @@ def main():
     parser.add_argument("--skip-hypotheses", action="store_true",
                         help="leave out the hypothesis search, the longest run")
     parser.add_argument("--phase-sweep", action="store_true",
-                        help="only the lock-time sweep of 8PSK 16 dB and QPSK 10 and 16 dB over "
-                             "initial timing phases, seeds and offset signs")
+                        help="only the lock-time sweep of 8PSK 16 dB and QPSK 10 and 16 dB at "
+                             "25, 12.5 and 6.25 kbaud over initial timing phases, seeds and "
+                             "offset signs")
     parser.add_argument("--seeds", type=int, default=8, help="noise seeds per sweep point")
     parser.add_argument("--first-seed", type=int, default=0)
+    parser.add_argument("--held-out", action="store_true",
+                        help=f"the phase sweep over {HELD_OUT[1]} noise seeds from {HELD_OUT[0]}, "
+                             "which no loop setting was tuned on, in place of --seeds and "
+                             "--first-seed")
     args = parser.parse_args()
 
-    if args.phase_sweep:
+    if args.phase_sweep or args.held_out:
         symbols = max(args.symbols, 600)
+        first_seed, seeds = HELD_OUT if args.held_out else (args.first_seed, args.seeds)
         with ProcessPoolExecutor(max_workers=args.jobs) as pool:
             print(f"Records until both flags stay set, {SWEEP_PHASES} initial timing phases, "
-                  f"{args.seeds} seeds from {args.first_seed}, +/-200 ppm and +/-300 Hz, "
-                  f"{symbols} symbols; a miss settles after record {loops.LOCK_TARGET}")
-            print("\n".join(phase_sweep_lines(pool, args.seeds, args.first_seed, symbols)))
+                  f"{seeds} seeds from {first_seed}, +/-200 ppm and +/-300 Hz, "
+                  f"{symbols} symbols; a miss settles after record {loops.LOCK_TARGET}, "
+                  f"clears a flag after both were set or sets carrier lock more than "
+                  f"{FALSE_SET_BOUND} x 2^-16 turn per symbol off the carrier")
+            print("\n".join(phase_sweep_lines(pool, seeds, first_seed, symbols)))
         return 0
     cases = loops.long_cases(symbols=args.symbols)
 
