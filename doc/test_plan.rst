@@ -451,6 +451,10 @@ Test                      Cases
 ``sweep_qpsk_10_6k25``    QPSK at 10 dB, 6.25 kbaud, 128 cases
 ``sweep_qpsk_16_12k5``    QPSK at 16 dB, 12.5 kbaud, 128 cases
 ``sweep_qpsk_16_6k25``    QPSK at 16 dB, 6.25 kbaud, 128 cases
+``late_8psk_16``          8PSK at 16 dB, runs of the model's phase sweep that
+                          lock late, drop a flag or set carrier lock off
+                          frequency, 12 cases
+``late_qpsk_10``          QPSK at 10 dB, the 2 late runs of the phase sweep
 ``no_lock_noise``         Noise alone at the signal level, every modulation
                           setting in every rate column, 15 channels
 ``no_lock_8psk_as_qpsk``  8PSK signal with QPSK configured, 10 and 16 dB,
@@ -490,6 +494,20 @@ Test                      Symbol rate  Half-bands  Seeds  Cases  Channels
 ``sweep_qpsk_16_12k5``    12.5 kbaud   1           2      128    640 to 767
 ``sweep_qpsk_16_6k25``    6.25 kbaud   2           2      128    768 to 895
 ========================  ===========  ==========  =====  =====  ==============
+
+The late tests rebuild single runs of the phase sweep of Loop Performance,
+section 1, that miss on the model. Each case keeps the sweep's modulation,
+rate column, offsets, noise seed number and initial timing phase and runs for
+600 symbols, as in the sweep, on a channel that no other loop test uses
+(1,984 to 1,995 for ``late_8psk_16``, 2,000 and 2,001 for ``late_qpsk_10``).
+The miss rules are those of the lock tests. The sweep also counts a carrier
+lock flag that sets while the loop frequency is more than 364 x 2^-16 turn
+per symbol (about 2 degrees per symbol) off the carrier. The testbench does
+not apply that rule. It sees the loop frequency only in the context stored at
+the end of each job and in the final status beat, and by the end of the job
+in which the flag sets the loop can already be within the bound. Such a case
+therefore misses in the testbench only through a later drop, slip or false
+lock.
 
 A relock case misses when no record before the event carries both flags, or
 when the last record of the run lacks either flag. Drops, slips and false

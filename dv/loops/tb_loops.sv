@@ -595,7 +595,8 @@ module tb_loops;
     int  bit_errors = 0;
     real ber;
 
-    if (test_name.substr(0, 4) == "lock_" || test_name.substr(0, 5) == "sweep_") begin
+    if (test_name.substr(0, 4) == "lock_" || test_name.substr(0, 5) == "sweep_" ||
+        test_name.substr(0, 4) == "late_") begin
       report_lock();
       return;
     end

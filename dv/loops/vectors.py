@@ -21,6 +21,29 @@ QPSK = symbol.MOD_QPSK
 PSK8 = symbol.MOD_8PSK
 WORKERS = min(4, os.cpu_count() or 1)
 LOW_RATE_SEEDS = 2
+SWEEP_SYMBOLS = 600
+
+# Runs of the model's phase sweep that miss: rate, rate offset in ppm, carrier
+# offset in Hz, initial timing phase in sixteenths of a symbol and the sweep's
+# seed number
+LATE_8PSK_16 = (
+    ("6k25", -200, -300,  2, 10314),
+    ("6k25", -200, -300, 14, 31758),
+    ("6k25", -200,  300,  2, 12317),
+    ("6k25", -200,  300,  0, 31243),
+    ("25k",  -200, -300, 12, 37662),
+    ("25k",   200, -300,  3, 10334),
+    ("25k",   200, -300, 10, 33593),
+    ("6k25", -200, -300, 13, 13721),
+    ("25k",   200, -300, 13, 48704),
+    ("25k",  -200,  300,  4, 169369),
+    ("12k5", -200, -300, 14, 129747),
+    ("6k25", -200, -300, 10, 83610),
+)
+LATE_QPSK_10 = (
+    ("25k",  -200, -300, 13, 38592),
+    ("6k25",  200,  300, 14, 38659),
+)
 
 
 # -----------------------------------------------------------------------------
@@ -42,6 +65,18 @@ def wrong_mod(mod):
 def low_rate_sweep(mod, esn0, seed, channel, column):
     return loops.phase_cases(mod, esn0, seed, channel, seeds=LOW_RATE_SEEDS,
                              setting=loops.SETTINGS[column])
+
+
+def sweep_runs(mod, esn0, runs, channel):
+    settings = {name: (baud, halfbands) for name, baud, halfbands in loops.SETTINGS}
+    cases = []
+    for rate_name, ppm, carrier, phase, seed in runs:
+        baud, halfbands = settings[rate_name]
+        name = (loops.case_name(mod, rate_name, halfbands, esn0, ppm, carrier)
+                + f"_t{phase:02d}_{seed}")
+        cases.append(loops.Case(name, mod, baud, halfbands, esn0, ppm, carrier, SWEEP_SYMBOLS,
+                                seed, channel=channel + len(cases), start=phase / loops.PHASES))
+    return cases
 
 
 # Eb/N0 of the QPSK curve at 1e-3 plus the allowed loss, as Es/N0
@@ -66,6 +101,8 @@ TESTS = {
     "sweep_qpsk_10_6k25":   lambda: low_rate_sweep(QPSK, 10.0, 6800, 256, 2),
     "sweep_qpsk_16_12k5":   lambda: low_rate_sweep(QPSK, 16.0, 7000, 640, 1),
     "sweep_qpsk_16_6k25":   lambda: low_rate_sweep(QPSK, 16.0, 7200, 768, 2),
+    "late_8psk_16":         lambda: sweep_runs(PSK8, 16.0, LATE_8PSK_16, 1984),
+    "late_qpsk_10":         lambda: sweep_runs(QPSK, 10.0, LATE_QPSK_10, 2000),
     "no_lock_noise":        lambda: loops.noise_cases(),
     "no_lock_8psk_as_qpsk": lambda: wrong_mod(QPSK),
     "no_lock_qpsk_as_8psk": lambda: wrong_mod(PSK8),
