@@ -239,13 +239,16 @@ not fail CI.
   instances on datapath operands with large fan-out, while the estimate of
   the layout meets it with 27 ps to spare (`make synth`). The same paths meet
   the clock in the layouts of the reduced units.
-- Every timing phase sweep of the loop tests passes, but on the model the
-  phase sweep over 32 noise seeds holds both flags only from records 307 to
-  313 in 6 of its 12,288 runs: 4 of 2,048 runs of 8PSK at 16 dB and
-  6.25 kbaud and 2 of 4,096 runs of QPSK at 10 dB, each with timing lock by
-  record 152, so the carrier loop is late there. No 8PSK run at 25 kbaud and
-  no QPSK run at 16 dB misses (`python3 dv/model/acquisition_study.py
-  --phase-sweep --seeds 8`, with `--first-seed` 0, 8, 16 and 24).
+- Every timing phase sweep of the loop tests passes, but the model's phase
+  sweep at 25, 12.5 and 6.25 kbaud misses 13 of 18,432 runs over 32 noise
+  seeds and 12 of 18,432 over 32 held-out seeds. A run misses when both flags
+  hold only after record 300, when a flag clears after both were set, or when
+  carrier lock sets more than about 2 degrees per symbol off the carrier.
+  8PSK at 16 dB and QPSK at 10 dB miss, QPSK at 16 dB does not
+  (`python3 dv/model/acquisition_study.py --phase-sweep --seeds 32` and
+  `--held-out`). The loop tests `late_8psk_16` and `late_qpsk_10` replay 14
+  such runs and fail on the present loops. The testbench cannot see a carrier
+  lock set off frequency, so one of these runs passes there.
 - The reduced build has no admission test, because by the model its load
   check can never reject a plan of 256 channels.
 - Only `reset_x` and `registers` run on the synthesized netlist. The other
