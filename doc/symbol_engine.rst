@@ -370,8 +370,8 @@ record 4,096, and a channel that never locks starts its schedule again every
 to 3,584 at most, which is still the last row of every order.
 
 An 8PSK channel whose timing lock flag is clear at record 128, after a restart
-or a wrap, waits there in row 0, so row 0 lasts at least 192 records after the
-timing lock flag sets. The count waits at that value only, and a timing lock
+or a wrap, waits there in row 0, so rows 0 to 2 last at least 192 records after
+the timing lock flag sets, and rows 1 and 2 begin 32 and 64 records after it. The count waits at that value only, and a timing lock
 flag that clears at any other count does not stop the schedule.
 
 A record runs in the tracking gear of its row while ``carrier_lock`` is 1.
@@ -392,22 +392,26 @@ and a shift whose sum is below 0 is 0. A gear whose integral offset is marked
 none has no integral term, and a row whose ``Sp`` and ``Si`` are marked none
 settles in its acquisition gear, FLL included. The FLL column names the
 frequency detector of the acquisition gear's FLL term (section 8), whose shift
-is ``fll_shift + Df + Dn``. The near-lock step ``Dn`` is 1 for ``m`` of 1 or 2
-while ``lmetric``, as it stands before the record's own update, is at least
-``carrier_lock_threshold >> 2``, and 0 otherwise. The settling and tracking
+is ``fll_shift + Df + Dn``. The near-lock step ``Dn`` of a gear with the
+folded detector is 3 for ``m`` of 1 or 2, and 2 for ``m`` of 3 while
+``timing_lock`` is 1, as long as ``lmetric`` is at least
+``carrier_lock_threshold >> 2``. It is 0 otherwise. ``timing_lock`` and
+``lmetric`` are taken as they stand before the record's own updates. The settling and tracking
 gears of the table have no FLL. The rows are listed below.
 
 =====  ===  ============  ====  ====  =============  ====  ====  ====  ====  ====
 m      Row  First record  Dp    Di    FLL detector   Df    Sp    Si    Tp    Ti
 =====  ===  ============  ====  ====  =============  ====  ====  ====  ====  ====
 1, 2   0    0             0     0     Folded         0     1     2     1     2
-3      0    0             0     -2    Folded         -1    -1    0     1     2
-3      1    320           1     none  Cross product  3     none  none  1     2
-3      2    704           1     none  Cross product  6     none  none  1     2
-3      3    1792          0     1     none           0     none  none  3     5
-3      4    2240          1     2     none           0     none  none  3     5
-3      5    2816          2     3     none           0     none  none  3     5
-3      6    3392          3     5     none           0     none  none  3     5
+3      0    0             0     -2    Folded         -2    1     1     1     1
+3      1    160           0     -2    Folded         -1    1     1     1     1
+3      2    192           0     -2    Folded         0     1     1     1     1
+3      3    320           1     none  Cross product  3     none  none  1     2
+3      4    704           1     none  Cross product  6     none  none  1     2
+3      5    1792          0     1     none           0     none  none  3     5
+3      6    2240          1     2     none           0     none  none  3     5
+3      7    2816          2     3     none           0     none  none  3     5
+3      8    3392          3     5     none           0     none  none  3     5
 =====  ===  ============  ====  ====  =============  ====  ====  ====  ====  ====
 
 BPSK, QPSK, pi/4-QPSK and DQPSK keep one row, whose settling and tracking
@@ -417,25 +421,38 @@ frequency by several degrees per symbol from record to record, while the wide
 proportional term keeps the symbols on their points, so the lock metric can
 reach its set level with the frequency beyond the reach of the tracking gear.
 Because the set dwell runs in the tracking gear, such a frequency turns the
-constellation and ends the dwell before the flag sets. The FLL takes half its
-gain once the metric reaches a quarter of its set level, where its noise
-rather than the offset sets the frequency error.
+constellation and ends the dwell before the flag sets. The FLL takes an eighth
+of its gain once the metric reaches a quarter of its set level. At half its
+gain the FLL was seen to push the frequency away from the carrier against the
+integral term of the partly locked phase loop, which held it 300 to 700
+x 2^-16 turn per symbol off and broke the dwell again and again.
 
-Row 0 of 8PSK acquires it at 16 dB. Its acquisition gear has four times the
-integral and twice the FLL gain of the other orders, because a 300 Hz offset at
-6.25 kbaud folds to 138 degrees per symbol, where the folded detector has
-little slope. The FLL noise then moves the loop frequency by several degrees
-per symbol, so while the lock dwell counts the row runs in its settling gear,
-which has no FLL and twice the proportional gain of the other orders'
-acquisition gear, and the flag sets on the frequency of the phase loop. A
-channel that has not locked by record 320 then pulls its frequency in with the
-cross-product FLL and a first-order loop, and narrows its second-order loop in
-four steps to the gear that holds the 8PSK carrier at 10 dB. From row 3 on the
-tracking gear of 8PSK is that last gear, because the carrier lock metric of a
-wider loop falls below the clear level at 10 dB. Before row 3 it is the wider
-tracking gear of the other orders, in which a channel locked at 16 dB settles
-its frequency before the narrow gear takes over at record 1,792. An acquisition
-gear without integral term holds the lock flag at 0 (section 9).
+Rows 0 to 2 of 8PSK acquire it at 16 dB. Their acquisition gear has four
+times the integral gain of the other orders and an FLL of four, two and one
+times their gain, which steps down 32 and 64 records after a late timing lock,
+because a 300 Hz offset at 6.25 kbaud folds to 138 degrees per symbol, where
+the folded detector has little slope, while the FLL noise at full gain keeps
+the frequency several degrees per symbol from the carrier. The near-lock step
+cuts the FLL to a quarter once the metric is near, but only with timing lock,
+because before it the metric can be near with the frequency 6 to 7 degrees per
+symbol off. The set dwell runs in the tracking gear of these rows, a
+second-order loop without FLL whose proportional gain of 1/8 cannot keep a
+constellation on its points at a frequency 3 to 4 degrees per symbol off. A
+wider loop (proportional gain 1/2) does, because its noise slips the phase by
+one point every 15 records or so while the metric stays above the 8PSK set
+level, and the mean phase error over those slips walks the integral term
+away from the carrier. An 8PSK record does not count towards the set while
+both flags stood clear before it (section 9), because before timing lock the
+tracking gear was seen to hold the metric above the set level 14 to 18
+degrees per symbol off the carrier.
+
+A channel that has not locked by record 320 then pulls its frequency in with
+the cross-product FLL and a first-order loop, and narrows its second-order
+loop in four steps to the gear that holds the 8PSK carrier at 10 dB. From row
+5 on the tracking gear of 8PSK is that last gear, because the carrier lock
+metric of a wider loop falls below the clear level at 10 dB. In rows 3 and 4
+it is the wider tracking gear of the other orders. An acquisition gear without
+integral term holds the lock flag at 0 (section 9).
 
 **Loop filter.** The second-order loop is
 
@@ -626,7 +643,8 @@ The flag therefore changes only after ``LOCK_DWELL`` (64) successive records on
 the other side of its level. A threshold of 0 holds ``carrier_lock`` and
 ``dwell`` at 0 while ``lmetric`` still runs. A record in an acquisition gear
 without integral term (section 7) never counts, so it sets ``dwell`` to 0 and
-the flag stays 0. A first-order loop with the cross-product FLL follows the
+the flag stays 0. Neither does an 8PSK record while ``carrier_lock`` and
+``timing_lock``, as they stand before the record, are both 0. A first-order loop with the cross-product FLL follows the
 carrier closely enough to set the flag while its frequency is still too far
 off for the tracking gear to hold, which then slips. ``dwell`` and
 ``lmetric`` also select the gear and the FLL shift of the next record
