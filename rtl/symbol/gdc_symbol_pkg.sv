@@ -178,23 +178,29 @@ package gdc_symbol_pkg;
     gear_setting_t        tracking;
   } gear_row_t;
 
-  localparam int EIGHT_ROWS   = 7;
+  localparam int EIGHT_ROWS   = 9;
   localparam int ACQUIRE_WAIT = 128;
 
   typedef logic [$clog2(EIGHT_ROWS)-1:0] schedule_row_t;
 
   localparam gear_setting_t FOLDED_WIDE  = '{4'sd0,  4'sd0,  1'b1, FLL_FOLDED, 4'sd0};
-  localparam gear_setting_t FOLDED_NEAR  = '{4'sd0,  4'sd0,  1'b1, FLL_FOLDED, 4'sd1};
+  localparam gear_setting_t FOLDED_START = '{4'sd0,  -4'sd2, 1'b1, FLL_FOLDED, -4'sd2};
   localparam gear_setting_t FOLDED_FAST  = '{4'sd0,  -4'sd2, 1'b1, FLL_FOLDED, -4'sd1};
-  localparam gear_setting_t SETTLE_WIDE  = '{-4'sd1, 4'sd0,  1'b1, FLL_OFF,    4'sd0};
+  localparam gear_setting_t FOLDED_SLOW  = '{4'sd0,  -4'sd2, 1'b1, FLL_FOLDED, 4'sd0};
   localparam gear_setting_t CROSS_WIDE   = '{4'sd1,  4'sd0,  1'b0, FLL_CROSS,  4'sd3};
   localparam gear_setting_t CROSS_NARROW = '{4'sd1,  4'sd0,  1'b0, FLL_CROSS,  4'sd6};
   localparam gear_setting_t STEP_ONE     = '{4'sd0,  4'sd1,  1'b1, FLL_OFF,    4'sd0};
   localparam gear_setting_t STEP_TWO     = '{4'sd1,  4'sd2,  1'b1, FLL_OFF,    4'sd0};
   localparam gear_setting_t STEP_THREE   = '{4'sd2,  4'sd3,  1'b1, FLL_OFF,    4'sd0};
   localparam gear_setting_t STEP_FOUR    = '{4'sd3,  4'sd5,  1'b1, FLL_OFF,    4'sd0};
+  localparam gear_setting_t TRACK_EARLY  = '{4'sd1,  4'sd1,  1'b1, FLL_OFF,    4'sd0};
   localparam gear_setting_t TRACK_WIDE   = '{4'sd1,  4'sd2,  1'b1, FLL_OFF,    4'sd0};
   localparam gear_setting_t TRACK_NARROW = '{4'sd3,  4'sd5,  1'b1, FLL_OFF,    4'sd0};
+
+  // FLL offset step of a folded FLL gear once the lock metric is near. 8PSK
+  // takes its step only while the timing flag is set.
+  localparam logic signed [3:0] NEAR_STEP       = 4'sd3;
+  localparam logic signed [3:0] EIGHT_NEAR_STEP = 4'sd2;
 
   // Single row of the other orders, which settle in their tracking gear
   localparam gear_row_t SINGLE_ROW = '{12'd0, FOLDED_WIDE, TRACK_WIDE, TRACK_WIDE};
@@ -207,7 +213,9 @@ package gdc_symbol_pkg;
     gear_row_t'{12'd1792, STEP_ONE,     STEP_ONE,     TRACK_NARROW},
     gear_row_t'{12'd704,  CROSS_NARROW, CROSS_NARROW, TRACK_WIDE},
     gear_row_t'{12'd320,  CROSS_WIDE,   CROSS_WIDE,   TRACK_WIDE},
-    gear_row_t'{12'd0,    FOLDED_FAST,  SETTLE_WIDE,  TRACK_WIDE}
+    gear_row_t'{12'd192,  FOLDED_SLOW,  TRACK_EARLY,  TRACK_EARLY},
+    gear_row_t'{12'd160,  FOLDED_FAST,  TRACK_EARLY,  TRACK_EARLY},
+    gear_row_t'{12'd0,    FOLDED_START, TRACK_EARLY,  TRACK_EARLY}
   };
 
   // Last row whose first record is at most the count
@@ -232,26 +240,34 @@ package gdc_symbol_pkg;
     input schedule_row_t row,
     input logic          locked,
     input logic          dwelling,
-    input logic          near
+    input logic          near,
+    input logic          timing
   );
     schedule_row_t index;
+    gear_row_t     gears;
+    gear_setting_t gear;
 
     // A row past the schedule, which the count never selects, reads as row 0
     // so that no state of the row register leaves the table
     index = (row < schedule_row_t'(EIGHT_ROWS)) ? row : '0;
-    if (order != ORDER_EIGHT) begin
-      if (locked) begin
-        return SINGLE_ROW.tracking;
-      end
-      if (dwelling) begin
-        return SINGLE_ROW.settling;
-      end
-      return near ? FOLDED_NEAR : SINGLE_ROW.acquisition;
-    end
+    gears = (order == ORDER_EIGHT) ? EIGHT_SCHEDULE[index] : SINGLE_ROW;
     if (locked) begin
-      return EIGHT_SCHEDULE[index].tracking;
+      return gears.tracking;
     end
-    return dwelling ? EIGHT_SCHEDULE[index].settling : EIGHT_SCHEDULE[index].acquisition;
+    if (dwelling) begin
+      return gears.settling;
+    end
+
+    // Near step
+    gear = gears.acquisition;
+    if (near && (gear.detector == FLL_FOLDED)) begin
+      if (order != ORDER_EIGHT) begin
+        gear.fll_offset = gear.fll_offset + NEAR_STEP;
+      end else if (timing) begin
+        gear.fll_offset = gear.fll_offset + EIGHT_NEAR_STEP;
+      end
+    end
+    return gear;
   endfunction
 
   // Record fields that travel with an on-time interpolant
