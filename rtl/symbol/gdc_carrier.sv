@@ -467,6 +467,7 @@ module gdc_carrier
 
   gear_setting_t                   setting_41;
   logic                            integral_42;
+  logic                            hold_42;
   fll_detector_e                   detector_42;
   logic signed [3:0]               fll_offset_42;
   fll_detector_e                   detector_43;
@@ -484,12 +485,17 @@ module gdc_carrier
 
   assign setting_41 = carrier_gear(carry_at[41].mode.order, carry_at[41].row,
                                    carry_at[41].carrier_lock, carry_at[41].dwelling,
-                                   carry_at[41].nearing);
+                                   carry_at[41].nearing, carry_at[41].timing_lock);
 
+  // An unlocked 8PSK record before timing lock is held off the carrier flag
+  // as well as one of a gear without integral term
   always_ff @(posedge clk) begin
     kp_42         <= offset_shift(kp_shift, setting_41.kp_offset);
     ki_42         <= offset_shift(ki_shift, setting_41.ki_offset);
     integral_42   <= setting_41.integral;
+    hold_42       <= !setting_41.integral || ((carry_at[41].mode.order == ORDER_EIGHT) &&
+                                              !carry_at[41].carrier_lock &&
+                                              !carry_at[41].timing_lock);
     detector_42   <= setting_41.detector;
     fll_offset_42 <= setting_41.fll_offset;
     detector_43   <= detector_42;
@@ -628,7 +634,7 @@ module gdc_carrier
     .fold_valid            (valid_at[42]),
     .fold_slot             (carry_at[42].slot),
     .fold_eight            (carry_at[42].mode.order == ORDER_EIGHT),
-    .fold_hold             (!integral_42),
+    .fold_hold             (hold_42),
     .folded                (folded_42),
     .flag_slot             (symbol_slot),
     .timing_lock           (timing_lock),

@@ -316,7 +316,7 @@ module gdc_lock
   end
 
   // The carrier flag changes after LOCK_DWELL successive records on the other
-  // side of its level. A record of a gear without integral term never counts.
+  // side of its level. A held record never counts.
   logic counts_5;
 
   assign counts_5 = !carrier_hold_5 && (carrier_flag[carrier_slot_5] ? below_5 : above_5);
