@@ -193,7 +193,7 @@ package gdc_symbol_pkg;
   localparam gear_setting_t STEP_TWO     = '{4'sd1,  4'sd2,  1'b1, FLL_OFF,    4'sd0};
   localparam gear_setting_t STEP_THREE   = '{4'sd2,  4'sd3,  1'b1, FLL_OFF,    4'sd0};
   localparam gear_setting_t STEP_FOUR    = '{4'sd3,  4'sd5,  1'b1, FLL_OFF,    4'sd0};
-  localparam gear_setting_t TRACK_EARLY  = '{4'sd1,  4'sd1,  1'b1, FLL_OFF,    4'sd0};
+  localparam gear_setting_t TRACK_EARLY  = '{4'sd0,  4'sd0,  1'b1, FLL_OFF,    4'sd0};
   localparam gear_setting_t TRACK_WIDE   = '{4'sd1,  4'sd2,  1'b1, FLL_OFF,    4'sd0};
   localparam gear_setting_t TRACK_NARROW = '{4'sd3,  4'sd5,  1'b1, FLL_OFF,    4'sd0};
 

@@ -242,10 +242,16 @@ def test_gear_table_matches_document():
 def test_gear_rows_by_count_and_flag():
     cfg = symbol.LoopConfig()
     gear = symbol.carrier_gear
-    assert gear(3, 0, 0, cfg) == (2, 4, symbol.FLL_FOLDED, 3)
-    assert gear(3, 319, 0, cfg) == (2, 4, symbol.FLL_FOLDED, 3)
-    assert gear(3, 0, 0, cfg, True) == (1, 6, symbol.FLL_OFF, 0)
-    assert gear(3, 0, 1, cfg, True) == (3, 8, symbol.FLL_OFF, 0)
+    assert gear(3, 0, 0, cfg) == (2, 4, symbol.FLL_FOLDED, 2)
+    assert gear(3, 159, 0, cfg) == (2, 4, symbol.FLL_FOLDED, 2)
+    assert gear(3, 160, 0, cfg) == (2, 4, symbol.FLL_FOLDED, 3)
+    assert gear(3, 192, 0, cfg) == (2, 4, symbol.FLL_FOLDED, 4)
+    assert gear(3, 319, 0, cfg) == (2, 4, symbol.FLL_FOLDED, 4)
+    assert gear(3, 0, 0, cfg, True) == (2, 6, symbol.FLL_OFF, 0)
+    assert gear(3, 192, 0, cfg, True) == (2, 6, symbol.FLL_OFF, 0)
+    assert gear(3, 0, 1, cfg, True) == (2, 6, symbol.FLL_OFF, 0)
+    assert gear(3, 319, 1, cfg) == (2, 6, symbol.FLL_OFF, 0)
+    assert gear(3, 320, 1, cfg) == (3, 8, symbol.FLL_OFF, 0)
     assert gear(3, 320, 0, cfg, True) == (3, None, symbol.FLL_CROSS, 7)
     assert gear(3, 1792, 0, cfg, True) == (2, 7, symbol.FLL_OFF, 4)
     assert gear(2, 0, 0, cfg, True) == (3, 8, symbol.FLL_OFF, 0)
@@ -266,11 +272,15 @@ def test_four_point_gear_tracks_in_the_set_dwell_and_slows_its_fll_near_lock():
     cfg = symbol.LoopConfig()
     gear = symbol.carrier_gear
     assert gear(2, 0, 0, cfg) == (2, 6, symbol.FLL_FOLDED, 4)
-    assert gear(2, 0, 0, cfg, False, True) == (2, 6, symbol.FLL_FOLDED, 5)
+    assert gear(2, 0, 0, cfg, False, True) == (2, 6, symbol.FLL_FOLDED, 7)
+    assert gear(1, 0, 0, cfg, False, True, False) == (2, 6, symbol.FLL_FOLDED, 7)
     assert gear(1, 0, 0, cfg, True, True) == (3, 8, symbol.FLL_OFF, 0)
     assert gear(2, 0, 1, cfg, False, True) == (3, 8, symbol.FLL_OFF, 0)
     assert gear(2, 0, 0, symbol.LoopConfig(fll_shift=0), False, True)[2] == symbol.FLL_OFF
-    assert gear(3, 0, 0, cfg, False, True) == (2, 4, symbol.FLL_FOLDED, 3)
+    assert gear(3, 0, 0, cfg, False, True) == (2, 4, symbol.FLL_FOLDED, 4)
+    assert gear(3, 0, 0, cfg, False, True, False) == (2, 4, symbol.FLL_FOLDED, 2)
+    assert gear(3, 192, 0, cfg, False, True, True) == (2, 4, symbol.FLL_FOLDED, 6)
+    assert gear(3, 320, 0, cfg, False, True, True) == (3, None, symbol.FLL_CROSS, 7)
 
 
 def test_cross_detector_follows_the_turn_less_half_the_loop_frequency():
@@ -428,3 +438,23 @@ def test_clean_decisions_pass_and_negative_case_counts_carrier_lock():
                        noise_only=True)
     assert loops.analyse(quiet, index, soft.real, soft.imag, flags, flags).missed
     assert not loops.analyse(quiet, index, soft.real, soft.imag, flags, [False] * 800).missed
+
+
+
+def test_eight_point_dwell_waits_for_timing_lock():
+    # A timing threshold no metric reaches keeps timing lock clear throughout
+    cfg = symbol.LoopConfig(timing_lock_threshold=0x7FFF)
+    for mod, locks in ((symbol.MOD_8PSK, False), (symbol.MOD_QPSK, True)):
+        case = loops.Case("clean", mod, 25000.0, 0, 40.0, 0, 0, 600, 15)
+        samples, rate_step, per_job, _ = loops.stimulus(case)
+        state = symbol.SymbolState()
+        dwells = []
+        for begin in range(0, len(samples), per_job):
+            symbol.symbol_job(state, samples[begin:begin + per_job], 0, rate_step, False,
+                              begin == 0, cfg, mod=mod)
+            dwells.append(state.dwell)
+        assert not state.timing_lock
+        assert state.lmetric >= cfg.carrier_lock_threshold
+        assert bool(state.carrier_lock) == locks
+        if not locks:
+            assert not any(dwells)
