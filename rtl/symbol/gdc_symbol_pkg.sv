@@ -193,7 +193,7 @@ package gdc_symbol_pkg;
   localparam gear_setting_t STEP_TWO     = '{4'sd1,  4'sd2,  1'b1, FLL_OFF,    4'sd0};
   localparam gear_setting_t STEP_THREE   = '{4'sd2,  4'sd3,  1'b1, FLL_OFF,    4'sd0};
   localparam gear_setting_t STEP_FOUR    = '{4'sd3,  4'sd5,  1'b1, FLL_OFF,    4'sd0};
-  localparam gear_setting_t TRACK_EARLY  = '{4'sd0,  4'sd0,  1'b1, FLL_OFF,    4'sd0};
+  localparam gear_setting_t TRACK_EARLY  = '{4'sd1,  4'sd1,  1'b1, FLL_OFF,    4'sd0};
   localparam gear_setting_t TRACK_WIDE   = '{4'sd1,  4'sd2,  1'b1, FLL_OFF,    4'sd0};
   localparam gear_setting_t TRACK_NARROW = '{4'sd3,  4'sd5,  1'b1, FLL_OFF,    4'sd0};
 
@@ -244,24 +244,24 @@ package gdc_symbol_pkg;
     input logic          timing
   );
     schedule_row_t index;
-    gear_row_t     gears;
+    logic          eight;
     gear_setting_t gear;
 
     // A row past the schedule, which the count never selects, reads as row 0
     // so that no state of the row register leaves the table
     index = (row < schedule_row_t'(EIGHT_ROWS)) ? row : '0;
-    gears = (order == ORDER_EIGHT) ? EIGHT_SCHEDULE[index] : SINGLE_ROW;
+    eight = (order == ORDER_EIGHT);
     if (locked) begin
-      return gears.tracking;
+      return eight ? EIGHT_SCHEDULE[index].tracking : SINGLE_ROW.tracking;
     end
     if (dwelling) begin
-      return gears.settling;
+      return eight ? EIGHT_SCHEDULE[index].settling : SINGLE_ROW.settling;
     end
 
     // Near step
-    gear = gears.acquisition;
+    gear = eight ? EIGHT_SCHEDULE[index].acquisition : SINGLE_ROW.acquisition;
     if (near && (gear.detector == FLL_FOLDED)) begin
-      if (order != ORDER_EIGHT) begin
+      if (!eight) begin
         gear.fll_offset = gear.fll_offset + NEAR_STEP;
       end else if (timing) begin
         gear.fll_offset = gear.fll_offset + EIGHT_NEAR_STEP;
