@@ -54,9 +54,9 @@ FLL_CROSS  = 2
 CARRIER_GEARS = {
     1: ((0,    0, 0,    FLL_FOLDED, 0,  1,    2,    1, 2),),
     2: ((0,    0, 0,    FLL_FOLDED, 0,  1,    2,    1, 2),),
-    3: ((0,    0, -2,   FLL_FOLDED, -2, 0,    0,    0, 0),
-        (160,  0, -2,   FLL_FOLDED, -1, 0,    0,    0, 0),
-        (192,  0, -2,   FLL_FOLDED, 0,  0,    0,    0, 0),
+    3: ((0,    0, -2,   FLL_FOLDED, -2, 1,    1,    1, 1),
+        (160,  0, -2,   FLL_FOLDED, -1, 1,    1,    1, 1),
+        (192,  0, -2,   FLL_FOLDED, 0,  1,    1,    1, 1),
         (320,  1, None, FLL_CROSS,  3,  None, None, 1, 2),
         (704,  1, None, FLL_CROSS,  6,  None, None, 1, 2),
         (1792, 0, 1,    FLL_OFF,    0,  None, None, 3, 5),
