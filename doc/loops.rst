@@ -10,15 +10,15 @@ The carrier loop of the symbol engine measures the angle of every derotated
 symbol and folds it by the number of constellation points, so its phase
 detector, its folded frequency detector and its lock detector are free of the
 data and of the signal level. BPSK and the 4-point modulations acquire with a
-wide second-order loop and an FLL, whose gain halves once the carrier lock
-metric reaches a quarter of its set level. They run in a narrower loop without
+wide second-order loop and an FLL, whose gain falls to an eighth once the
+carrier lock metric reaches a quarter of its set level. They run in a narrower loop without
 the FLL while the metric counts its dwell towards the set level and while the
 flag is set. 8PSK starts in a gear of the same kind with four times the
-integral and twice the FLL gain, drops its FLL while the lock flag's dwell
-counts and, if it has
-not locked by symbol 320, follows a schedule of gears by symbol count: a
-cross-product FLL with a first-order loop, then second-order loops that narrow
-in four steps. Its count waits at symbol 128 until timing lock. While the
+integral gain and an FLL whose gain steps down after timing lock, and counts
+its set dwell only once timing is locked. If it has not locked by symbol 320
+it follows a schedule of gears by symbol count: a cross-product FLL with a
+first-order loop, then second-order loops that narrow in four steps. Its
+count waits at symbol 128 until timing lock. While the
 timing lock flag is clear and its metric is low, the timing loop output is
 nudged off the Gardner detector's unstable zero. The Symbol Engine section,
 Gardner Detector and Timing Filter and Carrier Loop to Lock Detectors, gives
@@ -141,55 +141,72 @@ mean of about 0.29 of its spread per symbol, so a metric that separates a held
 carrier from noise by 5 of its RMS needs about 300 symbols, the whole target.
 In runs of the model outside the make targets, the faster detector of the
 table let 2 of 48 noise channels set the flag in 2,000 symbols. A slow metric
-(shift 8, set level 1,536) in rows 3 to 6 locked 8 of the 12 cases of
+(shift 8, set level 1,536) in the narrowing rows locked 8 of the 12 cases of
 ``lock_8psk_10_long`` against 7, but let 4 of 24 noise channels set the flag
 in 5,000 symbols and locked one case falsely, because the metric carried from
-rows 1 and 2 starts above the set level. The present detector is kept.
+the cross-product rows starts above the set level. The present detector is kept.
 
 **Acquisition schedule.** The gear steps by the count of symbols since the
 restart, and the carrier lock flag selects the tracking gear. The count stops
 at 3,584 while the flag is set and wraps to 0 at 4,096 while it is clear, so a
 lost lock starts the schedule again (section 3, Relock after a lost lock).
 While the timing lock flag is clear the count waits at 128, and while the
-carrier lock flag's dwell counts row 0 runs in its settling gear. The steps
+carrier lock flag's dwell counts rows 0 to 2 run in their tracking gear. The steps
 for 8PSK, with the loop settings at their reset values, are listed below
 (kp and ki shifts).
 
 =======  ==============  =========  =========  ================  =========  =========
 Row      First symbol    kp shift   ki shift   FLL               Settling   Tracking
 =======  ==============  =========  =========  ================  =========  =========
-0        0               2          4          Folded, 2^-3      1, 6       3, 8
-1        320             3          none       Cross, 2^-7       none       3, 8
-2        704             3          none       Cross, 2^-10      none       3, 8
-3        1,792           2          7          none              none       5, 11
-4        2,240           3          8          none              none       5, 11
-5        2,816           4          9          none              none       5, 11
-6        3,392           5          11         none              none       5, 11
+0        0               2          4          Folded, 2^-2      3, 7       3, 7
+1        160             2          4          Folded, 2^-3      3, 7       3, 7
+2        192             2          4          Folded, 2^-4      3, 7       3, 7
+3        320             3          none       Cross, 2^-7       none       3, 8
+4        704             3          none       Cross, 2^-10      none       3, 8
+5        1,792           2          7          none              none       5, 11
+6        2,240           3          8          none              none       5, 11
+7        2,816           4          9          none              none       5, 11
+8        3,392           5          11         none              none       5, 11
 =======  ==============  =========  =========  ================  =========  =========
 
-Row 0 acquires 8PSK at 16 dB, and three effects set its gears. First, the
-folded FLL keeps adding its noise to the loop frequency after the phase loop
-has pulled in, by 1 to 4 degrees per symbol at 16 dB in runs of the study's
-stimulus outside the make targets, and a flag that sets on such a frequency
-leaves the tracking gear close to a slip. The settling gear, a wide
-second-order loop without FLL, runs for the 64 records of the dwell, so the
-frequency settles on that of the phase loop before the flag sets. Second, at
-6.25 kbaud a 300 Hz offset folds to 138 degrees per symbol, where the folded
-detector has little slope and the beat of the phase loop pulls the wrong way,
-which the faster integral and FLL gains of row 0 make up for. Third, a
-channel whose timing locked after record 200 or so would reach row 1 before
-its carrier could lock, and rows 1 and 2 then hold the flag at 0 until
-record 1,792. The wait at 128 keeps such a channel in row 0 for at least 192
-records after timing lock.
+Rows 0 to 2 acquire 8PSK at 16 dB, and four effects set their gears. First,
+at 6.25 kbaud a 300 Hz offset folds to 138 degrees per symbol, where the
+folded detector has little slope, and before timing lock the detector and the
+integral term often walk the frequency away from the carrier, up to the
+detector's null at 22.5 degrees per symbol. The FLL of row 0 has four times
+the gain of the other orders to pull it back quickly, and rows 1 and 2 halve
+it twice, 32 and 64 symbols after a late timing lock, so that its noise falls
+once the frequency has come in. Once timing is locked and the lock metric is
+near, the FLL takes a quarter of the gain of its row. Second, the set dwell
+runs in the tracking gear, a loop narrow enough that a frequency 3 to 4
+degrees per symbol off the carrier turns the constellation and ends the
+dwell. A wide settling gear (proportional gain 1/2) set
+the flag on such a frequency, while its noise slipped the phase by a point
+every 15 symbols or so and walked the integral term further off, and the flag
+cleared about 100 symbols later. Third, an 8PSK dwell counts only with timing
+lock, because before it the tracking gear held the metric above the set level
+14 to 18 degrees per symbol off. Fourth, a channel whose timing locked after
+record 200 or so would reach row 3 before its carrier could lock, and rows 3
+and 4 then hold the flag at 0 until record 1,792. The wait at 128 keeps such
+a channel in rows 0 to 2 for at least 192 records after timing lock.
 
-Rows 1 and 2 pull the frequency in with the cross product, first fast and then
+In a map of the tracking gear alone, started on the carrier plus a fixed
+frequency error (model runs outside the make targets, 32 runs per point),
+shifts of 3 and 7 set the flag within 120 symbols of timing lock up to 400
+x 2^-16 turn per symbol off, and shifts of 2 and 6 up to 700. The wider gear
+removed the late runs of the model's phase sweep, but in the loop testbench
+it set the flag before the frequency had come in, and 4 of the 448 cases of
+the 8PSK sweeps then slipped or held a block above the false-lock error rate,
+so the narrower gear is kept.
+
+Rows 3 and 4 pull the frequency in with the cross product, first fast and then
 with a longer average. Their first-order loop keeps the lock flag from being
 set, because such a loop follows the carrier closely enough to set it while
-the frequency error is still beyond the reach of the tracking gear. Rows 3 to
-6 narrow the second-order loop, each pulling in what the wider one left, to the
-gear that holds the carrier. The tracking gear narrows at row 3, so a channel
-locked at 16 dB in row 0 settles its frequency in the wider tracking gear
-first. BPSK, QPSK, pi/4-QPSK and DQPSK keep a single row without wait, whose
+the frequency error is still beyond the reach of the tracking gear. Rows 5 to
+8 narrow the second-order loop, each pulling in what the wider one left, to the
+gear that holds the carrier. The tracking gear narrows at row 3 and again at
+row 5, so a channel locked at 16 dB in rows 0 to 2 settles its frequency in
+the wider tracking gears first. BPSK, QPSK, pi/4-QPSK and DQPSK keep a single row without wait, whose
 gear is chosen as in the next paragraph.
 
 The step points and gains were chosen on the model over 5,000 symbols. In runs
@@ -387,7 +404,7 @@ and 165 symbols.
 
 Every case of QPSK at 10 and 16 dB, 8PSK at 16 dB, BPSK, pi/4-QPSK and DQPSK
 meets the 300-symbol target, with 261 symbols as the latest (QPSK, 10 dB,
-6.25 kbaud, +200 ppm, -300 Hz). 8PSK at 16 dB locks in row 0, before the
+6.25 kbaud, +200 ppm, -300 Hz). 8PSK at 16 dB locks in rows 0 to 2, before the
 schedule steps. 8PSK at 10 dB does not lock within 800 symbols (section 5).
 
 **8PSK at 10 dB over 5,000 symbols.** The same 12 cases ran for 5,000 symbols
@@ -473,7 +490,7 @@ carrier offsets of 0, 25, 50, 100, 150, 200 and 300 Hz over 400 symbols
 (``make model-loops``). No case locked within 300 symbols at any offset, so
 there is no carrier offset, not even 0 Hz, at which all cases lock within
 300 symbols. The estimation limit of section 1 explains the miss at the
-larger offsets. At 0 Hz the 320 symbols of row 0, whose wide loop slips at
+larger offsets. At 0 Hz the 320 symbols of rows 0 to 2, whose wide loop slips at
 this level, and the 64-record dwell of the flag, whose metric lies close to
 its set level, leave no room in 300 symbols.
 

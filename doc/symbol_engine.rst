@@ -403,9 +403,9 @@ gears of the table have no FLL. The rows are listed below.
 m      Row  First record  Dp    Di    FLL detector   Df    Sp    Si    Tp    Ti
 =====  ===  ============  ====  ====  =============  ====  ====  ====  ====  ====
 1, 2   0    0             0     0     Folded         0     1     2     1     2
-3      0    0             0     -2    Folded         -2    0     0     0     0
-3      1    160           0     -2    Folded         -1    0     0     0     0
-3      2    192           0     -2    Folded         0     0     0     0     0
+3      0    0             0     -2    Folded         -2    1     1     1     1
+3      1    160           0     -2    Folded         -1    1     1     1     1
+3      2    192           0     -2    Folded         0     1     1     1     1
 3      3    320           1     none  Cross product  3     none  none  1     2
 3      4    704           1     none  Cross product  6     none  none  1     2
 3      5    1792          0     1     none           0     none  none  3     5
@@ -436,7 +436,7 @@ the frequency several degrees per symbol from the carrier. The near-lock step
 cuts the FLL to a quarter once the metric is near, but only with timing lock,
 because before it the metric can be near with the frequency 6 to 7 degrees per
 symbol off. The set dwell runs in the tracking gear of these rows, a
-second-order loop without FLL whose proportional gain of 1/4 cannot keep a
+second-order loop without FLL whose proportional gain of 1/8 cannot keep a
 constellation on its points at a frequency 3 to 4 degrees per symbol off. A
 wider loop (proportional gain 1/2) does, because its noise slips the phase by
 one point every 15 records or so while the metric stays above the 8PSK set
