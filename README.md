@@ -42,10 +42,11 @@ Python transaction model bit for bit.
   a Gardner detector whose loop is nudged off its unstable zero while the
   timing lock metric is low, and a carrier loop for BPSK, QPSK, 8PSK,
   pi/4-QPSK and DQPSK. The carrier loop folds the symbol angle by the number
-  of constellation points, pulls in with an FLL and a wide loop, halves the
+  of constellation points, pulls in with an FLL and a wide loop, cuts the
   FLL gain near lock, and runs in a narrow loop while the lock dwell counts
-  and on lock. 8PSK pulls in with a faster first gear, which drops its
-  FLL while the lock dwell counts, and if it has not locked by symbol 320
+  and on lock. 8PSK pulls in with faster first gears whose FLL steps down
+  after timing lock, counts its lock dwell only with timing lock, and if it
+  has not locked by symbol 320
   (waiting at symbol 128 for timing lock) steps through a schedule of gears
   by symbol count, first with a cross-product FLL on the on-time and
   mid-symbol interpolants, then with second-order loops that narrow in four
@@ -239,16 +240,18 @@ not fail CI.
   instances on datapath operands with large fan-out, while the estimate of
   the layout meets it with 27 ps to spare (`make synth`). The same paths meet
   the clock in the layouts of the reduced units.
-- Every timing phase sweep of the loop tests passes, but the model's phase
-  sweep at 25, 12.5 and 6.25 kbaud misses 13 of 18,432 runs over 32 noise
-  seeds and 12 of 18,432 over 32 held-out seeds. A run misses when both flags
-  hold only after record 300, when a flag clears after both were set, or when
-  carrier lock sets more than about 2 degrees per symbol off the carrier.
-  8PSK at 16 dB and QPSK at 10 dB miss, QPSK at 16 dB does not
-  (`python3 dv/model/acquisition_study.py --phase-sweep --seeds 32` and
-  `--held-out`). The loop tests `late_8psk_16` and `late_qpsk_10` replay 14
-  such runs and fail on the present loops. The testbench cannot see a carrier
-  lock set off frequency, so one of these runs passes there.
+- Every timing phase sweep and late-run test of the loop tests passes
+  (`late_8psk_16` and `late_qpsk_10` replay 14 runs that missed on the
+  previous loops), but the model's phase sweep at 25, 12.5 and 6.25 kbaud
+  still misses 1 of 18,432 runs over noise seeds 0 to 31 (8PSK at 16 dB,
+  held from record 317) and 3 of 18,432 over seeds 32 to 63 (one 8PSK run,
+  two QPSK runs at 10 dB, held from records 306 to 353), with no drop and no
+  carrier lock set off frequency. A run misses when both flags hold only
+  after record 300, when a flag clears after both were set, or when carrier
+  lock sets more than about 2 degrees per symbol off the carrier
+  (`python3 dv/model/acquisition_study.py --phase-sweep`). The held-out seeds
+  (`--held-out`) were not run on the present loops. The testbench cannot see
+  a carrier lock set off frequency, so it relies on the model for that rule.
 - The reduced build has no admission test, because by the model its load
   check can never reject a plan of 256 channels.
 - Only `reset_x` and `registers` run on the synthesized netlist. The other
