@@ -306,17 +306,19 @@ timing lock, each over both seed sets.
 =========================  ==========  ===========  =====  ========  ===========
 Configuration              Seeds 0-7   Seeds 8-15   Worst  Medians   Timing lock
 =========================  ==========  ===========  =====  ========  ===========
-8PSK, 16 dB, 25 kbaud      0           0            286    126, 127  162
-8PSK, 16 dB, 6.25 kbaud    2           0            311    153, 155  176
-QPSK, 10 dB, 25 kbaud      0           0            254    128, 131  189
-QPSK, 10 dB, 6.25 kbaud    0           0            277    169, 166  201
-QPSK, 16 dB, 25 kbaud      0           0            172    103, 101  163
-QPSK, 16 dB, 6.25 kbaud    0           0            208    126, 125  178
+8PSK, 16 dB, 25 kbaud      0           0            285    151, 150  162
+8PSK, 16 dB, 12.5 kbaud    0           0            287    150, 152  167
+8PSK, 16 dB, 6.25 kbaud    0           0            298    154, 154  176
+QPSK, 10 dB, 25 kbaud      0           0            254    125, 128  189
+QPSK, 10 dB, 12.5 kbaud    0           0            300    141, 145  174
+QPSK, 10 dB, 6.25 kbaud    0           0            291    168, 166  201
+QPSK, 16 dB, 25 kbaud      0           0            174    102, 101  163
+QPSK, 16 dB, 12.5 kbaud    0           0            176    111, 111  175
+QPSK, 16 dB, 6.25 kbaud    0           0            213    127, 127  178
 =========================  ==========  ===========  =====  ========  ===========
 
-Every run sets its timing flag by record 201. The two misses, 8PSK at
-6.25 kbaud, -200 ppm, phase 1/8 of a symbol, set timing lock at records 128
-and 152 and hold both flags from records 307 and 311 (section 5).
+Every run sets its timing flag by record 201, and no run misses in these two
+seed sets. Over more seeds a few runs still lock late (section 5).
 
 2 Conditions
 ============
@@ -367,40 +369,40 @@ dropped a flag, slipped or locked falsely.
 =========  ======  ======  ========  ========  ==========  ==========
 Mod        Es/N0   Rate    Carrier   25 kbaud  12.5 kbaud  6.25 kbaud
 =========  ======  ======  ========  ========  ==========  ==========
-QPSK       10 dB   +200    +300 Hz   115       159         164
-QPSK       10 dB   -200    -300 Hz   194       142         167
-QPSK       10 dB   +200    -300 Hz   84        100         261
-QPSK       10 dB   -200    +300 Hz   105       171         156
-QPSK       16 dB   +200    +300 Hz   129       96          136
-QPSK       16 dB   -200    -300 Hz   96        100         124
-QPSK       16 dB   +200    -300 Hz   126       122         112
-QPSK       16 dB   -200    +300 Hz   87        106         125
+QPSK       10 dB   +200    +300 Hz   115       130         164
+QPSK       10 dB   -200    -300 Hz   187       151         149
+QPSK       10 dB   +200    -300 Hz   87        99          261
+QPSK       10 dB   -200    +300 Hz   105       172         179
+QPSK       16 dB   +200    +300 Hz   129       97          139
+QPSK       16 dB   -200    -300 Hz   97        100         123
+QPSK       16 dB   +200    -300 Hz   126       122         114
+QPSK       16 dB   -200    +300 Hz   88        106         127
 8PSK       10 dB   +200    +300 Hz   none      none        none
 8PSK       10 dB   -200    -300 Hz   none      none        none
 8PSK       10 dB   +200    -300 Hz   none      none        none
 8PSK       10 dB   -200    +300 Hz   none      none        none
-8PSK       16 dB   +200    +300 Hz   160       109         214
-8PSK       16 dB   -200    -300 Hz   133       134         199
-8PSK       16 dB   +200    -300 Hz   72        147         129
-8PSK       16 dB   -200    +300 Hz   186       141         138
-BPSK       10 dB   +200    +300 Hz   88        96          104
-BPSK       10 dB   -200    -300 Hz   92        109         103
+8PSK       16 dB   +200    +300 Hz   170       143         205
+8PSK       16 dB   -200    -300 Hz   147       117         196
+8PSK       16 dB   +200    -300 Hz   93        138         133
+8PSK       16 dB   -200    +300 Hz   206       141         129
+BPSK       10 dB   +200    +300 Hz   87        97          104
+BPSK       10 dB   -200    -300 Hz   92        109         107
 BPSK       10 dB   +200    -300 Hz   79        95          99
-BPSK       10 dB   -200    +300 Hz   81        104         109
-pi/4-QPSK  10 dB   +200    +300 Hz   101       128         205
-pi/4-QPSK  10 dB   -200    -300 Hz   121       218         165
-pi/4-QPSK  10 dB   +200    -300 Hz   95        214         136
-pi/4-QPSK  10 dB   -200    +300 Hz   140       111         176
+BPSK       10 dB   -200    +300 Hz   81        106         109
+pi/4-QPSK  10 dB   +200    +300 Hz   100       129         205
+pi/4-QPSK  10 dB   -200    -300 Hz   121       223         153
+pi/4-QPSK  10 dB   +200    -300 Hz   95        169         136
+pi/4-QPSK  10 dB   -200    +300 Hz   148       113         175
 DQPSK      10 dB   +200    +300 Hz   143       88          178
-DQPSK      10 dB   -200    -300 Hz   132       149         247
-DQPSK      10 dB   +200    -300 Hz   152       140         142
-DQPSK      10 dB   -200    +300 Hz   215       129         158
+DQPSK      10 dB   -200    -300 Hz   111       126         249
+DQPSK      10 dB   +200    -300 Hz   151       135         142
+DQPSK      10 dB   -200    +300 Hz   153       138         150
 =========  ======  ======  ========  ========  ==========  ==========
 
 The rate column is the offset of ``rate_step`` in ppm. The 12.5 kbaud column
 uses one half-band stage, and the 6.25 kbaud column two. The two high-level
 cases (QPSK and 8PSK at 25 kbaud, 16 dB, +200 ppm and +300 Hz) locked at 84
-and 165 symbols.
+and 199 symbols.
 
 Every case of QPSK at 10 and 16 dB, 8PSK at 16 dB, BPSK, pi/4-QPSK and DQPSK
 meets the 300-symbol target, with 261 symbols as the latest (QPSK, 10 dB,
@@ -420,21 +422,23 @@ Symbol rate  Rate    Carrier   Lock   Drops  Slips  False
 25 kbaud     +200    +300 Hz   none
 25 kbaud     -200    -300 Hz   none
 25 kbaud     +200    -300 Hz   none
-25 kbaud     -200    +300 Hz   2,091  1      1      2
+25 kbaud     -200    +300 Hz   2,084  1      1      2
 12.5 kbaud   +200    +300 Hz   none
 12.5 kbaud   -200    -300 Hz   2,073  1      0      0
 12.5 kbaud   +200    -300 Hz   2,910  0      0      0
-12.5 kbaud   -200    +300 Hz   2,677  1      2      2
+12.5 kbaud   -200    +300 Hz   2,677  2      0      1
 6.25 kbaud   +200    +300 Hz   2,640  0      0      0
 6.25 kbaud   -200    -300 Hz   none
 6.25 kbaud   +200    -300 Hz   2,121  0      0      0
-6.25 kbaud   -200    +300 Hz   3,522  1      0      0
+6.25 kbaud   -200    +300 Hz   1,869  2      8      8
 ===========  ======  ========  =====  =====  =====  =====
 
-Seven of the 12 cases set both flags within 5,000 symbols, from symbol 2,073
-to 3,522. Three of them hold both flags from then on without a slip, which
-passes the rule of the test with a 5,000-symbol limit. Two clear a flag once
-after lock, and two slip. The other five do not lock in 5,000 symbols.
+Seven of the 12 cases set both flags within 5,000 symbols, from symbol 1,869
+to 2,910. Three of them hold both flags from then on without a slip, which
+passes the rule of the test with a 5,000-symbol limit. Two clear a flag after
+lock without a slip, one of them twice and with one block above the
+false-lock error rate, and two slip. The other five do not lock in 5,000
+symbols.
 
 **Relock after a lost lock.** A channel whose carrier lock flag stays clear
 for 512 records after a lock held past record 3,584 starts its schedule again
@@ -449,10 +453,10 @@ flags never cleared.
 ==========  ===========  ======  ========  ==========  ==========
 Mod         Symbol rate  Rate    Carrier   Step        Fade
 ==========  ===========  ======  ========  ==========  ==========
-QPSK 10 dB  25 kbaud     +200    +300 Hz   0           162
-QPSK 10 dB  6.25 kbaud   -200    -300 Hz   247         243
-8PSK 16 dB  25 kbaud     +200    -300 Hz   844         93
-8PSK 16 dB  6.25 kbaud   -200    +300 Hz   830         37
+QPSK 10 dB  25 kbaud     +200    +300 Hz   0           176
+QPSK 10 dB  6.25 kbaud   -200    -300 Hz   247         190
+8PSK 16 dB  25 kbaud     +200    -300 Hz   846         93
+8PSK 16 dB  6.25 kbaud   -200    +300 Hz   867         37
 ==========  ===========  ======  ========  ==========  ==========
 
 After the 8PSK step the carrier flag clears, the count runs for 512 records
@@ -472,7 +476,7 @@ Engine section, Lock Detectors). The test ``burst_after_silence`` runs 8 QPSK
 channels (25 and 6.25 kbaud, the four offset pairs) whose first 64 symbols
 carry only noise 30 dB below the burst, with a lock limit of 364 records from
 the restart. On the RTL no timing flag clears after it was first set, and the
-channels lock at records 149 to 217. Without the hold, the model clears the
+channels lock at records 149 to 212. Without the hold, the model clears the
 timing flag after its first set in 13 of 24 such channels (the 8 of the test
 and 16 more with other seeds), in runs outside the make targets.
 
@@ -487,18 +491,20 @@ sets on the first record at its level.
 **Carrier offset at 300 symbols.** The model ran the 12 cases of 8PSK at
 10 dB (both rate offsets, both carrier signs, the three rate columns) at
 carrier offsets of 0, 25, 50, 100, 150, 200 and 300 Hz over 400 symbols
-(``make model-loops``). No case locked within 300 symbols at any offset, so
-there is no carrier offset, not even 0 Hz, at which all cases lock within
-300 symbols. The estimation limit of section 1 explains the miss at the
-larger offsets. At 0 Hz the 320 symbols of rows 0 to 2, whose wide loop slips at
+(``make model-loops``). Two of the 12 cases at 150 Hz locked within 300
+symbols and no case at any other offset, and the earliest lock of any case
+came at symbol 232. There is no carrier offset, not even 0 Hz, at which all
+cases lock within 300 symbols. The estimation limit of section 1 explains the miss at the larger
+offsets. At 0 Hz the 320 symbols of rows 0 to 2, whose wide loop slips at
 this level, and the 64-record dwell of the flag, whose metric lies close to
 its set level, leave no room in 300 symbols.
 
 Noise alone, in every modulation setting and rate column (15 channels), and
 an 8PSK signal read as QPSK at 10 and 16 dB (24 cases) set no carrier lock
 flag in 2,000 symbols. A QPSK signal read as 8PSK sets carrier lock in the 12
-cases at 16 dB and in none at 10 dB, as the Symbol Engine section, Lock
-Detectors, allows.
+cases at 16 dB and in one at 10 dB (12.5 kbaud, -200 ppm, +300 Hz, 67
+records with the flag set), as the Symbol Engine section, Lock Detectors,
+allows.
 
 4 Bit Error Rate
 ================
@@ -512,15 +518,15 @@ measured curve.
 =======  =======  ========  ========  ===========
 Es/N0    Eb/N0    Bits      BER       Theory
 =======  =======  ========  ========  ===========
-8.8 dB   5.79 dB  158,560   4.20e-3   2.94e-3
-9.8 dB   6.79 dB  158,802   1.32e-3   1.00e-3
-10.8 dB  7.79 dB  159,038   4.59e-4   2.63e-4
-11.8 dB  8.79 dB  159,034   8.17e-5   5.00e-5
+8.8 dB   5.79 dB  158,582   4.21e-3   2.94e-3
+9.8 dB   6.79 dB  158,846   1.32e-3   1.00e-3
+10.8 dB  7.79 dB  159,048   4.59e-4   2.63e-4
+11.8 dB  8.79 dB  159,018   8.18e-5   5.00e-5
 =======  =======  ========  ========  ===========
 
 BER 1e-3 is reached at Eb/N0 of 7.05 dB, a loss of 0.26 dB against the 0.5 dB
 allowed. At Es/N0 of 10.30 dB (test ``ber``), sixteen channels of 2,500
-symbols gave 55 errors in 75,992 bits (7.24e-4), below the 1e-3 limit.
+symbols gave 55 errors in 76,064 bits (7.23e-4), below the 1e-3 limit.
 
 5 Known Issues
 ==============
@@ -530,33 +536,41 @@ the testbench.
 
 **8PSK at 10 dB** (``lock_8psk_10``, 0 of 12 cases, and ``lock_8psk_10_long``,
 3 of 12). No case of ``lock_8psk_10`` locks within its 800 symbols, and over
-carrier offsets from 0 to 300 Hz the model locks none of 84 within 300 symbols
-(``make model-loops``). The miss is set by the estimation limit of section 1. A
-frequency estimate at this level needs about 7,900 symbols of the cross-product
-detector for an error of 1 degree per symbol RMS, against the 300 symbols of
-the target, and the lock flag needs a further 64-record dwell on a metric close
-to its set level. Over 5,000 symbols the schedule locks 7 of the 12 cases on
+carrier offsets from 0 to 300 Hz the model locks 2 of 84 within 300 symbols,
+both at 150 Hz (``make model-loops``). The miss is set by the estimation limit
+of section 1. A frequency estimate at this level needs about 7,900 symbols of
+the cross-product detector for an error of 1 degree per symbol RMS, against the
+300 symbols of the target, and the lock flag needs a further 64-record dwell
+on a metric close to its set level. Over 5,000 symbols the schedule locks 7 of the 12 cases on
 the RTL (``python3 dv/run_tests.py loops``, test ``lock_8psk_10_long``), 3 of
 them without a later drop or slip. Two other designs were run on the model and
 acquired no case: the FLL at ``fll_shift`` 0 to 8 with acquisition gears of
 ``pll_kp_shift`` 2 to 5, and a phase detector on the angle of a running mean of
 the folded vector over 4 to 16 symbols. Best figures: 0 of 12 within 300
-symbols, 7 of 12 within 5,000 symbols (3 of 12 without a drop or slip),
-earliest lock at symbol 2,073.
+symbols on the RTL, 7 of 12 within 5,000 symbols (3 of 12 without a drop or
+slip), earliest lock at symbol 1,869.
 
 **Acquisition tail on the model.** Every sweep test passes, but the phase
-sweep of section 1 over 32 noise seeds (2,048 runs per configuration) has 6
-late runs. Four are 8PSK at 16 dB and 6.25 kbaud, which hold both flags only
-from records 307, 309, 311 and 313, and two are QPSK at 10 dB, from records
-307 (6.25 kbaud) and 308 (25 kbaud). Every one of them sets timing lock by
-record 152, so the carrier loop sets the miss. At 6.25 kbaud a 300 Hz offset
-folds to 138 degrees per symbol, near the 180 degrees at which the folded
-frequency detector has no slope. No QPSK run at 16 dB and no 8PSK run at
-25 kbaud misses (``python3 dv/model/acquisition_study.py --phase-sweep
---seeds 8`` with ``--first-seed`` 0, 8, 16 and 24). A wider triangle for the
+sweep of section 1 still has a few late runs. Over noise seeds 0 to 31
+(2,048 runs per configuration, 18,432 in all) one run misses, 8PSK at 16 dB
+and 12.5 kbaud (-200 ppm, +300 Hz), which sets timing lock at record 112 and
+holds both flags only from record 317, so the carrier loop sets the miss
+(``python3 dv/model/acquisition_study.py --phase-sweep --seeds 8`` with
+``--first-seed`` 0, 8, 16 and 24). Over seeds 32 to 63 three runs miss. One
+is 8PSK at 16 dB and 12.5 kbaud, which does not hold both flags within its
+600 symbols, and two are QPSK at 10 dB and 6.25 kbaud, from records 306 and
+315 (``--first-seed`` 32, 40, 48 and 56). Over the 32 held-out seeds from
+1,000 five runs miss (``--held-out``). Two are 8PSK at 16 dB, one at
+12.5 kbaud from record 305 and one at 6.25 kbaud that does not hold both
+flags within its 600 symbols, and three are QPSK at 10 dB, from records 304
+to 334. No QPSK run at 16 dB misses in any of these seed sets, and no run
+drops a flag or sets carrier lock off frequency. The runs that missed on the
+previous loops are replayed on the RTL by ``late_8psk_16`` and
+``late_qpsk_10``, and all 14 now lock by symbol 265. A wider triangle for the
 8PSK frequency detector while timing is locked and the lock metric is low
-moved the late runs to other seeds rather than removing them, and was not
-built. Best figure: 6 of 12,288 runs late, latest at record 313.
+was tried on the previous loops, moved the late runs to other seeds rather
+than removing them, and was not built. Best figure: 1 of 18,432 runs late
+over seeds 0 to 31, at record 317.
 
 6 Commands
 ==========
@@ -582,7 +596,8 @@ Command                                            Result
                                                    against the schedule and the bound of
                                                    the true frequency (section 1)
 ``python3 dv/model/acquisition_study.py``          With ``--phase-sweep --seeds 8`` and
-                                                   ``--first-seed`` 0 or 8, the timing
+                                                   ``--first-seed`` 0 to 56 in steps of 8,
+                                                   or with ``--held-out``, the timing
                                                    phase sweep (sections 1 and 5)
 =================================================  ========================================
 

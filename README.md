@@ -77,22 +77,22 @@ target that measured it.
 | Throughput, 2,048 channels at 25 kbaud, ready low half the time, four frames | no sample dropped, no record lost | 0 samples dropped, 0 records lost, 0 overruns, every record bit-exact, every channel within one symbol of time times rate | `make test` (`top_load/throughput`) |
 | Selectivity, 64 positions 12.5 kHz or more beyond the band edge | 75 dB | 89.8 dB worst on the RTL, 89.5 dB worst on the model | `make test` (`top_load/selectivity`), `make model-measure` |
 | Accuracy, -50 to -6 dBFS                 | 55 dB                    | 64.5 dB at -50 dBFS and 65.2 dB at -6 dBFS on the RTL, 58.4 dB worst on the model | `make test` (`top_load/accuracy`), `make model-measure` |
-| QPSK lock, 10 and 16 dB, 200 ppm, 300 Hz | 300 symbols              | 261 symbols worst of 24 cases; over 16 initial timing phases at 25, 12.5 and 6.25 kbaud no case misses (448 cases per level, 289 symbols worst at 10 dB and 189 at 16 dB); 10 QPSK channels of the top level lock at records 86 to 171 | `make test` (`loops/lock_qpsk_10`, `loops/lock_qpsk_16`, `loops/sweep_qpsk_10*`, `loops/sweep_qpsk_16*`, `top/lock_target`), `make model-loops` |
-| 8PSK lock, 16 dB, 200 ppm, 300 Hz        | 300 symbols              | 214 symbols worst of 12 cases; over 16 initial timing phases no case misses at 25 kbaud (192 cases, 267 worst), 12.5 kbaud (128, 244) or 6.25 kbaud (128, 254); 7 8PSK channels of the top level lock at records 89 to 162 | `make test` (`loops/lock_8psk_16`, `loops/sweep_8psk_16*`, `top/lock_target`), `make model-loops` |
-| 8PSK lock, 10 dB, 200 ppm, 300 Hz        | 300 symbols              | not met, none of the 12 cases locks within 300 symbols; 7 of 12 lock within 5,000 (symbols 2,073 to 3,522) | `make test` (`loops/lock_8psk_10`, `loops/lock_8psk_10_long`), `make model-loops` |
+| QPSK lock, 10 and 16 dB, 200 ppm, 300 Hz | 300 symbols              | 261 symbols worst of 24 cases; over 16 initial timing phases at 25, 12.5 and 6.25 kbaud no case misses (448 cases per level, 278 symbols worst at 10 dB and 196 at 16 dB); 10 QPSK channels of the top level locked at records 86 to 171 on the previous loops, not yet rerun | `make test` (`loops/lock_qpsk_10`, `loops/lock_qpsk_16`, `loops/sweep_qpsk_10*`, `loops/sweep_qpsk_16*`, `top/lock_target`), `make model-loops` |
+| 8PSK lock, 16 dB, 200 ppm, 300 Hz        | 300 symbols              | 206 symbols worst of 12 cases; over 16 initial timing phases no case misses at 25 kbaud (192 cases, 264 worst), 12.5 kbaud (128, 292) or 6.25 kbaud (128, 245); 7 8PSK channels of the top level locked at records 89 to 162 on the previous loops, not yet rerun | `make test` (`loops/lock_8psk_16`, `loops/sweep_8psk_16*`, `top/lock_target`), `make model-loops` |
+| 8PSK lock, 10 dB, 200 ppm, 300 Hz        | 300 symbols              | not met, none of the 12 cases locks within 300 symbols; 7 of 12 lock within 5,000 (symbols 1,869 to 2,910) | `make test` (`loops/lock_8psk_10`, `loops/lock_8psk_10_long`), `make model-loops` |
 | QPSK BER at 1e-3                         | within 0.5 dB of theory  | 0.26 dB                                              | `make test` (`loops/ber_curve`), `make model-loops` |
 | Line and branch coverage of the RTL      | 90%                      | 99.2% of lines and 99.2% of branches overall with the transmitter in the last CI run (7,454 of 7,514 and 3,682 of 3,712), `gdc_carrier.sv` alone below 90% of its branches (81.8%), every cover point hit | `make coverage` |
 | Full-size synthesis at 384 MHz, slow corner | no negative slack     | 479,204 cells, 808,604 um2, +27 ps estimated, -311.8 ps on the bare netlist (a Farrow product of the timing loop) | `make synth` |
 
 BPSK locks within 109 symbols at 10 dB in all 12 cases. pi/4-QPSK and DQPSK,
-for which the requirements set no lock time, lock within 218 and 247 symbols
+for which the requirements set no lock time, lock within 223 and 249 symbols
 in all 12 of their cases at 10 dB. Lock times and BER are measured on the
 symbol engine's own testbench. Noise-only channels and channels read with the
 wrong modulation set no lock in 2,000 symbols (`loops/no_lock_noise`,
 `loops/no_lock_8psk_as_qpsk`). A channel whose carrier lock flag stays clear
 for 512 records after a lock held past record 3,584 starts its acquisition
 again. After a +300 Hz carrier step QPSK at 10 dB relocks within 247 records
-and 8PSK at 16 dB within 844, and after 256 symbols of fade within 243 and 93
+and 8PSK at 16 dB within 867, and after 256 symbols of fade within 190 and 93
 (`loops/relock_step`, `loops/relock_fade`).
 
 ## Sign-off
