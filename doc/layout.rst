@@ -73,7 +73,7 @@ Unit           Cells    Macros  Area um2  Setup WC  Hold WC  Setup BC  Hold BC  
 ``spectrum``   17,829   36      14,266    +404.0    +67.5    +678.4    +25.5    0    proved
 ``condition``  49,932   0       6,684     +295.4    +74.6    +1002.7   +24.3    0    proved
 ``scheduler``  100,189  19      74,542    +3.1      +36.9    +254.2    +10.3    0    proved
-``symbol``     123,938  8       18,372    +106.1    +47.1    +859.2    +25.5    0    proved
+``symbol``     123,091  8       18,354    +132.6    +55.4    +886.3    +26.0    0    proved
 ``output``     31,802   4       16,903    +48.7     +64.6    +271.2    +14.6    0    proved
 ``regs``       3,168    0       346       +547.4    +54.0    +842.8    +29.9    0    proved
 =============  =======  ======  ========  ========  =======  ========  =======  ===  ===========
@@ -93,7 +93,7 @@ data register of the conditioning context (``u_cond_context``) to one of its
 macros.
 
 Every unit but ``subband``, ``condition`` and ``output`` was laid out on the
-present RTL. Those three were not laid out again, because nothing that their
+present RTL, ``symbol`` last at commit 40b8d53. Those three were not laid out again, because nothing that their
 synthesis reads has changed since their rows were measured, so every row of
 the table holds for the present RTL.
 
@@ -112,28 +112,26 @@ channels) at the slow corner. Two figures are given. The estimate includes
 the wires, the clock tree and the buffers that layout adds, and is the figure
 to compare with a layout. The bare figure times the netlist with ideal clocks
 and unbuffered nets, so a net with a large fan-out shows there as far
-negative. The table gives the results of the present RTL.
+negative. The table gives the results of the present RTL (commit 40b8d53).
 
 =====================================  ==========================================  ===============
 Figure                                 Result                                      Make target
 =====================================  ==========================================  ===============
-Cells, registers                       479,204, 108,231                            ``make synth``
-Area                                   808,603.6 um\ :sup:`2`                      ``make synth``
-Worst slack, estimate                  +27 ps (cross-product detector of the       ``make synth``
-                                       carrier loop)
-Worst slack, bare netlist              -311.8 ps (Farrow product of the timing     ``make synth``
-                                       loop), not met
-Total negative slack, bare netlist     -136,559.4 ps                               ``make synth``
-Endpoints below 0 ps, bare netlist     1,243                                       ``make synth``
+Cells, registers                       479,229, 108,263                            ``make synth``
+Area                                   808,557.6 um\ :sup:`2`                      ``make synth``
+Worst slack, estimate                  +20 ps (product of the carrier loop)        ``make synth``
+Worst slack, bare netlist              -357.1 ps (product of the carrier loop),    ``make synth``
+                                       not met
+Total negative slack, bare netlist     -94,144.7 ps                                ``make synth``
+Endpoints below 0 ps, bare netlist     1,006                                       ``make synth``
 Sub-band buffer worst slack, bare      above +200 ps (no endpoint listed)          ``make synth``
-CPU time of the run                    81 s                                        ``make synth``
+CPU time of the run                    195 s                                       ``make synth``
 =====================================  ==========================================  ===============
 
-The estimate path runs from ``u_symbol.u_carrier.carry_at[28]`` to
-``u_symbol.u_carrier.im_im_29``, a product of the cross-product frequency
-detector. The bare path runs from ``u_symbol.u_timing.u_farrow_re.mu_line``
-to ``u_symbol.u_timing.u_farrow_im.product_3``, a Farrow product whose
-fractional interval drives both interpolators. Synthesis spends the
+The estimate path and the bare path both run from
+``u_symbol.u_carrier.carry_at[28]`` to ``u_symbol.u_carrier.im_re_29``, a
+product of the carrier loop whose operand select is a field of the token
+line, which drives every product of that stage. Synthesis spends the
 slack of every path on area at this clock, so the estimate of the latest
 path lands within a few picoseconds of the clock whatever its depth, and the
 latest path moves from one run to the next.
@@ -148,23 +146,23 @@ macro rows with request registers of their own (Channel Scheduler and
 Context Manager, section 8.1), so no context net drives more than four
 macros.
 
-The bare netlist misses the clock in six instances. The table gives the
+The bare netlist misses the clock in seven instances. The table gives the
 worst bare slack of each instance below 0 ps. Each is a product or a
 butterfly sum in a datapath, where an operand or a valid register drives tens
 of unbuffered loads. Each meets the clock by the estimate and in the layout
 of its reduced unit (section 4). They were not changed, so the bare figure is
-not met. The spectrum selector and the scheduler have no endpoint below 0 ps
-in this run.
+not met. The scheduler has no endpoint below 0 ps in this run.
 
 ===============  ========
 Instance         Slack ps
 ===============  ========
-``u_symbol``     -311.8
-``u_fft128``     -259.1
-``u_fft1024``    -205.5
-``u_condition``  -164.7
-``u_pfb``        -105.1
-``u_fft256``     -78.9
+``u_symbol``     -357.1
+``u_condition``  -317.2
+``u_fft128``     -237.3
+``u_pfb``        -185.3
+``u_fft256``     -134.8
+``u_fft1024``    -111.6
+``u_spectrum``   -104.6
 ===============  ========
 
 The Gardner product takes two clocks, the products of the upper ten and
@@ -225,8 +223,8 @@ events, and refuses a prototype write once ``CTRL.RUN`` is set and input
 flows. Its channel numbers are scaled to the 256 channels of the reduced
 build.
 
-The reduced receiver synthesizes to 362,770 cells (82,433 registers) on the
-present RTL. The table gives the results of ``make gate`` on this netlist.
+The reduced receiver synthesizes to 362,992 cells (82,465 registers) on the
+present RTL (commit 40b8d53). The table gives the results of ``make gate`` on this netlist.
 
 =============  ======  ======  =============
 Test           Clocks  Result  Make target

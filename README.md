@@ -82,7 +82,7 @@ target that measured it.
 | 8PSK lock, 10 dB, 200 ppm, 300 Hz        | 300 symbols              | not met, none of the 12 cases locks within 300 symbols; 7 of 12 lock within 5,000 (symbols 1,869 to 2,910) | `make test` (`loops/lock_8psk_10`, `loops/lock_8psk_10_long`), `make model-loops` |
 | QPSK BER at 1e-3                         | within 0.5 dB of theory  | 0.26 dB                                              | `make test` (`loops/ber_curve`), `make model-loops` |
 | Line and branch coverage of the RTL      | 90%                      | 99.2% of lines and 99.2% of branches overall with the transmitter in the last CI run (7,454 of 7,514 and 3,682 of 3,712), `gdc_carrier.sv` alone below 90% of its branches (81.8%), every cover point hit | `make coverage` |
-| Full-size synthesis at 384 MHz, slow corner | no negative slack     | 479,204 cells, 808,604 um2, +27 ps estimated, -311.8 ps on the bare netlist (a Farrow product of the timing loop) | `make synth` |
+| Full-size synthesis at 384 MHz, slow corner | no negative slack     | 479,229 cells, 808,558 um2, +20 ps estimated, -357.1 ps on the bare netlist (a product of the carrier loop), at commit 40b8d53 | `make synth` |
 
 BPSK locks within 109 symbols at 10 dB in all 12 cases. pi/4-QPSK and DQPSK,
 for which the requirements set no lock time, lock within 223 and 249 symbols
@@ -104,6 +104,9 @@ setup or hold slack at the WC and BC corners, and the equivalence checker
 proves every routed netlist equal to its RTL. Every unit was laid out on the
 present RTL, or has had no change that reaches its synthesis since its
 layout (the sub-band buffer, conditioning and the output formatter). The
+symbol engine was laid out last, at commit 40b8d53 (`make pnr-symbol`,
+123,091 cells, +132.6 ps of setup at WC and +26.0 ps of hold at BC, its
+routed netlist proved equal to the RTL). The
 least margins are +3.1 ps of setup at WC, on a port-to-port path of its
 wrapper, and +10.3 ps of hold at BC, both in the scheduler, which is placed
 at a lower density than the other units so that its hold repair finds
@@ -131,15 +134,14 @@ figures are in the transmitter synthesis and layout section.
 | `tx_fft1024`   | +526.1   | +25.0   | `make pnr-tx_fft1024`    |
 
 `make synth` synthesizes the full-size receiver. The estimate of the layout
-meets the clock with 27 ps to spare, on a product of the carrier loop's
-cross-product frequency detector. Each bank of the sub-band buffer (64 macros) is distributed,
+meets the clock with 20 ps to spare, on a product of the carrier loop. Each bank of the sub-band buffer (64 macros) is distributed,
 so the sub-band buffer has no endpoint below +200 ps on the bare netlist,
 where it showed -575.8 ps before. The bare netlist still misses the clock on datapath operands with
 large fan-out (see the known issues).
 
 `make gate` synthesizes the reduced top and runs the top-level tests
 `reset_x` and `registers` on the netlist in the four-state simulator from an
-unknown state. On the present RTL (362,770 cells) every control output is
+unknown state. On the present RTL (commit 40b8d53, 362,992 cells) every control output is
 known after reset, and the register test passes (87,819 clocks). It does the same for the reduced transmitter with its `registers`
 test, which checks in every clock after reset that every control output is
 known, and passes (85,152 clocks, on a netlist of 369,186 cells of the
@@ -235,10 +237,10 @@ not fail CI.
   saturation arms are reached by no test, and the three package files get no
   coverage points (`make coverage`). The whole design, with the transmitter,
   was at 99.2% of lines and 99.2% of branches in the last CI run.
-- At full size the bare netlist misses the clock by up to 311.8 ps (TNS
-  -136,559 ps), on a Farrow product of the timing loop, and in five other
+- At full size the bare netlist misses the clock by up to 357.1 ps (TNS
+  -94,145 ps), on a product of the carrier loop, and in six other
   instances on datapath operands with large fan-out, while the estimate of
-  the layout meets it with 27 ps to spare (`make synth`). The same paths meet
+  the layout meets it with 20 ps to spare (`make synth`). The same paths meet
   the clock in the layouts of the reduced units.
 - Every timing phase sweep and late-run test of the loop tests passes
   (`late_8psk_16` and `late_qpsk_10` replay 14 runs that missed on the
