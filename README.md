@@ -179,9 +179,9 @@ it. The failing tests among them are listed in `dv/known_issues.txt` and do
 not fail CI.
 
 - 8PSK at Es/N0 10 dB locks in none of its 12 cases within 300 symbols
-  (`loops/lock_8psk_10`, `make test`), and the model locks none of 84 within
+  (`loops/lock_8psk_10`, `make test`), and the model locks 2 of 84 within
   300 symbols over carrier offsets from 0 to 300 Hz (`make model-loops`).
-  Over 5,000 symbols 7 of the 12 cases lock (symbols 2,073 to 3,522), 3 of
+  Over 5,000 symbols 7 of the 12 cases lock (symbols 1,869 to 2,910), 3 of
   them without a drop or slip, and 5 never lock
   (`loops/lock_8psk_10_long`). At this level the cross-product frequency
   estimate needs about 7,900 symbols for 1 degree per symbol RMS. On the
@@ -191,7 +191,7 @@ not fail CI.
   comes late and the lock metric stands little above its set level (`python3
   dv/model/acquisition_study.py`). Neither candidate is built.
 - A QPSK signal with 8PSK configured sets carrier lock in all 12 cases at
-  16 dB and in none at 10 dB, because QPSK points are 8PSK points and the
+  16 dB and in one of 12 at 10 dB, because QPSK points are 8PSK points and the
   decisions are correct (`loops/no_lock_qpsk_as_8psk`, `make test`).
 - Noise alone sets the timing lock flag in every channel of
   `loops/no_lock_noise`, in 7,662 of its 30,068 records (1,667 before the
