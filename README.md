@@ -246,14 +246,15 @@ not fail CI.
   (`late_8psk_16` and `late_qpsk_10` replay 14 runs that missed on the
   previous loops), but the model's phase sweep at 25, 12.5 and 6.25 kbaud
   still misses 1 of 18,432 runs over noise seeds 0 to 31 (8PSK at 16 dB,
-  held from record 317) and 3 of 18,432 over seeds 32 to 63 (one 8PSK run,
-  two QPSK runs at 10 dB, held from records 306 to 353), with no drop and no
-  carrier lock set off frequency. A run misses when both flags hold only
-  after record 300, when a flag clears after both were set, or when carrier
-  lock sets more than about 2 degrees per symbol off the carrier
-  (`python3 dv/model/acquisition_study.py --phase-sweep`). The held-out seeds
-  (`--held-out`) were not run on the present loops. The testbench cannot see
-  a carrier lock set off frequency, so it relies on the model for that rule.
+  held from record 317), 3 over seeds 32 to 63 (one 8PSK run not held within
+  600 symbols, two QPSK runs at 10 dB held from records 306 and 315) and 5
+  over the 32 held-out seeds from 1,000 (two 8PSK, three QPSK at 10 dB), with
+  no drop and no carrier lock set off frequency. A run misses when both flags
+  hold only after record 300, when a flag clears after both were set, or when
+  carrier lock sets more than about 2 degrees per symbol off the carrier
+  (`python3 dv/model/acquisition_study.py --phase-sweep` and `--held-out`).
+  The testbench cannot see a carrier lock set off frequency, so it relies on
+  the model for that rule.
 - The reduced build has no admission test, because by the model its load
   check can never reject a plan of 256 channels.
 - Only `reset_x` and `registers` run on the synthesized netlist. The other
