@@ -173,28 +173,28 @@ clock 33, as before.
 
 ``make synth-symbol`` synthesizes the symbol engine alone at full size,
 behind its wrapper and with the same SDC. The table gives the results of the
-present RTL.
+present RTL (commit 40b8d53).
 
 =====================================  ==========================================  ====================
 Figure                                 Result                                      Make target
 =====================================  ==========================================  ====================
-Cells, registers                       91,372, 18,711                              ``make synth-symbol``
-Area                                   15,801 um\ :sup:`2`                         ``make synth-symbol``
-Worst slack, estimate                  +21 ps (Farrow product,                     ``make synth-symbol``
+Cells, registers                       91,843, 18,743                              ``make synth-symbol``
+Area                                   15,845 um\ :sup:`2`                         ``make synth-symbol``
+Worst slack, estimate                  +12 ps (AGC product,                        ``make synth-symbol``
+                                       ``u_timing.slot_3`` to
+                                       ``u_agc.product_im_1``)
+Worst slack, bare netlist              -134.4 ps (Farrow product,                  ``make synth-symbol``
                                        ``u_farrow_re.mu_line`` to
-                                       ``u_farrow_im.product_9``)
-Worst slack, bare netlist              -127.9 ps (Farrow product,                  ``make synth-symbol``
-                                       ``u_farrow_im.sum_8`` to
                                        ``u_farrow_im.product_9``), not met
-Total negative slack, bare netlist     -2,608.1 ps                                 ``make synth-symbol``
-Gardner term, bare netlist             +37.7 ps (``u_timing.term_im_22`` to        ``make synth-symbol``
+Total negative slack, bare netlist     -4,912.0 ps                                 ``make synth-symbol``
+Gardner term, bare netlist             +33.0 ps (``u_timing.term_im_22`` to        ``make synth-symbol``
                                        ``u_timing.detector_23``)
 =====================================  ==========================================  ====================
 
-The Gardner term does not limit the unit. Its first clock shows +155.7 ps on
+The Gardner term does not limit the unit. Its first clock shows +163.5 ps on
 the bare netlist (``u_timing.middle_20`` to ``u_timing.upper_im_21``). The
 same mid-interpolant register also drives the products of the cross-product
-frequency detector in the carrier loop, whose worst bare slack is -88.7 ps
+frequency detector in the carrier loop, whose worst bare slack is -13.6 ps
 (``u_carrier.on_mid_im_im_21``). The worst bare paths are the Farrow
 products, which the estimate meets.
 
