@@ -173,7 +173,7 @@ clock 33, as before.
 
 ``make synth-symbol`` synthesizes the symbol engine alone at full size,
 behind its wrapper and with the same SDC. The table gives the results of the
-present RTL (commit 40b8d53).
+present RTL (commit 599b220, whose RTL is that of 40b8d53).
 
 =====================================  ==========================================  ====================
 Figure                                 Result                                      Make target
