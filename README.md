@@ -77,8 +77,8 @@ target that measured it.
 | Throughput, 2,048 channels at 25 kbaud, ready low half the time, four frames | no sample dropped, no record lost | 0 samples dropped, 0 records lost, 0 overruns, every record bit-exact, every channel within one symbol of time times rate | `make test` (`top_load/throughput`) |
 | Selectivity, 64 positions 12.5 kHz or more beyond the band edge | 75 dB | 89.8 dB worst on the RTL, 89.5 dB worst on the model | `make test` (`top_load/selectivity`), `make model-measure` |
 | Accuracy, -50 to -6 dBFS                 | 55 dB                    | 64.5 dB at -50 dBFS and 65.2 dB at -6 dBFS on the RTL, 58.4 dB worst on the model | `make test` (`top_load/accuracy`), `make model-measure` |
-| QPSK lock, 10 and 16 dB, 200 ppm, 300 Hz | 300 symbols              | 261 symbols worst of 24 cases; over 16 initial timing phases at 25, 12.5 and 6.25 kbaud no case misses (448 cases per level, 278 symbols worst at 10 dB and 196 at 16 dB); 10 QPSK channels of the top level locked at records 86 to 171 on the previous loops, not yet rerun | `make test` (`loops/lock_qpsk_10`, `loops/lock_qpsk_16`, `loops/sweep_qpsk_10*`, `loops/sweep_qpsk_16*`, `top/lock_target`), `make model-loops` |
-| 8PSK lock, 16 dB, 200 ppm, 300 Hz        | 300 symbols              | 206 symbols worst of 12 cases; over 16 initial timing phases no case misses at 25 kbaud (192 cases, 264 worst), 12.5 kbaud (128, 292) or 6.25 kbaud (128, 245); 7 8PSK channels of the top level locked at records 89 to 162 on the previous loops, not yet rerun | `make test` (`loops/lock_8psk_16`, `loops/sweep_8psk_16*`, `top/lock_target`), `make model-loops` |
+| QPSK lock, 10 and 16 dB, 200 ppm, 300 Hz | 300 symbols              | 261 symbols worst of 24 cases; over 16 initial timing phases at 25, 12.5 and 6.25 kbaud no case misses (448 cases per level, 278 symbols worst at 10 dB and 196 at 16 dB); 10 QPSK channels of the top level lock at records 86 to 171 | `make test` (`loops/lock_qpsk_10`, `loops/lock_qpsk_16`, `loops/sweep_qpsk_10*`, `loops/sweep_qpsk_16*`, `top/lock_target`), `make model-loops` |
+| 8PSK lock, 16 dB, 200 ppm, 300 Hz        | 300 symbols              | 206 symbols worst of 12 cases; over 16 initial timing phases no case misses at 25 kbaud (192 cases, 264 worst), 12.5 kbaud (128, 292) or 6.25 kbaud (128, 245); 7 8PSK channels of the top level lock at records 110 to 177 | `make test` (`loops/lock_8psk_16`, `loops/sweep_8psk_16*`, `top/lock_target`), `make model-loops` |
 | 8PSK lock, 10 dB, 200 ppm, 300 Hz        | 300 symbols              | not met, none of the 12 cases locks within 300 symbols; 7 of 12 lock within 5,000 (symbols 1,869 to 2,910) | `make test` (`loops/lock_8psk_10`, `loops/lock_8psk_10_long`), `make model-loops` |
 | QPSK BER at 1e-3                         | within 0.5 dB of theory  | 0.26 dB                                              | `make test` (`loops/ber_curve`), `make model-loops` |
 | Line and branch coverage of the RTL      | 90%                      | 99.2% of lines and 99.2% of branches overall with the transmitter in the last CI run (7,454 of 7,514 and 3,682 of 3,712), `gdc_carrier.sv` alone below 90% of its branches (81.8%), every cover point hit | `make coverage` |
