@@ -75,7 +75,7 @@ regs            100.0% (242/242)        99.0% (98/99)
 scheduler       98.6% (780/791)         99.6% (260/261)
 spectrum        100.0% (160/160)        98.4% (62/63)
 subband         100.0% (134/134)        100.0% (56/56)
-symbol          97.5% (995/1,021)       95.2% (257/270)
+symbol          97.5% (996/1,022)       95.2% (257/270)
 tx/input        100.0% (342/342)        97.2% (105/108)
 tx/modulator    99.8% (492/493)         98.7% (151/153)
 tx/pfb          100.0% (313/313)        100.0% (106/106)
@@ -83,7 +83,7 @@ tx/place        100.0% (230/230)        100.0% (80/80)
 tx/regs         98.9% (176/178)         100.0% (68/68)
 tx/scheduler    96.6% (395/409)         98.0% (144/147)
 tx/subband      100.0% (205/205)        96.2% (77/80)
-Total           99.2% (7,454/7,514)     99.2% (3,682/3,712)
+Total           99.2% (7,455/7,515)     99.2% (3,682/3,712)
 ==============  ======================  ======================
 
 One file misses the goal on its own. The branch figure of

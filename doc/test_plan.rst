@@ -769,7 +769,7 @@ wall time and 12,235 s of CPU time and counted 861 checks passed and none
 failed. It meets the 8-core target and replays at 6,125 s (102 minutes) on
 2 cores.
 
-The last run of ``.ci/run`` from a clean clone with an empty HOME, with the
+A run of ``.ci/run`` of the commit before the present acquisition, with the
 timing phase sweeps at three symbol rates and the top-level lock test, on an
 8-core machine with nothing else running, took 1,189 s of wall time and
 8,361 s of CPU time and counted 934 checks passed and none failed, with 8
@@ -779,6 +779,19 @@ time, the proofs 1,401 s, the unit testbenches 1,039 s and the mutants
 (``python3 dv/timing.py --estimate``). The replay meets both targets, but
 no run of it was held to 2 cores, and the CPU time of earlier runs was up
 to 1.5 times as large.
+
+The last run, of the present acquisition with the loop tests
+``late_8psk_16`` and ``late_qpsk_10`` added, from a clean clone with an
+empty HOME on an 8-core machine with nothing else running, took 1,951 s of
+wall time and 14,712 s of CPU time and counted 936 checks passed and none
+failed, with 8 known issues. It misses the 8-core target of 1,800 s, and
+replays at 7,365 s (123 minutes) on 2 cores, beyond both the 90-minute
+target and the 120-minute limit. Its pieces took about 1.5 times the CPU
+time of the run before, unchanged pieces as much as changed ones
+(``tx_loopback/loopback_all`` 933 s against 603 s, the ``top`` build 995 s),
+so the difference lies in the machine rather than in the two new tests.
+A run held on this machine an hour earlier, with a synthesis run beside its
+first minutes, took 1,861 s and 14,085 s of CPU time.
 
 9.5 Build Options
 -----------------

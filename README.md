@@ -81,7 +81,7 @@ target that measured it.
 | 8PSK lock, 16 dB, 200 ppm, 300 Hz        | 300 symbols              | 206 symbols worst of 12 cases; over 16 initial timing phases no case misses at 25 kbaud (192 cases, 264 worst), 12.5 kbaud (128, 292) or 6.25 kbaud (128, 245); 7 8PSK channels of the top level lock at records 110 to 177 | `make test` (`loops/lock_8psk_16`, `loops/sweep_8psk_16*`, `top/lock_target`), `make model-loops` |
 | 8PSK lock, 10 dB, 200 ppm, 300 Hz        | 300 symbols              | not met, none of the 12 cases locks within 300 symbols; 7 of 12 lock within 5,000 (symbols 1,869 to 2,910) | `make test` (`loops/lock_8psk_10`, `loops/lock_8psk_10_long`), `make model-loops` |
 | QPSK BER at 1e-3                         | within 0.5 dB of theory  | 0.26 dB                                              | `make test` (`loops/ber_curve`), `make model-loops` |
-| Line and branch coverage of the RTL      | 90%                      | 99.2% of lines and 99.2% of branches overall with the transmitter in the last CI run (7,454 of 7,514 and 3,682 of 3,712), `gdc_carrier.sv` alone below 90% of its branches (81.8%), every cover point hit | `make coverage` |
+| Line and branch coverage of the RTL      | 90%                      | 99.2% of lines and 99.2% of branches overall with the transmitter in the last CI run (7,455 of 7,515 and 3,682 of 3,712), `gdc_carrier.sv` alone below 90% of its branches (81.8%), every cover point hit | `make coverage` |
 | Full-size synthesis at 384 MHz, slow corner | no negative slack     | 479,229 cells, 808,558 um2, +20 ps estimated, -357.1 ps on the bare netlist (a product of the carrier loop), at commit 40b8d53 | `make synth` |
 
 BPSK locks within 109 symbols at 10 dB in all 12 cases. pi/4-QPSK and DQPSK,
@@ -259,11 +259,14 @@ not fail CI.
   check can never reject a plan of 256 channels.
 - Only `reset_x` and `registers` run on the synthesized netlist. The other
   top-level tests run millions of clocks (`make gate`).
-- The 2-core figure of `make ci` is a replay, not a run. The last run took
-  1,189 s on 8 cores and 8,361 s of CPU time, and replays at 4,186 s
-  (70 minutes) on 2 cores against its 90 (`python3 dv/timing.py --estimate
-  2`). A run of an earlier commit held to 2 cores took 109 minutes with
-  12,858 s of CPU time (test plan, section 9.4).
+- The last run of `make ci` missed both time targets. It took 1,951 s on
+  8 cores against 1,800 s, with 14,712 s of CPU time, and replays at
+  7,365 s (123 minutes) on 2 cores against 90, beyond the 120-minute limit
+  (`python3 dv/timing.py --estimate 2`). The same pieces took about 1.5
+  times the CPU time of the run before it, unchanged ones included
+  (`tx_loopback/loopback_all` 933 s against 603 s), and that run took
+  1,189 s and replayed at 4,186 s. No run was held to 2 cores (test plan,
+  section 9.4).
 
 ## Transmitter
 
@@ -466,11 +469,12 @@ piece.
 
 The CI aims at 30 minutes on 8 cores and 90 minutes on 2. The last run of
 `.ci/run` from a clean clone with an empty HOME, on an 8-core machine with
-nothing else running, took 1,189 s and 8,361 s of CPU time, and counted 934
+nothing else running, took 1,951 s and 14,712 s of CPU time, and counted 936
 checks passed and 0 failed, with 8 known issues marked known and coverage at
-99.2% of lines and 99.2% of branches. Replayed on 2 cores it takes 4,186 s
-(70 minutes, `python3 dv/timing.py --estimate 2`). No run of this commit was held to 2
-cores, and an earlier run held to 2 cores took 6,521 s (109 minutes).
+99.2% of lines and 99.2% of branches. Replayed on 2 cores it takes 7,365 s
+(123 minutes, `python3 dv/timing.py --estimate 2`), so neither time target
+is met by this run (see the known issues). No run of this commit was held to
+2 cores, and an earlier run held to 2 cores took 6,521 s (109 minutes).
 The test plan (sections 9.4 to 9.7) gives the pieces that were cut and by
 how much.
 The team's tool commands live in `tools/`, whose
